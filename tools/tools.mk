@@ -1,0 +1,12 @@
+# Commands of the team's simulator, synthesis, router and equivalence tools.
+# Every other make file and script takes them from these variables.
+
+SIM_CMD      := poppy sim
+SIM_SEED     := --seed
+SIM_TOP      := --top
+SIM_RANDINIT := --two-state=random:$(or $(SEED),1) --two-state-module
+
+SYN_CMD      := gatesyn
+ELAB_CMD     := gatesyn lint --rules chip --no-latches
+EQ_CMD       := eqcheck
+PNR_EXE      := /usr/local/bin/laypnr
