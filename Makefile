@@ -1,0 +1,41 @@
+# Ilchester-ECC build and test entry points.
+
+include tools/tools.mk
+
+TOP      ?= ilc_top
+RTL_F    := rtl/ilc.f
+BUILD    ?= build
+FILTER   ?=
+JOBS     ?= $(shell nproc)
+
+export SIM_CMD SIM_SEED SIM_TOP
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
+
+lint-slang:
+	slang --quiet -Weverything -Wno-unused-but-set-net -f $(RTL_F) --top $(TOP)
+
+elab:
+	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
+
+test:
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress $(if $(FILTER),--filter '$(FILTER)')
+
+test-unit:
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^unit\.$(FILTER)'
+
+test-top:
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^top\.$(FILTER)'
+
+mutants:
+	python3 dv/mutants/run.py --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,802 @@
+Ilchester-ECC interface specification
+=====================================
+
+Ilchester-ECC reads sectors from four NAND channels, checks and corrects
+them, and writes them to host memory. Firmware places read-job descriptors
+in memory rings, rings a doorbell, and later finds one completion entry per
+job. This document gives everything that is visible at the ports and
+registers. Where it and any other document disagree, this one decides.
+
+Every port runs on ``i_clk`` at 600 MHz. ``i_rst_n`` is a synchronous
+active-low reset of the whole block.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_csr_awvalid`` ``o_csr_awready`` ``i_csr_awaddr``
+     - AXI4-Lite
+     - 1, 1, 16
+     - register write address (``i_csr_awprot`` is ignored)
+   * - ``i_csr_wvalid`` ``o_csr_wready`` ``i_csr_wdata`` ``i_csr_wstrb``
+     - AXI4-Lite
+     - 1, 1, 32, 4
+     - register write data
+   * - ``o_csr_bvalid`` ``i_csr_bready`` ``o_csr_bresp``
+     - AXI4-Lite
+     - 1, 1, 2
+     - write response, always OKAY
+   * - ``i_csr_arvalid`` ``o_csr_arready`` ``i_csr_araddr``
+     - AXI4-Lite
+     - 1, 1, 16
+     - register read address
+   * - ``o_csr_rvalid`` ``i_csr_rready`` ``o_csr_rdata`` ``o_csr_rresp``
+     - AXI4-Lite
+     - 1, 1, 32, 2
+     - read data, always OKAY
+   * - ``o_m_aw*``, ``o_m_w*``, ``i_m_b*``
+     - AXI4
+     - see below
+     - write channels of the memory master
+   * - ``o_m_ar*``, ``i_m_r*``
+     - AXI4
+     - see below
+     - read channels of the memory master
+   * - ``o_phy_step_valid[c]`` ``i_phy_step_ready[c]`` ``o_phy_step_op[c]`` ``o_phy_step_ce[c]`` ``o_phy_step_arg[c]``
+     - PHY
+     - 1, 1, 3, 3, 16 per channel
+     - step port of channel c
+   * - ``i_phy_rb_n[c]``
+     - PHY
+     - 8 per channel
+     - ready/busy of the eight dies, high when ready
+   * - ``i_phy_rd_valid[c]`` ``i_phy_rd_nbytes[c]`` ``i_phy_rd_data[c]``
+     - PHY
+     - 1, 3, 32 per channel
+     - read data of channel c
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+The PHY ports are packed arrays indexed by channel (``[3:0]``).
+
+AXI4 master
+~~~~~~~~~~~
+
+The master has a 32-bit address and 128-bit data. Every transfer uses ID 0,
+``INCR`` bursts, size 16 bytes (``AxSIZE`` = 4), and at most 16 beats. No
+burst crosses a 4 KiB boundary. ``AxCACHE``, ``AxPROT``, ``AxLOCK`` and
+``AxQOS`` are driven to zero and are not listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+   * - AW
+     - ``o_m_awvalid`` ``i_m_awready`` ``o_m_awid[3:0]`` ``o_m_awaddr[31:0]`` ``o_m_awlen[7:0]`` ``o_m_awsize[2:0]`` ``o_m_awburst[1:0]``
+   * - W
+     - ``o_m_wvalid`` ``i_m_wready`` ``o_m_wdata[127:0]`` ``o_m_wstrb[15:0]`` ``o_m_wlast``
+   * - B
+     - ``i_m_bvalid`` ``o_m_bready`` ``i_m_bid[3:0]`` ``i_m_bresp[1:0]``
+   * - AR
+     - ``o_m_arvalid`` ``i_m_arready`` ``o_m_arid[3:0]`` ``o_m_araddr[31:0]`` ``o_m_arlen[7:0]`` ``o_m_arsize[2:0]`` ``o_m_arburst[1:0]``
+   * - R
+     - ``i_m_rvalid`` ``o_m_rready`` ``i_m_rid[3:0]`` ``i_m_rdata[127:0]`` ``i_m_rresp[1:0]`` ``i_m_rlast``
+
+Reads are descriptor and segment-list fetches. Writes are host data,
+metadata and completion entries. A write burst never starts its W beats
+before its AW has been issued, and W beats follow AW order. At most 16 write
+bursts are outstanding. A response of SLVERR or DECERR is an error.
+Byte lanes are little-endian: byte ``k`` of a beat is ``wdata[8k+7:8k]``, at
+address ``(awaddr & ~15) + k``.
+
+Reset
+~~~~~
+
+While ``i_rst_n`` is low and in the cycle it is sampled low, every output
+valid (``o_csr_bvalid``, ``o_csr_rvalid``, ``o_m_awvalid``, ``o_m_wvalid``,
+``o_m_arvalid``, ``o_phy_step_valid``) is low and every ready
+(``o_csr_awready``, ``o_csr_wready``, ``o_csr_arready``, ``o_m_bready``,
+``o_m_rready``) is low, and ``o_irq`` is low. A register access presented in
+the first cycle after reset is accepted and served normally.
+
+A reset drops every job in flight without a completion. Every register
+returns to its reset value, so queues are disabled and rings are empty. The
+AXI fabric, the memory and the PHYs must be reset with the block, because
+responses to requests issued before the reset are not expected.
+
+A channel reset (``CHAN_RESET``) holds one channel's sequencer, syndrome
+unit and buffer fill port in reset. Its step port issues nothing and its read
+data is ignored. Every job with a sector not yet finished on that channel
+completes with ``CHANNEL_RESET``. Sectors of such a job that were already
+written stay written. When the bit is cleared, the sequencer runs the die
+reset program on every die of the channel, waits for ready, and then takes
+jobs again.
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte aligned addresses in a 64 KiB space.
+Writes honour ``WSTRB``. Reads of undefined addresses return zero, writes to
+them are ignored, and both answer OKAY. A write and a read presented in the
+same cycle are both served, and their order is free. A hardware event that
+sets a W1C bit in the same cycle as software clears it leaves the bit set.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x494C4301
+     - block identifier and version
+   * - 0x0004
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [7:0] completion posted on queue q, [15:8] error on queue q
+   * - 0x0008
+     - ``IRQ_MASK``
+     - RW
+     - 0
+     - [15:0] enables for the bits of ``IRQ_STATUS``
+   * - 0x000C
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - [7:0] queue halted by a descriptor fetch error, [15:8] queue halted by a completion write error, [16] a mailbox cap write was ignored
+   * - 0x0010
+     - ``DIE_TIMEOUT``
+     - RW
+     - 0x000F_FFFF
+     - [31:0] cycles a die may stay busy in one wait
+   * - 0x0014
+     - ``DIE_RCV_CAP``
+     - RW
+     - 8
+     - [4:0] slots in recovery per die before its data-out stops (0 means no limit)
+   * - 0x0018
+     - ``CHASE_SHARE``
+     - RW
+     - 4
+     - [4:0] background share of the Chien engines in sixteenths, 0 turns Chase off, values over 16 act as 16
+   * - 0x001C
+     - ``MBX_TIMEOUT``
+     - RW
+     - 0x0010_0000
+     - [31:0] cycles a mailbox slot waits for firmware
+   * - 0x0020
+     - ``CHAN_RESET``
+     - RW
+     - 0
+     - [3:0] hold channel c in reset while set
+   * - 0x0024
+     - ``UCODE_ENTRY``
+     - RW
+     - 0
+     - [6:0] array read, [14:8] data-out, [22:16] set offset, [30:24] die reset
+   * - 0x0028
+     - ``CHAN_STATUS``
+     - RO
+     - 0
+     - [3:0] channel c has a die running a program, [11:8] channel c is running its die reset pass
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue q (0 to 7) has a block at 0x0100 + 0x40 q.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``SQ_BASE``
+     - RW
+     - 0
+     - [31:5] submission ring base, 32-byte aligned, [4:0] read as zero
+   * - 0x04
+     - ``SQ_SIZE``
+     - RW
+     - 2
+     - [10:0] entries, 2 to 1,024
+   * - 0x08
+     - ``SQ_TAIL``
+     - RW
+     - 0
+     - [9:0] doorbell, index of the next free entry
+   * - 0x0C
+     - ``SQ_HEAD``
+     - RO
+     - 0
+     - [9:0] index of the next descriptor to fetch
+   * - 0x10
+     - ``CQ_BASE``
+     - RW
+     - 0
+     - [31:5] completion ring base, 32-byte aligned
+   * - 0x14
+     - ``CQ_SIZE``
+     - RW
+     - 2
+     - [10:0] entries, 2 to 1,024
+   * - 0x18
+     - ``CQ_HEAD``
+     - RW
+     - 0
+     - [9:0] doorbell, index of the next entry software will read
+   * - 0x1C
+     - ``CQ_TAIL``
+     - RO
+     - 0
+     - [9:0] index after the last completion whose write has its response
+   * - 0x20
+     - ``Q_CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [1] ``ABORT`` (write 1 to abort, reads 0)
+   * - 0x24
+     - ``Q_STATE``
+     - RO
+     - 0
+     - [1:0] 0 ``DISABLED``, 1 ``ACTIVE``, 2 ``ABORTING``, 3 ``HALTED``
+   * - 0x28
+     - ``WEIGHT``
+     - RW
+     - 1
+     - [7:0] WDRR weight, for job admission and decoder grants (0 acts as 1)
+   * - 0x2C
+     - ``OUT_LIMIT``
+     - RW
+     - 8
+     - [6:0] jobs of this queue in the job table at once (0 stops admission)
+   * - 0x30
+     - ``SHARED_CAP``
+     - RW
+     - 12
+     - [5:0] shared buffer slots this queue may hold
+   * - 0x34
+     - ``SOFT_CAP``
+     - RW
+     - 1
+     - [2:0] shared soft slots this queue may hold
+   * - 0x38
+     - ``MBX_CAP``
+     - RW
+     - 0
+     - [2:0] mailbox slots this queue may hold
+
+``SQ_BASE``, ``SQ_SIZE``, ``CQ_BASE`` and ``CQ_SIZE`` can be written only
+while the queue is ``DISABLED``. Other writes to them are ignored. A size
+below 2 acts as 2 and a size above 1,024 acts as 1,024. Setting ``ENABLE``
+from 0 to 1 clears ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD``, ``CQ_TAIL`` and
+the internal completion issue index, sets the phase to 1, and moves the
+queue to ``ACTIVE``. A doorbell value at or above the ring size is ignored.
+Clearing ``ENABLE`` stops the fetch of new descriptors. Jobs already fetched
+run to completion, and the queue is ``DISABLED`` once none is left.
+
+Writing ``ABORT`` in ``ACTIVE`` or ``HALTED`` moves the queue to
+``ABORTING``. Fetch and admission stop. Jobs that have not started on a die
+complete at once with ``ABORTED``. Sectors of the queue that are in the
+buffer are discarded without a host write. Writes already issued drain. Every
+open job of the queue completes ``ABORTED``. When none is left the queue is
+``DISABLED`` and ``ENABLE`` reads 0. An abort touches no other queue.
+
+A queue is ``HALTED`` after a descriptor fetch error or a completion write
+error. It fetches nothing more, its jobs in flight complete, and
+``IRQ_STATUS`` bit 8 + q is set. Clearing ``ENABLE`` moves it to
+``DISABLED`` once its jobs are done.
+
+The sum of the ``MBX_CAP`` fields must stay at most four. A write that would
+take it past four is ignored and sets ``ERR_STATUS`` bit 16.
+
+Mode table
+~~~~~~~~~~
+
+Each queue has one mode word per page type (0 to 3), at 0x0400 + 0x10 q +
+4 p. A job copies the mode word of its queue and page type when it is
+admitted, so a later write affects only later jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - ``SECT_1K``
+     - 0 for 512-byte sectors, 1 for 1,024-byte sectors
+   * - [3:1]
+     - ``TSEL``
+     - t = 8, 16, 24, 40, 60, 72 for 0 to 5; 6 and 7 act as 5
+   * - [5:4]
+     - ``KIND``
+     - 0 normal read, 1 scrub (detect only), 2 metadata only, 3 acts as 0
+   * - [6]
+     - ``SOFT5``
+     - 0 for three soft reads, 1 for five
+   * - [9:7]
+     - ``CHASE_L``
+     - least reliable bits for Chase, 0 to 6; 7 acts as 6
+   * - [13:10]
+     - ``RETRIES``
+     - retry-table rows to try, 0 to 15
+   * - [17:14]
+     - ``SOFT_BASE``
+     - first retry-table row of the soft reads
+   * - [18]
+     - ``MBX_EN``
+     - hand sectors that soft decoding fails to the mailbox
+
+Every mode word resets to 0, which is 512-byte sectors at t = 8, normal
+reads, no retry and no soft reads.
+
+Retry table
+~~~~~~~~~~~
+
+Page type p has 16 rows at 0x0600 + 0x40 p + 4 r. A row holds four offset
+bytes, ``OFS0`` in [7:0] to ``OFS3`` in [31:24], which the set-offset
+program sends to the die. Row 0 is the default read level and is used for
+every normal read. All rows reset to 0.
+
+Microcode store
+~~~~~~~~~~~~~~~
+
+128 words at 0x0800 + 4 i. They reset to zero, which is ``END``. Reads
+return what was written. A write while a channel is running a program takes
+effect at once, so firmware writes programs only while every queue is
+disabled and ``CHAN_STATUS`` is zero.
+
+Sector layout on flash
+----------------------
+
+A page holds up to 32 sectors. A sector is stored as data, BCH parity, and
+metadata, with no gap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bytes
+     - Notes
+   * - data
+     - S = 512 or 1,024
+     - scrambled before encoding
+   * - parity
+     - P = 14t/8 (14, 28, 42, 70, 105, 126)
+     - stored inverted
+   * - metadata word 0
+     - 8
+     - little-endian 64-bit word
+   * - check 0
+     - 1
+     - SEC-DED check byte of word 0, stored inverted
+   * - metadata word 1
+     - 8
+     - little-endian 64-bit word
+   * - check 1
+     - 1
+     - SEC-DED check byte of word 1, stored inverted
+
+A sector takes L = S + P + 18 bytes, and sector k of a page starts at column
+k L. A page holds 32 sectors of 512 bytes or 16 of 1,024 bytes. The parity and
+check bytes are inverted on flash so that a page that reads as all zeros is
+not a valid codeword. The block inverts them back as they arrive, before any
+syndrome, buffer or soft use. Every statement below about parity and check
+bits is about the uninverted values.
+
+BCH code
+~~~~~~~~
+
+The field is GF(2^14) with p(x) = x^14 + x^10 + x^6 + x + 1 (0x4443), and
+alpha is a root of p(x). The generator g(x) for t is the least common
+multiple of the minimal polynomials of alpha, alpha^3, ..., alpha^(2t-1). Its
+degree is 14 t for every t except 72, where it is 1,001, because alpha^129
+lies in GF(2^7) and its minimal polynomial has degree 7.
+
+The parity field always has 14 t bits. With d(x) the data polynomial, the
+codeword is c(x) = x^(14t) d(x) + (x^(14t) d(x) mod g(x)), of length
+n = 8 S + 14 t. At t = 72 the top 7 bits of the parity field are therefore
+zero.
+
+Bit i of the codeword is the coefficient of x^i. Bytes are taken in flash
+order and each byte from bit 7 down to bit 0, so bit 7 of data byte 0 is
+x^(n-1) and bit 0 of the last parity byte is x^0.
+
+The syndromes are S_j = c(alpha^j) for odd j from 1 to 143. S_j is an element
+of GF(2^14) written in the polynomial basis, bit k the coefficient of
+alpha^k. A sector is clean when S_1, S_3, ..., S_(2t-1) are all zero.
+
+Decoding finds the error locator with Berlekamp-Massey from the 2t
+syndromes (even ones by squaring) and its roots by a Chien search over the n
+positions. An error at codeword bit i shows as the root alpha^(-i). The
+decode fails, and nothing is changed, when the locator degree exceeds t or
+when the number of roots found within the n positions differs from the
+degree. A successful decode flips the bits found and is accepted only when
+every syndrome of the corrected word is zero. Errors in the top 7 parity bits
+at t = 72 are positions of the code like any other.
+
+Metadata SEC-DED
+~~~~~~~~~~~~~~~~
+
+Each metadata word d[63:0] has a check byte c[7:0]. Number the data bits by
+the 7-bit codes that are not powers of two, in increasing order: d[0] has
+code 3, d[1] code 5, d[2] code 6, d[3] code 7, d[4] code 9, and so on, up to
+d[63] with code 71. Check bit c[i] for i from 0 to 6 is the XOR of every data
+bit whose code has bit i set. c[7] is the XOR of all 64 data bits and
+c[6:0].
+
+On a read, s is c[6:0] recomputed XOR c[6:0] read, and e is the XOR of all 72
+bits read. s = 0 and e = 0 is clean. e = 1 is a single error: at the data bit
+whose code is s, or in the check bits when s is zero or a power of two; a data
+bit is corrected. s not zero and e = 0 is a double error: the word is passed on
+unchanged and the sector's bit in the completion's ``META_DBL`` bitmap is set.
+Metadata never fails a sector and BCH never touches it.
+
+Scrambler
+~~~~~~~~~
+
+Data bytes are scrambled with a 32-bit Galois LFSR of x^32 + x^22 + x^2 + x +
+1. One step is ``out = s[31]; s = (s << 1) ^ (out ? 0x0040_0007 : 0)``. The
+seed of sector k of row r (a 24-bit row, k the sector index within the page)
+is ``{r[23:0], 3'b000, k[4:0]} ^ 0x9E37_79B9``, and a seed of zero is
+replaced by 1. Step j of the sequence, from j = 0, gives the bit that is XORed
+into data bit j, where bit j is bit 7 - (j mod 8) of data byte j/8. Parity and
+metadata are not scrambled. The block writes the descrambled data to the host.
+
+Descriptors
+-----------
+
+Each queue has a submission ring of 32-byte descriptors at ``SQ_BASE`` + 32 i
+and a completion ring of 32-byte entries at ``CQ_BASE`` + 32 i. The rings are
+empty when head equals tail. Software writes descriptors, then the new tail
+to ``SQ_TAIL``. A submission ring holds at most ``SQ_SIZE`` - 1 descriptors.
+
+Descriptors are fetched in ring order, one at a time per queue, and admitted
+in that order. Queues are fetched round-robin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Dword
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - ``TAG``, returned in the completion
+   * - 0
+     - [17:16]
+     - ``CHANNEL``
+   * - 0
+     - [20:18]
+     - ``DIE`` within the channel
+   * - 0
+     - [22:21]
+     - ``PTYPE``, page type, which selects the mode word and the retry rows
+   * - 1
+     - [23:0]
+     - ``ROW``, the page address
+   * - 2
+     - [4:0]
+     - ``FIRST``, first sector in the page
+   * - 2
+     - [13:8]
+     - ``COUNT``, sectors, 1 to 32
+   * - 2
+     - [20:16]
+     - ``SEGS``, host segments, 1 to 16
+   * - 2
+     - [24]
+     - ``META_EN``, write each sector's metadata to ``META_ADDR``
+   * - 3
+     - [31:0]
+     - ``SEG_ADDR``, segment list address, 8-byte aligned
+   * - 4
+     - [31:0]
+     - ``META_ADDR``, 16-byte aligned
+   * - 5 to 7
+     - 
+     - reserved, ignored
+
+A segment list holds ``SEGS`` entries of 8 bytes: the host address in dword
+0 and the length in bytes in dword 1 [23:0]. The job's data is COUNT x S
+bytes, with sector ``FIRST`` + i at job offset i S, laid into the segments in
+list order. Bytes of the segments past the job's data are not written.
+
+A descriptor fails its checks and completes with ``DESC_ERROR``, without any
+NAND operation, when:
+
+* ``COUNT`` is 0 or above 32, or ``FIRST`` + ``COUNT`` exceeds the sectors of
+  a page for the mode;
+* ``SEGS`` is 0 or above 16, or ``SEG_ADDR`` is not 8-byte aligned;
+* ``META_EN`` is set and ``META_ADDR`` is not 16-byte aligned;
+* a segment has length 0, or the segment lengths add up to less than
+  ``COUNT`` x S.
+
+The last rule is checked when the segment list has arrived.
+
+When ``META_EN`` is set, the two corrected metadata words of sector ``FIRST``
++ i are written as 16 bytes (word 0 in the low 8 bytes) at ``META_ADDR`` +
+16 i.
+
+Completions
+-----------
+
+A job gets exactly one completion entry, written after every data and
+metadata write of the job has its response. Entries are written to
+``CQ_BASE`` + 32 i for consecutive i, wrapping at ``CQ_SIZE``. An entry is
+written only while the ring has room, that is while the next index is not
+``CQ_HEAD``, and a full ring holds back only that queue. ``CQ_TAIL`` moves
+past an entry, and ``IRQ_STATUS`` bit q is set, when its write response
+arrives. Entries of one queue are written in the order their jobs finish,
+which need not be ring order of their descriptors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Dword
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - ``TAG``
+   * - 0
+     - [19:16]
+     - ``STATUS``
+   * - 0
+     - [20]
+     - ``PHASE``, 1 on the first pass through the ring, inverted on each wrap
+   * - 1
+     - [9:0]
+     - ``SQ_INDEX``, ring index of the descriptor
+   * - 1
+     - [29:24]
+     - ``COUNT`` from the descriptor
+   * - 2
+     - [31:0]
+     - ``FAIL``, bit i set when sector ``FIRST`` + i was not delivered
+   * - 3
+     - [31:0]
+     - ``META_DBL``, bit i set for a double metadata error in sector ``FIRST`` + i
+   * - 4
+     - [15:0]
+     - ``BITS``, bit errors corrected or, for scrub, found, over the job
+   * - 4
+     - [23:16]
+     - ``MAX_BITS``, the largest count in one sector
+   * - 5
+     - [31:0]
+     - ``RECOVERED``, bit i set when sector ``FIRST`` + i needed more than hard decode
+   * - 6, 7
+     - 
+     - zero
+
+Unused fields are zero. A ``FETCH_ERROR`` entry has ``TAG`` 0 and the
+``SQ_INDEX`` of the descriptor that could not be read.
+
+Status codes
+~~~~~~~~~~~~
+
+The job's status is the highest-precedence status of any of its events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - ``OK``
+     - every sector delivered
+   * - 1
+     - ``UNCORRECTABLE``
+     - a sector could not be corrected
+   * - 2
+     - ``MBX_TIMEOUT``
+     - a sector's mailbox slot timed out
+   * - 3
+     - ``NAND_TIMEOUT``
+     - the die stayed busy past ``DIE_TIMEOUT``
+   * - 4
+     - ``AXI_ERROR``
+     - a write of the job had an error response, or its segment list read did
+   * - 5
+     - ``CHANNEL_RESET``
+     - the job was on a channel that was reset
+   * - 6
+     - ``ABORTED``
+     - the queue was aborted
+   * - 7
+     - ``FETCH_ERROR``
+     - the descriptor read had an error response
+   * - 8
+     - ``DESC_ERROR``
+     - the descriptor failed its checks
+
+Precedence is by code: a higher code wins. A sector with a write error is
+marked in ``FAIL``. The other sectors of an ``AXI_ERROR`` job are still read
+and written. A segment list read error completes the job with ``AXI_ERROR``
+and ``FAIL`` all ones for its sectors, without a NAND operation.
+
+A descriptor read error writes a ``FETCH_ERROR`` completion and halts the
+queue. A completion write error halts the queue, sets ``ERR_STATUS`` bit 8 +
+q and ``IRQ_STATUS`` bit 8 + q, and does not move ``CQ_TAIL``.
+
+Interrupt
+~~~~~~~~~
+
+``o_irq`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_MASK`` is set.
+
+Read modes
+----------
+
+A normal read delivers each sector that is clean or corrected. A sector
+that cannot be corrected is not written, and its ``FAIL`` bit is set. A scrub
+read decodes each sector without correcting and writes nothing to the host
+(not even metadata). It counts bit errors into ``BITS`` and ``MAX_BITS``. Its
+sectors that cannot be decoded are marked in ``FAIL`` and the job is
+``UNCORRECTABLE``. A metadata-only read fetches only the 18 metadata bytes of
+each sector, writes the corrected words to ``META_ADDR``, and runs no BCH.
+
+PHY port
+--------
+
+Each channel has a step port and a read-data port. The block sends steps; the
+PHY executes them in order on the channel bus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``op``
+     - Step
+     - ``arg``
+   * - 0
+     - ``CMD``, a command cycle to die ``ce``
+     - [7:0] command byte
+   * - 1
+     - ``ADDR``, an address cycle
+     - [7:0] address byte
+   * - 2
+     - ``DIN``, a data-in byte
+     - [7:0] byte
+   * - 3
+     - ``WAIT``, the bus idles
+     - [15:0] cycles
+   * - 4
+     - ``DOUT``, read data out of die ``ce``
+     - [15:0] bytes, 1 to 1,168
+
+A step is taken in a cycle with valid and ready both high. ``i_phy_step_ready``
+is high only while the PHY has finished every earlier step, so a step that
+follows a taken step waits until that one is done on the bus. The bytes of a
+``DOUT`` step arrive on the read-data port in order, as beats of 1 to 4 bytes
+with ``i_phy_rd_valid`` high, byte 0 of a beat in ``i_phy_rd_data[7:0]``.
+There is no backpressure. The beats of one ``DOUT`` step end before the next
+step is started.
+
+A die drops its ``i_phy_rb_n`` bit in the cycle in which the PHY finishes
+the command step that starts an array operation, and raises it when the
+operation is over. A die ignores a command while it is busy, except the
+reset command.
+
+The testbench PHY takes 4 cycles for each ``CMD``, ``ADDR`` and ``DIN`` step,
+``arg`` cycles for ``WAIT`` and one cycle per beat for ``DOUT``, at 8 bytes in
+3 cycles on average (1,600 MT/s x8).
+
+Microcode
+---------
+
+The sequencer of each channel runs firmware programs from the microcode
+store. There are four programs, at the addresses in ``UCODE_ENTRY``. Each
+instruction is 32 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31:28]
+     - ``OP``: 0 ``END``, 1 ``CMD``, 2 ``ADDR``, 3 ``DIN``, 4 ``WAIT``, 5 ``WAIT_RDY``, 6 ``DOUT``
+   * - [27:24]
+     - ``SRC`` for ``CMD``, ``ADDR`` and ``DIN``: 0 immediate, 1 column low byte, 2 column high byte, 3 to 5 row bytes 0 to 2, 6 to 9 ``OFS0`` to ``OFS3`` of the current retry row
+   * - [15:0]
+     - ``IMM``: the byte in [7:0], or the cycles of ``WAIT``
+
+``CMD``, ``ADDR``, ``DIN`` and ``WAIT`` each send one step. ``WAIT_RDY``
+releases the channel bus until the die is ready, so other dies' programs run
+meanwhile. ``DOUT`` sends one ``DOUT`` step of L bytes per sector, for the
+job's sectors from the current one, back to back, each only once a buffer
+slot has been reserved for it. ``END`` ends the program. An opcode above 6
+acts as ``END``.
+
+The column is the byte address of the first sector to read, k L. The
+programs are:
+
+* array read: load the page into the die's page register, from the first
+  sector still to read. Run before a job's first data-out and after a retry
+  row change.
+* data-out: position the column and stream the job's sectors.
+* set offset: send the current retry row's offset bytes.
+* die reset: after a channel reset, after a die timeout, and once for every
+  die after ``i_rst_n``.
+
+A die that stays busy for ``DIE_TIMEOUT`` cycles in one ``WAIT_RDY`` ends its
+job with ``NAND_TIMEOUT`` for the sectors not yet read. The die reset program
+then runs on that die, and the die takes no other job until it is ready. If it
+stays busy through the reset as well, its next jobs fail in turn with
+``NAND_TIMEOUT`` without a read.
+
+A typical program set, used by the tests, with ONFI opcodes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Instructions
+   * - array read
+     - CMD 00h, ADDR col low, ADDR col high, ADDR row 0, ADDR row 1, ADDR row 2, CMD 30h, WAIT_RDY, END
+   * - data-out
+     - CMD 05h, ADDR col low, ADDR col high, CMD E0h, WAIT 16, DOUT, END
+   * - set offset
+     - CMD EFh, ADDR 89h, DIN OFS0, DIN OFS1, DIN OFS2, DIN OFS3, WAIT_RDY, END
+   * - die reset
+     - CMD FFh, WAIT_RDY, END
+
+Ordering and shared resources
+-----------------------------
+
+These are the cases where requests meet on one address or resource.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``SQ_TAIL`` write in the cycle a descriptor fetch reads the tail
+     - the order is free; the fetch sees the old or the new tail, and a new descriptor is fetched at the latest after the write
+   * - ``CQ_HEAD`` write in the cycle a completion is checked for room
+     - the order is free; the completion may wait one more cycle
+   * - W1C write and a hardware set of the same ``IRQ_STATUS`` bit
+     - the bit stays set
+   * - several channels ask for a buffer slot in one cycle
+     - every request is answered in one allocation cycle, the lowest channel first among shared slots; reserved slots are never taken by another channel
+   * - channel fill, correction, recompute and writer access to one buffer bank
+     - fills first, then correction, recompute and writer, round-robin within a class; the PHY is never held back
+   * - completions of several queues ready in one cycle
+     - served round-robin over queues
+   * - descriptor fetches of several queues
+     - round-robin over queues with work, one descriptor at a time
+   * - two sectors of a job finishing in one cycle
+     - both are counted; the completion follows the later one
+   * - abort and a completion of the same queue in one cycle
+     - the completion keeps its status if its last write already had its response; otherwise it completes ``ABORTED``
+   * - admission of several queues
+     - weighted deficit round-robin with cost equal to the sector count

@@ -1,0 +1,174 @@
+Ilchester-ECC microarchitecture
+===============================
+
+A sector moves through the block as a buffer slot number. The sequencer
+reserves a slot before any byte of the sector arrives. The slot's context
+(job, queue, channel, die, row, sector, mode and read kind) is written into
+the buffer's slot table at allocation and stays valid until the slot is
+freed, so every unit that holds a slot number can look up everything it
+needs. Sector data is held only in the slot banks.
+
+Types and sizes live in ``ilc_pkg``. The port lists below are fixed by
+``ilc_top``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Copies
+     - Job
+   * - ``ilc_csr``
+     - 1
+     - AXI4-Lite slave, registers, microcode shadow, interrupt
+   * - ``ilc_jobq``
+     - 1
+     - descriptor and segment-list fetch, checks, job table, admission, per-die dispatch, completions
+   * - ``ilc_seq``
+     - 4
+     - microcode engine, die interleave, slot reservation, stream tagging
+   * - ``ilc_synd``
+     - 4
+     - 32-bit syndromes, zero test, metadata SEC-DED, pass decision
+   * - ``ilc_buf``
+     - 1
+     - slot banks, allocator, slot table, syndrome and metadata stores
+   * - ``ilc_rcv``
+     - 1
+     - per-slot recovery state, discard flags, waiting lists
+   * - ``ilc_pool``
+     - 1
+     - decoder arbitration, with two ``ilc_bm`` and two ``ilc_chien`` inside
+   * - ``ilc_wr``
+     - 1
+     - AXI write master: host data, metadata and completions
+
+Shared helpers: ``ilc_fifo`` (flop FIFO), ``ilc_ram_1p`` and
+``ilc_ram_1r1w`` (RAM wrappers with behavioural models), ``ilc_synd_core``
+(odd syndromes of a W-bit-parallel stream) and ``ilc_wdrr`` (weighted deficit
+round-robin).
+
+Unit interfaces
+---------------
+
+Every valid/ready pair transfers in a cycle where both are high, and valid
+with its payload holds until then. A pulse is one cycle with no ready.
+
+Dispatch (``ilc_jobq`` to ``ilc_seq``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_die_idle[c][d]`` is high while die d of channel c holds no job, parked or
+active, and runs no reset program. ``ilc_jobq`` raises ``o_disp_valid[c]``
+only for a job whose die is idle. ``o_disp_ready`` is the idle bit of that
+die. A die takes one job at a time.
+
+Every dispatched job is answered by exactly one ``jobend`` event when its die
+lets it go. ``unread`` marks, by index relative to the job's first sector,
+the sectors that were never streamed into a slot, and ``status`` is their
+status (``ST_OK`` when ``unread`` is zero, else ``ST_NAND_TIMEOUT``,
+``ST_ABORTED`` or ``ST_CHANNEL_RESET``). A sector that was streamed into a slot
+always ends through ``ilc_rcv`` or ``ilc_wr``.
+
+Sector ends (``ilc_wr`` and ``ilc_rcv`` to ``ilc_jobq``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every sector streamed into a slot produces exactly one ``sect_end_t``:
+from ``ilc_wr`` when all its writes have responses (``ST_OK`` or
+``ST_AXI_ERROR``) or when it drops a discarded slot, or from ``ilc_rcv`` when
+the sector ends without a host write (uncorrectable, scrub, discarded in
+recovery). ``ilc_jobq`` keeps a live count per job, set to ``COUNT`` at
+admission, lowered by one per sector end and by the population of
+``unread`` at the job end. The completion is requested once the count is zero
+and the job end has arrived. Job-level causes (abort, channel reset, a
+segment-list read error) are applied by ``ilc_jobq``, and the status of the
+completion is the highest code seen.
+
+Slot allocation (``ilc_seq`` to ``ilc_buf``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_alloc_req`` holds with the sector's context until ``i_alloc_ack``.
+In the ack cycle ``i_alloc_ok`` says whether a slot was given and
+``i_alloc_slot`` names it. A refusal parks the job at that sector. The
+allocator takes a free reserved slot of the channel first, then a shared slot
+while the queue holds fewer shared slots than its ``SHARED_CAP``. It refuses
+when the die's slots marked in recovery reach ``DIE_RCV_CAP`` (non-zero).
+
+Slots are freed by pulses on ``i_free_valid[k]``: port 0 is the writer, 1 is
+``ilc_rcv``, 2 to 5 the sequencers of channels 0 to 3 (a slot still filling at
+a channel reset). Only the slot's owner frees it, and no slot is freed twice.
+``ilc_rcv`` sees the writer's frees.
+
+Stream (``ilc_seq`` to ``ilc_synd`` and ``ilc_buf``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One ``stream_t`` beat per PHY beat, one cycle after it, with no
+backpressure. ``sof`` and ``eof`` mark the first and last beat of a sector.
+``offset`` is the byte offset within the sector's L bytes of ``data[7:0]``.
+``meta_mask`` bit k marks byte k as a metadata byte. Parity and check bytes are
+already inverted back. ``slot`` is valid on every beat and ``o_strm_ctx`` holds
+the sector's context from ``sof`` to ``eof``.
+
+Syndrome unit results
+~~~~~~~~~~~~~~~~~~~~~
+
+At the end of a sector ``ilc_synd`` writes the metadata words (corrected, with
+the double-error flag) through ``o_meta``, and for non-zero syndromes the
+snapshot (S1, S3, ..., S143 at 14 bits each, S(2i+1) in bits [14i+13:14i],
+syndromes above the mode's t zero) through ``o_snap``. Only after both are
+accepted does it pulse ``o_res`` with ``zero``, and for a clean sector of a
+normal read (read kind ``RK_NORMAL`` or ``RK_RETRY`` or ``RK_CENTRE``) it
+pulses ``o_pass`` in the same cycle. The ``o_pass`` pulse is the pass
+decision. ``ilc_wr`` keeps a 64-entry pass FIFO per channel, which cannot
+overflow because a channel holds at most 60 slots.
+
+Buffer ports
+~~~~~~~~~~~~
+
+Word port p (0 writer, 1 and 2 the correction stages of Chien engines 0 and 1,
+3 and 4 their recompute readers) takes ``word_req_t`` with valid/ready. A read
+returns its word with ``o_wp_rvalid[p]`` exactly two cycles after the request
+is taken. A write returns nothing. The syndrome store read port works the
+same way. The metadata read port always takes its request, and answers two
+cycles later.
+
+Slot layout: codeword byte k (data then parity) is byte k mod 16 of word
+k / 16, little-endian lanes. Metadata is not in the slot.
+
+Decode (``ilc_rcv`` and ``ilc_pool``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_dec_req[q]`` is high while queue q's decode list has an entry, and
+``o_dec_slot[q]`` names its head. ``ilc_pool`` pulses ``i_dec_grant`` with a
+queue, and ``ilc_rcv`` pops that head in the same cycle. Every granted slot
+comes back once as a ``dec_res_t`` on a valid/ready port, also for a
+discarded slot, which ``ilc_rcv`` then frees. A normal read is corrected in
+place, and ``ok`` means every recomputed syndrome is zero. A scrub read is
+searched only, and ``bits`` is the root count.
+
+Writer
+~~~~~~
+
+``ilc_wr`` takes slots from the four pass FIFOs and from ``ilc_rcv``'s
+recovered list, round-robin. A slot whose discard flag is set is freed
+without a write. For each sector it asks ``ilc_jobq`` for the sector's start
+segment and the bytes to skip in it (``sect_lk``), then for each segment
+(``seg_lk``). Both answer in the next cycle. It frees the slot and sends the
+sector end when the last write response of the sector has arrived.
+
+Completions
+~~~~~~~~~~~
+
+``ilc_jobq`` hands ``cpl_req_t`` (queue, address and the 32-byte entry) to
+``ilc_wr``, which writes it as one two-beat burst and pulses ``cpl_done``
+with the queue and an error flag on its response.
+
+Abort and channel reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``q_aborting[q]`` is high while queue q is ``ABORTING``. A sequencer ends a
+job of such a queue at its next sector boundary. ``ilc_rcv`` sets the discard
+flag of every slot of an aborting queue or a channel in reset, in the cycle
+it sees the condition, and clears it when the slot is freed. Sector ends of
+discarded slots are counted like any other.

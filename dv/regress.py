@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Run the tests listed in dv/**/tests.txt and report each one.
+
+A tests.txt line is: NAME FILELIST TOP SIMS SEEDS [PLUSARGS...]
+SIMS is p (the team's simulator), v (Verilator) or pv. SEEDS is a comma list.
+Tests named in dv/known_failures.txt are reported but do not fail the run.
+The simulator commands come from the environment (SIM_CMD and friends), which
+the Makefile takes from tools/.
+"""
+import argparse
+import concurrent.futures as cf
+import glob
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+PASS_RE = re.compile(r"^TEST PASSED\b", re.M)
+
+
+def load_tests(pattern):
+    tests = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "tests.txt"), recursive=True)):
+        for line in open(path):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = shlex.split(line)
+            if len(words) < 5:
+                sys.exit(f"{path}: cannot parse '{line}'")
+            name, flist, top, sims, seeds = words[:5]
+            if pattern and not re.search(pattern, name):
+                continue
+            for sim in sims:
+                if sim not in "pv":
+                    sys.exit(f"{path}: unknown simulator letter in '{line}'")
+                for seed in seeds.split(","):
+                    tests.append(dict(name=name, flist=flist, top=top, sim=sim,
+                                      seed=int(seed), args=words[5:]))
+    return tests
+
+
+def known_failures():
+    path = os.path.join(ROOT, "dv", "known_failures.txt")
+    names = set()
+    if os.path.exists(path):
+        for line in open(path):
+            line = line.split("#", 1)[0].strip()
+            if line:
+                names.add(line.split()[0])
+    return names
+
+
+def build_verilator(flist, top, build):
+    out = os.path.join(build, "simv")
+    stamp = os.path.join(build, "built")
+    if os.path.exists(stamp):
+        return out, ""
+    os.makedirs(build, exist_ok=True)
+    cmd = ["verilator", "--binary", "--assert", "--timing", "-j", "4",
+           "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+           "--x-initial", "unique", "-O2", "-CFLAGS", "-O1",
+           "-f", os.path.join(ROOT, flist), "--top-module", top,
+           "-Mdir", build, "-o", "simv"]
+    proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    if proc.returncode != 0:
+        return None, proc.stdout + proc.stderr
+    open(stamp, "w").close()
+    return out, ""
+
+
+def run_one(test, build_root, timeout):
+    name, sim, seed = test["name"], test["sim"], test["seed"]
+    log_dir = os.path.join(build_root, "logs")
+    os.makedirs(log_dir, exist_ok=True)
+    log = os.path.join(log_dir, f"{name}.{sim}.{seed}.log")
+    start = time.time()
+    if sim == "p":
+        cmd = shlex.split(os.environ.get("SIM_CMD", "false"))
+        cmd += ["-f", os.path.join(ROOT, test["flist"]),
+                os.environ.get("SIM_TOP", "--top"), test["top"],
+                os.environ.get("SIM_SEED", "--seed"), str(seed)]
+        cmd += [f"+seed={seed}"] + test["args"]
+        text = ""
+    else:
+        build = os.path.join(build_root, "verilator", test["name"].split(".")[0] + "_" + test["top"])
+        exe, text = build_verilator(test["flist"], test["top"], build)
+        if exe is None:
+            open(log, "w").write(text)
+            return test, False, "build failed", time.time() - start
+        cmd = [exe, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}"] + test["args"]
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        text += proc.stdout + proc.stderr
+        ok = proc.returncode == 0 and PASS_RE.search(text) is not None
+        why = "" if ok else f"exit {proc.returncode}" + ("" if PASS_RE.search(text) else ", no pass line")
+    except subprocess.TimeoutExpired as exc:
+        text += (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        ok, why = False, f"wall-clock time-out after {timeout} s"
+    open(log, "w").write(" ".join(cmd) + "\n" + text)
+    return test, ok, why, time.time() - start
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--filter", default="")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--build", default=os.path.join(ROOT, "build", "regress"))
+    ap.add_argument("--timeout", type=int, default=1200)
+    ap.add_argument("--sims", default="pv")
+    opts = ap.parse_args()
+
+    tests = [t for t in load_tests(opts.filter) if t["sim"] in opts.sims]
+    if not tests:
+        print("no test matched")
+        return 1
+    known = known_failures()
+
+    # One Verilator build per testbench, before the runs that share it.
+    builds = {}
+    for t in tests:
+        if t["sim"] == "v":
+            builds.setdefault((t["name"].split(".")[0] + "_" + t["top"], t["flist"], t["top"]), None)
+    with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 4)) as pool:
+        futs = {pool.submit(build_verilator, fl, top, os.path.join(opts.build, "verilator", key)): key
+                for key, fl, top in builds}
+        for fut in cf.as_completed(futs):
+            exe, text = fut.result()
+            if exe is None:
+                print(f"BUILD FAILED verilator {futs[fut]}\n{text[-3000:]}")
+
+    passed = failed = known_failed = 0
+    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        futs = [pool.submit(run_one, t, opts.build, opts.timeout) for t in tests]
+        for fut in cf.as_completed(futs):
+            test, ok, why, secs = fut.result()
+            label = f"{test['name']} [{'sim' if test['sim'] == 'p' else 'verilator'} seed {test['seed']}]"
+            if ok:
+                passed += 1
+                note = "  (listed as a known failure: remove it from the list)" if test["name"] in known else ""
+                print(f"PASS {label} {secs:.0f}s{note}", flush=True)
+            elif test["name"] in known:
+                known_failed += 1
+                print(f"KNOWN FAILURE {label}: {why}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL {label}: {why}", flush=True)
+
+    # Target lines printed by the tests themselves.
+    for log in sorted(glob.glob(os.path.join(opts.build, "logs", "*.log"))):
+        for line in open(log, errors="replace"):
+            if line.startswith("TARGET "):
+                print(f"{os.path.basename(log)[:-4]}: {line.rstrip()}")
+
+    if known_failed:
+        print(f"{known_failed} known failures, listed in the README's known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,433 @@
+// Sizes, types and interface structs shared by every Ilchester-ECC unit.
+package ilc_pkg;
+
+  // SIZES
+  localparam int NUM_CHAN = 4;
+  localparam int DIES_PER_CHAN = 8;
+  localparam int NUM_DIES = NUM_CHAN * DIES_PER_CHAN;
+  localparam int NUM_QUEUES = 8;
+  localparam int NUM_PTYPES = 4;
+  localparam int RETRY_ROWS = 16;
+  localparam int NUM_JOBS = 64;
+  localparam int MAX_SEGS = 16;
+  localparam int MAX_SECTORS = 32;
+  localparam int UCODE_DEPTH = 128;
+
+  localparam int NUM_SLOTS = 96;
+  localparam int NUM_BANKS = 8;
+  localparam int SLOTS_PER_BANK = 12;
+  localparam int RSV_PER_CHAN = 12;
+  localparam int RSV_PER_BANK = 6;
+  localparam int SHARED_SLOTS = NUM_SLOTS - NUM_CHAN * RSV_PER_CHAN;
+  localparam int SLOT_BYTES = 1152;
+  localparam int SLOT_WORDS = 72;
+  localparam int NUM_SOFT_SLOTS = 8;
+
+  localparam int GF_M = 14;
+  localparam int T_MAX = 72;
+  localparam int NUM_SYND = T_MAX;
+  localparam int SYND_BITS = NUM_SYND * GF_M;
+  localparam logic [GF_M:0] GF_POLY = 15'h4443;
+  localparam int META_BYTES = 18;
+
+  localparam int AXI_AW = 32;
+  localparam int AXI_DW = 128;
+  localparam int AXI_SW = AXI_DW / 8;
+  localparam int AXI_IDW = 4;
+  localparam int CSR_AW = 16;
+  localparam int CSR_DW = 32;
+
+  // WIDTHS
+  localparam int CHAN_W = $clog2(NUM_CHAN);
+  localparam int DIE_W = $clog2(DIES_PER_CHAN);
+  localparam int GDIE_W = $clog2(NUM_DIES);
+  localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int PTYPE_W = $clog2(NUM_PTYPES);
+  localparam int ROWSEL_W = $clog2(RETRY_ROWS);
+  localparam int JOB_W = $clog2(NUM_JOBS);
+  localparam int SEG_W = $clog2(MAX_SEGS);
+  localparam int SECT_W = $clog2(MAX_SECTORS);
+  localparam int COUNT_W = SECT_W + 1;
+  localparam int SLOT_W = $clog2(NUM_SLOTS);
+  localparam int BANK_W = $clog2(NUM_BANKS);
+  localparam int WORD_W = $clog2(SLOT_WORDS);
+  localparam int UADDR_W = $clog2(UCODE_DEPTH);
+  localparam int ROW_W = 24;
+  localparam int RING_W = 10;
+  localparam int RSIZE_W = 11;
+  localparam int SEGLEN_W = 24;
+  localparam int SECLEN_W = 11;
+
+  // STATUS CODES
+  // Higher code wins when a job collects several.
+  typedef enum logic [3:0] {
+    ST_OK            = 4'd0,
+    ST_UNCORRECTABLE = 4'd1,
+    ST_MBX_TIMEOUT   = 4'd2,
+    ST_NAND_TIMEOUT  = 4'd3,
+    ST_AXI_ERROR     = 4'd4,
+    ST_CHANNEL_RESET = 4'd5,
+    ST_ABORTED       = 4'd6,
+    ST_FETCH_ERROR   = 4'd7,
+    ST_DESC_ERROR    = 4'd8
+  } status_e;
+
+  typedef enum logic [1:0] {
+    QS_DISABLED = 2'd0,
+    QS_ACTIVE   = 2'd1,
+    QS_ABORTING = 2'd2,
+    QS_HALTED   = 2'd3
+  } qstate_e;
+
+  // MODES
+  typedef enum logic [2:0] {
+    TSEL_8  = 3'd0,
+    TSEL_16 = 3'd1,
+    TSEL_24 = 3'd2,
+    TSEL_40 = 3'd3,
+    TSEL_60 = 3'd4,
+    TSEL_72 = 3'd5
+  } tsel_e;
+
+  typedef enum logic [1:0] {
+    KIND_NORMAL = 2'd0,
+    KIND_SCRUB  = 2'd1,
+    KIND_META   = 2'd2
+  } kind_e;
+
+  // Matches the mode-table register layout, bit 0 first.
+  typedef struct packed {
+    logic                mbx_en;
+    logic [ROWSEL_W-1:0] soft_base;
+    logic [ROWSEL_W-1:0] retries;
+    logic [2:0]          chase_l;
+    logic                soft5;
+    kind_e               kind;
+    tsel_e               tsel;
+    logic                sect_1k;
+  } mode_t;
+
+  localparam int MODE_W = $bits(mode_t);
+
+  // Read kind of one data-out, carried with the stream.
+  typedef enum logic [1:0] {
+    RK_NORMAL = 2'd0,
+    RK_RETRY  = 2'd1,
+    RK_SOFT   = 2'd2,
+    RK_CENTRE = 2'd3
+  } rkind_e;
+
+  // REGISTER FIELDS
+  typedef struct packed {
+    logic [7:0] ofs3;
+    logic [7:0] ofs2;
+    logic [7:0] ofs1;
+    logic [7:0] ofs0;
+  } retry_row_t;
+
+  typedef struct packed {
+    logic [UADDR_W-1:0] reset;
+    logic [UADDR_W-1:0] set_offset;
+    logic [UADDR_W-1:0] dout;
+    logic [UADDR_W-1:0] read;
+  } ucode_entry_t;
+
+  typedef struct packed {
+    logic [AXI_AW-1:0]  sq_base;
+    logic [RSIZE_W-1:0] sq_size;
+    logic [RING_W-1:0]  sq_tail;
+    logic [AXI_AW-1:0]  cq_base;
+    logic [RSIZE_W-1:0] cq_size;
+    logic [RING_W-1:0]  cq_head;
+    logic               enable;
+    logic [7:0]         weight;
+    logic [6:0]         out_limit;
+    logic [5:0]         shared_cap;
+    logic [2:0]         soft_cap;
+    logic [2:0]         mbx_cap;
+  } queue_cfg_t;
+
+  typedef struct packed {
+    logic [RING_W-1:0] sq_head;
+    logic [RING_W-1:0] cq_tail;
+    qstate_e           state;
+  } queue_stat_t;
+
+  typedef struct packed {
+    logic [31:0]        die_timeout;
+    logic [4:0]         die_rcv_cap;
+    logic [4:0]         chase_share;
+    logic [31:0]        mbx_timeout;
+    logic [NUM_CHAN-1:0] chan_reset;
+  } glob_cfg_t;
+
+  // MICROCODE
+  typedef enum logic [3:0] {
+    UOP_END      = 4'd0,
+    UOP_CMD      = 4'd1,
+    UOP_ADDR     = 4'd2,
+    UOP_DIN      = 4'd3,
+    UOP_WAIT     = 4'd4,
+    UOP_WAIT_RDY = 4'd5,
+    UOP_DOUT     = 4'd6
+  } uop_e;
+
+  typedef enum logic [3:0] {
+    USRC_IMM     = 4'd0,
+    USRC_COL_LO  = 4'd1,
+    USRC_COL_HI  = 4'd2,
+    USRC_ROW0    = 4'd3,
+    USRC_ROW1    = 4'd4,
+    USRC_ROW2    = 4'd5,
+    USRC_OFS0    = 4'd6,
+    USRC_OFS1    = 4'd7,
+    USRC_OFS2    = 4'd8,
+    USRC_OFS3    = 4'd9
+  } usrc_e;
+
+  typedef struct packed {
+    uop_e        op;
+    usrc_e       src;
+    logic [7:0]  unused;
+    logic [15:0] imm;
+  } uinstr_t;
+
+  // PHY STEPS
+  typedef enum logic [2:0] {
+    STEP_CMD  = 3'd0,
+    STEP_ADDR = 3'd1,
+    STEP_DIN  = 3'd2,
+    STEP_WAIT = 3'd3,
+    STEP_DOUT = 3'd4
+  } step_op_e;
+
+  typedef struct packed {
+    step_op_e         op;
+    logic [DIE_W-1:0] ce;
+    logic [15:0]      arg;
+  } phy_step_t;
+
+  // JOBS AND SECTORS
+  // One admitted job as handed to a channel sequencer.
+  typedef struct packed {
+    logic [JOB_W-1:0]   job;
+    logic [QUEUE_W-1:0] queue;
+    logic [DIE_W-1:0]   die;
+    logic [PTYPE_W-1:0] ptype;
+    logic [ROW_W-1:0]   row;
+    logic [SECT_W-1:0]  first;
+    logic [COUNT_W-1:0] count;
+    mode_t              mode;
+  } disp_t;
+
+  // Context of one sector in a slot, written at slot allocation.
+  typedef struct packed {
+    logic [JOB_W-1:0]   job;
+    logic [QUEUE_W-1:0] queue;
+    logic [CHAN_W-1:0]  chan;
+    logic [DIE_W-1:0]   die;
+    logic [PTYPE_W-1:0] ptype;
+    logic [ROW_W-1:0]   row;
+    logic [SECT_W-1:0]  sector;
+    logic [SECT_W-1:0]  rel;
+    mode_t              mode;
+    rkind_e             rkind;
+  } sect_ctx_t;
+
+  // One PHY beat, tagged by the sequencer. Parity and check bytes are
+  // already inverted back. meta_mask marks the metadata bytes of the beat.
+  typedef struct packed {
+    logic              valid;
+    logic              sof;
+    logic              eof;
+    logic [2:0]        nbytes;
+    logic [3:0]        meta_mask;
+    logic [SECLEN_W-1:0] offset;
+    logic [31:0]       data;
+    logic [SLOT_W-1:0] slot;
+  } stream_t;
+
+  // Job end reported by a sequencer for the sectors it never read.
+  typedef struct packed {
+    logic [JOB_W-1:0]       job;
+    status_e                status;
+    logic [MAX_SECTORS-1:0] unread;
+  } jobend_t;
+
+  // Result of the fast-path check of one sector.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              zero;
+    logic              meta_dbl;
+  } synd_res_t;
+
+  // Corrected metadata of one slot.
+  typedef struct packed {
+    logic [63:0] word1;
+    logic [63:0] word0;
+    logic        dbl;
+  } meta_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    meta_t             meta;
+  } meta_wr_t;
+
+  // Sector end, one event per sector of a job that the sequencer read.
+  typedef struct packed {
+    logic [JOB_W-1:0]  job;
+    logic [SECT_W-1:0] rel;
+    status_e           status;
+    logic              meta_dbl;
+    logic              recovered;
+    logic [7:0]        bits;
+  } sect_end_t;
+
+  // Writer lookups into the job table, answered one cycle later.
+  typedef struct packed {
+    logic [SEG_W-1:0]  seg;
+    logic [SEGLEN_W-1:0] seg_skip;
+    logic              meta_en;
+    logic [AXI_AW-1:0] meta_addr;
+  } sect_lk_t;
+
+  typedef struct packed {
+    logic [AXI_AW-1:0]   addr;
+    logic [SEGLEN_W-1:0] len;
+    logic                last;
+  } seg_lk_t;
+
+  // Completion write request and its response.
+  typedef struct packed {
+    logic [QUEUE_W-1:0] queue;
+    logic [AXI_AW-1:0]  addr;
+    logic [255:0]       entry;
+  } cpl_req_t;
+
+  typedef struct packed {
+    logic [QUEUE_W-1:0] queue;
+    logic               err;
+  } cpl_done_t;
+
+  // Buffer word port: 128-bit word of one slot, read or written.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [WORD_W-1:0] word;
+    logic              we;
+    logic [AXI_DW-1:0] wdata;
+  } word_req_t;
+
+  // Decoder result for one slot.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              ok;
+    logic [7:0]        bits;
+  } dec_res_t;
+
+  // Recovered sector handed to the writer.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              recovered;
+    logic [7:0]        bits;
+  } rec_t;
+
+  // FUNCTIONS
+  function automatic int t_of(tsel_e tsel);
+    case (tsel)
+      TSEL_8:  return 8;
+      TSEL_16: return 16;
+      TSEL_24: return 24;
+      TSEL_40: return 40;
+      TSEL_60: return 60;
+      default: return 72;
+    endcase
+  endfunction
+
+  // Parity bytes, 14t/8.
+  function automatic logic [6:0] parity_bytes(tsel_e tsel);
+    case (tsel)
+      TSEL_8:  return 7'd14;
+      TSEL_16: return 7'd28;
+      TSEL_24: return 7'd42;
+      TSEL_40: return 7'd70;
+      TSEL_60: return 7'd105;
+      default: return 7'd126;
+    endcase
+  endfunction
+
+  function automatic logic [SECLEN_W-1:0] data_bytes(logic sect_1k);
+    return sect_1k ? SECLEN_W'(1024) : SECLEN_W'(512);
+  endfunction
+
+  // Codeword bytes held in the slot: data and parity.
+  function automatic logic [SECLEN_W-1:0] code_bytes(mode_t mode);
+    return data_bytes(mode.sect_1k) + SECLEN_W'(parity_bytes(mode.tsel));
+  endfunction
+
+  // Bytes of one sector on flash, L = S + P + 18.
+  function automatic logic [SECLEN_W-1:0] flash_bytes(mode_t mode);
+    return code_bytes(mode) + SECLEN_W'(META_BYTES);
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] sectors_per_page(logic sect_1k);
+    return sect_1k ? COUNT_W'(16) : COUNT_W'(32);
+  endfunction
+
+  // Clamp register encodings that act as another value.
+  function automatic mode_t mode_clean(logic [MODE_W-1:0] raw);
+    mode_t m;
+    m = mode_t'(raw);
+    if (m.tsel > TSEL_72) m.tsel = TSEL_72;
+    if (m.kind == 2'd3) m.kind = KIND_NORMAL;
+    if (m.chase_l == 3'd7) m.chase_l = 3'd6;
+    return m;
+  endfunction
+
+  // Bank of a slot: slots are numbered bank-major, 12 a bank.
+  function automatic logic [BANK_W-1:0] slot_bank(logic [SLOT_W-1:0] slot);
+    logic [BANK_W-1:0] b;
+    b = '0;
+    for (int k = 1; k < NUM_BANKS; k++) begin
+      if (slot >= SLOT_W'(k * SLOTS_PER_BANK)) b = BANK_W'(k);
+    end
+    return b;
+  endfunction
+
+  // Reserved slots of channel c are entries 0..5 of banks 2c and 2c+1.
+  function automatic logic slot_reserved(logic [SLOT_W-1:0] slot);
+    logic [SLOT_W-1:0] idx;
+    idx = slot - SLOT_W'(slot_bank(slot)) * SLOT_W'(SLOTS_PER_BANK);
+    return idx < SLOT_W'(RSV_PER_BANK);
+  endfunction
+
+  // GF(2^14) multiply, polynomial basis.
+  function automatic logic [GF_M-1:0] gf_mul(logic [GF_M-1:0] a, logic [GF_M-1:0] b);
+    logic [GF_M-1:0] p;
+    logic [GF_M-1:0] x;
+    p = '0;
+    x = a;
+    for (int i = 0; i < GF_M; i++) begin
+      if (b[i]) p = p ^ x;
+      x = x[GF_M-1] ? ((x << 1) ^ GF_POLY[GF_M-1:0]) : (x << 1);
+    end
+    return p;
+  endfunction
+
+  // alpha^e for a constant exponent, at elaboration.
+  function automatic logic [GF_M-1:0] gf_pow_alpha(int e);
+    logic [GF_M-1:0] x;
+    int k;
+    k = e % ((1 << GF_M) - 1);
+    if (k < 0) k = k + (1 << GF_M) - 1;
+    x = GF_M'(1);
+    for (int i = 0; i < k; i++) begin
+      x = x[GF_M-1] ? ((x << 1) ^ GF_POLY[GF_M-1:0]) : (x << 1);
+    end
+    return x;
+  endfunction
+
+  function automatic logic [GF_M-1:0] gf_sq(logic [GF_M-1:0] a);
+    return gf_mul(a, a);
+  endfunction
+
+endpackage

@@ -1,0 +1,547 @@
+// Four-channel NAND read-recovery subsystem, top level.
+module ilc_top
+  import ilc_pkg::*;
+(
+  input  logic                                  i_clk,
+  input  logic                                  i_rst_n,
+
+  // REGISTER SLAVE
+  input  logic                                  i_csr_awvalid,
+  output logic                                  o_csr_awready,
+  input  logic [CSR_AW-1:0]                     i_csr_awaddr,
+  input  logic [2:0]                            i_csr_awprot,
+  input  logic                                  i_csr_wvalid,
+  output logic                                  o_csr_wready,
+  input  logic [CSR_DW-1:0]                     i_csr_wdata,
+  input  logic [CSR_DW/8-1:0]                   i_csr_wstrb,
+  output logic                                  o_csr_bvalid,
+  input  logic                                  i_csr_bready,
+  output logic [1:0]                            o_csr_bresp,
+  input  logic                                  i_csr_arvalid,
+  output logic                                  o_csr_arready,
+  input  logic [CSR_AW-1:0]                     i_csr_araddr,
+  input  logic [2:0]                            i_csr_arprot,
+  output logic                                  o_csr_rvalid,
+  input  logic                                  i_csr_rready,
+  output logic [CSR_DW-1:0]                     o_csr_rdata,
+  output logic [1:0]                            o_csr_rresp,
+
+  // MEMORY MASTER
+  output logic                                  o_m_awvalid,
+  input  logic                                  i_m_awready,
+  output logic [AXI_IDW-1:0]                    o_m_awid,
+  output logic [AXI_AW-1:0]                     o_m_awaddr,
+  output logic [7:0]                            o_m_awlen,
+  output logic [2:0]                            o_m_awsize,
+  output logic [1:0]                            o_m_awburst,
+  output logic                                  o_m_wvalid,
+  input  logic                                  i_m_wready,
+  output logic [AXI_DW-1:0]                     o_m_wdata,
+  output logic [AXI_SW-1:0]                     o_m_wstrb,
+  output logic                                  o_m_wlast,
+  input  logic                                  i_m_bvalid,
+  output logic                                  o_m_bready,
+  input  logic [AXI_IDW-1:0]                    i_m_bid,
+  input  logic [1:0]                            i_m_bresp,
+  output logic                                  o_m_arvalid,
+  input  logic                                  i_m_arready,
+  output logic [AXI_IDW-1:0]                    o_m_arid,
+  output logic [AXI_AW-1:0]                     o_m_araddr,
+  output logic [7:0]                            o_m_arlen,
+  output logic [2:0]                            o_m_arsize,
+  output logic [1:0]                            o_m_arburst,
+  input  logic                                  i_m_rvalid,
+  output logic                                  o_m_rready,
+  input  logic [AXI_IDW-1:0]                    i_m_rid,
+  input  logic [AXI_DW-1:0]                     i_m_rdata,
+  input  logic [1:0]                            i_m_rresp,
+  input  logic                                  i_m_rlast,
+
+  // PHY PORTS
+  output logic [NUM_CHAN-1:0]                   o_phy_step_valid,
+  input  logic [NUM_CHAN-1:0]                   i_phy_step_ready,
+  output logic [NUM_CHAN-1:0][2:0]              o_phy_step_op,
+  output logic [NUM_CHAN-1:0][DIE_W-1:0]        o_phy_step_ce,
+  output logic [NUM_CHAN-1:0][15:0]             o_phy_step_arg,
+  input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] i_phy_rb_n,
+  input  logic [NUM_CHAN-1:0]                   i_phy_rd_valid,
+  input  logic [NUM_CHAN-1:0][2:0]              i_phy_rd_nbytes,
+  input  logic [NUM_CHAN-1:0][31:0]             i_phy_rd_data,
+
+  output logic                                  o_irq
+);
+
+  localparam int FREE_WR = 0;
+  localparam int FREE_RCV = 1;
+  localparam int FREE_SEQ = 2;
+  localparam int NUM_FREE = FREE_SEQ + NUM_CHAN;
+
+  localparam int WP_WR = 0;
+  localparam int WP_FIX = 1;
+  localparam int WP_RECOMP = 3;
+  localparam int NUM_WP = 5;
+
+  // CONFIGURATION
+  queue_cfg_t                         qcfg [NUM_QUEUES];
+  queue_stat_t                        qstat [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0]              q_start;
+  logic [NUM_QUEUES-1:0]              q_abort;
+  logic [NUM_QUEUES-1:0]              q_aborting;
+  logic [NUM_QUEUES-1:0]              q_disable;
+  logic [NUM_QUEUES-1:0]              cpl_irq;
+  logic [NUM_QUEUES-1:0]              fetch_halt;
+  logic [NUM_QUEUES-1:0]              cq_halt;
+  mode_t                              mode_tab [NUM_QUEUES][NUM_PTYPES];
+  retry_row_t                         retry_tab [NUM_PTYPES][RETRY_ROWS];
+  glob_cfg_t                          gcfg;
+  ucode_entry_t                       ucode_entry;
+  logic                               ucode_we;
+  logic [UADDR_W-1:0]                 ucode_addr;
+  logic [31:0]                        ucode_wdata;
+  logic [NUM_CHAN-1:0]                chan_busy;
+  logic [NUM_CHAN-1:0]                chan_rst_busy;
+  logic [NUM_QUEUES-1:0][7:0]         weights;
+  logic [NUM_QUEUES-1:0][5:0]         shared_caps;
+
+  // DISPATCH AND JOB EVENTS
+  logic [NUM_CHAN-1:0]                disp_valid;
+  logic [NUM_CHAN-1:0]                disp_ready;
+  disp_t                              disp [NUM_CHAN];
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_idle;
+  logic [NUM_CHAN-1:0]                jobend_valid;
+  logic [NUM_CHAN-1:0]                jobend_ready;
+  jobend_t                            jobend [NUM_CHAN];
+
+  // SLOTS
+  logic [NUM_CHAN-1:0]                alloc_req;
+  sect_ctx_t                          alloc_ctx [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                alloc_ack;
+  logic [NUM_CHAN-1:0]                alloc_ok;
+  logic [SLOT_W-1:0]                  alloc_slot [NUM_CHAN];
+  logic [NUM_FREE-1:0]                free_valid;
+  logic [SLOT_W-1:0]                  free_slot [NUM_FREE];
+  logic                               rcvmark_valid;
+  logic [SLOT_W-1:0]                  rcvmark_slot;
+  sect_ctx_t                          slot_ctx [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0]               slot_busy;
+  logic [NUM_SLOTS-1:0]               discard;
+
+  // STREAMS
+  stream_t                            strm [NUM_CHAN];
+  sect_ctx_t                          strm_ctx [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                chan_rst_n;
+
+  // SYNDROME UNIT RESULTS
+  logic [NUM_CHAN-1:0]                snap_valid;
+  logic [NUM_CHAN-1:0]                snap_ready;
+  logic [SLOT_W-1:0]                  snap_slot [NUM_CHAN];
+  logic [SYND_BITS-1:0]               snap_synd [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                meta_valid;
+  logic [NUM_CHAN-1:0]                meta_ready;
+  meta_wr_t                           meta_wr [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                pass_valid;
+  logic [SLOT_W-1:0]                  pass_slot [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                res_valid;
+  synd_res_t                          res [NUM_CHAN];
+
+  // BUFFER PORTS
+  logic                               sread_valid;
+  logic                               sread_ready;
+  logic [SLOT_W-1:0]                  sread_slot;
+  logic                               sread_rvalid;
+  logic [SYND_BITS-1:0]               sread_data;
+  logic                               mread_valid;
+  logic [SLOT_W-1:0]                  mread_slot;
+  logic                               mread_rvalid;
+  meta_t                              mread_data;
+  logic [NUM_WP-1:0]                  wp_valid;
+  logic [NUM_WP-1:0]                  wp_ready;
+  word_req_t                          wp_req [NUM_WP];
+  logic [NUM_WP-1:0]                  wp_rvalid;
+  logic [AXI_DW-1:0]                  wp_rdata [NUM_WP];
+
+  // RECOVERY AND DECODE
+  logic [NUM_QUEUES-1:0]              dec_req;
+  logic [SLOT_W-1:0]                  dec_slot [NUM_QUEUES];
+  logic                               dec_grant;
+  logic [QUEUE_W-1:0]                 dec_grant_q;
+  logic                               dec_res_valid;
+  logic                               dec_res_ready;
+  dec_res_t                           dec_res;
+  logic                               rec_valid;
+  logic                               rec_ready;
+  rec_t                               rec;
+  logic                               send_valid;
+  logic                               send_ready;
+  sect_end_t                          send;
+
+  // WRITER AND JOB TABLE
+  logic                               wdone_valid;
+  logic                               wdone_ready;
+  sect_end_t                          wdone;
+  logic                               sect_lk_valid;
+  logic [JOB_W-1:0]                   sect_lk_job;
+  logic [SECT_W-1:0]                  sect_lk_rel;
+  sect_lk_t                           sect_lk;
+  logic                               seg_lk_valid;
+  logic [JOB_W-1:0]                   seg_lk_job;
+  logic [SEG_W-1:0]                   seg_lk_idx;
+  seg_lk_t                            seg_lk;
+  logic                               cpl_valid;
+  logic                               cpl_ready;
+  cpl_req_t                           cpl;
+  logic                               cpl_done_valid;
+  cpl_done_t                          cpl_done;
+
+  // Background decode requests come from Chase, which is not built yet.
+  logic                               bg_req;
+  logic                               bg_grant;
+  logic [SYND_BITS-1:0]               bg_synd;
+  logic [SLOT_W-1:0]                  bg_slot;
+  logic                               bg_res_valid;
+  logic                               bg_res_ok;
+
+  assign bg_req = 1'b0;
+  assign bg_synd = '0;
+  assign bg_slot = '0;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      weights[q] = qcfg[q].weight;
+      shared_caps[q] = qcfg[q].shared_cap;
+    end
+  end
+
+  // REGISTERS
+  ilc_csr u_csr (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_awvalid        (i_csr_awvalid),
+    .o_awready        (o_csr_awready),
+    .i_awaddr         (i_csr_awaddr),
+    .i_wvalid         (i_csr_wvalid),
+    .o_wready         (o_csr_wready),
+    .i_wdata          (i_csr_wdata),
+    .i_wstrb          (i_csr_wstrb),
+    .o_bvalid         (o_csr_bvalid),
+    .i_bready         (i_csr_bready),
+    .o_bresp          (o_csr_bresp),
+    .i_arvalid        (i_csr_arvalid),
+    .o_arready        (o_csr_arready),
+    .i_araddr         (i_csr_araddr),
+    .o_rvalid         (o_csr_rvalid),
+    .i_rready         (i_csr_rready),
+    .o_rdata          (o_csr_rdata),
+    .o_rresp          (o_csr_rresp),
+    .o_qcfg           (qcfg),
+    .o_q_start        (q_start),
+    .o_q_abort        (q_abort),
+    .o_mode           (mode_tab),
+    .o_retry          (retry_tab),
+    .o_gcfg           (gcfg),
+    .o_ucode_entry    (ucode_entry),
+    .o_ucode_we       (ucode_we),
+    .o_ucode_addr     (ucode_addr),
+    .o_ucode_wdata    (ucode_wdata),
+    .i_qstat          (qstat),
+    .i_q_disable      (q_disable),
+    .i_cpl_irq        (cpl_irq),
+    .i_fetch_halt     (fetch_halt),
+    .i_cq_halt        (cq_halt),
+    .i_chan_busy      (chan_busy),
+    .i_chan_rst_busy  (chan_rst_busy),
+    .o_irq            (o_irq)
+  );
+
+  // JOB QUEUES
+  ilc_jobq u_jobq (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_qcfg           (qcfg),
+    .i_q_start        (q_start),
+    .i_q_abort        (q_abort),
+    .i_mode           (mode_tab),
+    .i_chan_reset     (gcfg.chan_reset),
+    .o_qstat          (qstat),
+    .o_q_aborting     (q_aborting),
+    .o_q_disable      (q_disable),
+    .o_cpl_irq        (cpl_irq),
+    .o_fetch_halt     (fetch_halt),
+    .o_cq_halt        (cq_halt),
+    .o_m_arvalid      (o_m_arvalid),
+    .i_m_arready      (i_m_arready),
+    .o_m_araddr       (o_m_araddr),
+    .o_m_arlen        (o_m_arlen),
+    .i_m_rvalid       (i_m_rvalid),
+    .o_m_rready       (o_m_rready),
+    .i_m_rdata        (i_m_rdata),
+    .i_m_rresp        (i_m_rresp),
+    .i_m_rlast        (i_m_rlast),
+    .o_disp_valid     (disp_valid),
+    .i_disp_ready     (disp_ready),
+    .o_disp           (disp),
+    .i_die_idle       (die_idle),
+    .i_jobend_valid   (jobend_valid),
+    .o_jobend_ready   (jobend_ready),
+    .i_jobend         (jobend),
+    .i_wdone_valid    (wdone_valid),
+    .o_wdone_ready    (wdone_ready),
+    .i_wdone          (wdone),
+    .i_send_valid     (send_valid),
+    .o_send_ready     (send_ready),
+    .i_send           (send),
+    .i_sect_lk_valid  (sect_lk_valid),
+    .i_sect_lk_job    (sect_lk_job),
+    .i_sect_lk_rel    (sect_lk_rel),
+    .o_sect_lk        (sect_lk),
+    .i_seg_lk_valid   (seg_lk_valid),
+    .i_seg_lk_job     (seg_lk_job),
+    .i_seg_lk_idx     (seg_lk_idx),
+    .o_seg_lk         (seg_lk),
+    .o_cpl_valid      (cpl_valid),
+    .i_cpl_ready      (cpl_ready),
+    .o_cpl            (cpl),
+    .i_cpl_done_valid (cpl_done_valid),
+    .i_cpl_done       (cpl_done)
+  );
+
+  assign o_m_arid = '0;
+  assign o_m_arsize = 3'd4;
+  assign o_m_arburst = 2'b01;
+
+  // CHANNELS
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chan
+    phy_step_t step;
+
+    // A channel reset holds the channel's sequencer and syndrome unit.
+    assign chan_rst_n[c] = i_rst_n & ~gcfg.chan_reset[c];
+
+    ilc_seq #(
+      .CHAN (c)
+    ) u_seq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_chan_rst     (gcfg.chan_reset[c]),
+      .i_ucode_we     (ucode_we),
+      .i_ucode_addr   (ucode_addr),
+      .i_ucode_wdata  (ucode_wdata),
+      .i_ucode_entry  (ucode_entry),
+      .i_retry        (retry_tab),
+      .i_die_timeout  (gcfg.die_timeout),
+      .i_q_aborting   (q_aborting),
+      .i_disp_valid   (disp_valid[c]),
+      .o_disp_ready   (disp_ready[c]),
+      .i_disp         (disp[c]),
+      .o_die_idle     (die_idle[c]),
+      .o_jobend_valid (jobend_valid[c]),
+      .i_jobend_ready (jobend_ready[c]),
+      .o_jobend       (jobend[c]),
+      .o_alloc_req    (alloc_req[c]),
+      .o_alloc_ctx    (alloc_ctx[c]),
+      .i_alloc_ack    (alloc_ack[c]),
+      .i_alloc_ok     (alloc_ok[c]),
+      .i_alloc_slot   (alloc_slot[c]),
+      .o_free_valid   (free_valid[FREE_SEQ+c]),
+      .o_free_slot    (free_slot[FREE_SEQ+c]),
+      .o_step_valid   (o_phy_step_valid[c]),
+      .i_step_ready   (i_phy_step_ready[c]),
+      .o_step         (step),
+      .i_rb_n         (i_phy_rb_n[c]),
+      .i_rd_valid     (i_phy_rd_valid[c]),
+      .i_rd_nbytes    (i_phy_rd_nbytes[c]),
+      .i_rd_data      (i_phy_rd_data[c]),
+      .o_strm         (strm[c]),
+      .o_strm_ctx     (strm_ctx[c]),
+      .o_busy         (chan_busy[c]),
+      .o_rst_busy     (chan_rst_busy[c])
+    );
+
+    assign o_phy_step_op[c] = step.op;
+    assign o_phy_step_ce[c] = step.ce;
+    assign o_phy_step_arg[c] = step.arg;
+
+    ilc_synd u_synd (
+      .i_clk        (i_clk),
+      .i_rst_n      (chan_rst_n[c]),
+      .i_strm       (strm[c]),
+      .i_strm_ctx   (strm_ctx[c]),
+      .o_snap_valid (snap_valid[c]),
+      .i_snap_ready (snap_ready[c]),
+      .o_snap_slot  (snap_slot[c]),
+      .o_snap_synd  (snap_synd[c]),
+      .o_meta_valid (meta_valid[c]),
+      .i_meta_ready (meta_ready[c]),
+      .o_meta       (meta_wr[c]),
+      .o_pass_valid (pass_valid[c]),
+      .o_pass_slot  (pass_slot[c]),
+      .o_res_valid  (res_valid[c]),
+      .o_res        (res[c])
+    );
+  end
+
+  // BUFFER
+  ilc_buf #(
+    .NUM_FREE (NUM_FREE),
+    .NUM_WP   (NUM_WP)
+  ) u_buf (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_chan_rst     (gcfg.chan_reset),
+    .i_shared_cap   (shared_caps),
+    .i_die_rcv_cap  (gcfg.die_rcv_cap),
+    .i_alloc_req    (alloc_req),
+    .i_alloc_ctx    (alloc_ctx),
+    .o_alloc_ack    (alloc_ack),
+    .o_alloc_ok     (alloc_ok),
+    .o_alloc_slot   (alloc_slot),
+    .i_free_valid   (free_valid),
+    .i_free_slot    (free_slot),
+    .i_rcvmark_valid(rcvmark_valid),
+    .i_rcvmark_slot (rcvmark_slot),
+    .o_slot_ctx     (slot_ctx),
+    .o_slot_busy    (slot_busy),
+    .i_strm         (strm),
+    .i_snap_valid   (snap_valid),
+    .o_snap_ready   (snap_ready),
+    .i_snap_slot    (snap_slot),
+    .i_snap_synd    (snap_synd),
+    .i_sread_valid  (sread_valid),
+    .o_sread_ready  (sread_ready),
+    .i_sread_slot   (sread_slot),
+    .o_sread_rvalid (sread_rvalid),
+    .o_sread_data   (sread_data),
+    .i_meta_valid   (meta_valid),
+    .o_meta_ready   (meta_ready),
+    .i_meta         (meta_wr),
+    .i_mread_valid  (mread_valid),
+    .i_mread_slot   (mread_slot),
+    .o_mread_rvalid (mread_rvalid),
+    .o_mread_data   (mread_data),
+    .i_wp_valid     (wp_valid),
+    .o_wp_ready     (wp_ready),
+    .i_wp_req       (wp_req),
+    .o_wp_rvalid    (wp_rvalid),
+    .o_wp_rdata     (wp_rdata)
+  );
+
+  // RECOVERY
+  ilc_rcv u_rcv (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_q_aborting    (q_aborting),
+    .i_chan_rst      (gcfg.chan_reset),
+    .i_slot_ctx      (slot_ctx),
+    .i_res_valid     (res_valid),
+    .i_res           (res),
+    .i_wr_free_valid (free_valid[FREE_WR]),
+    .i_wr_free_slot  (free_slot[FREE_WR]),
+    .o_discard       (discard),
+    .o_dec_req       (dec_req),
+    .o_dec_slot      (dec_slot),
+    .i_dec_grant     (dec_grant),
+    .i_dec_grant_q   (dec_grant_q),
+    .i_dec_res_valid (dec_res_valid),
+    .o_dec_res_ready (dec_res_ready),
+    .i_dec_res       (dec_res),
+    .o_rec_valid     (rec_valid),
+    .i_rec_ready     (rec_ready),
+    .o_rec           (rec),
+    .o_send_valid    (send_valid),
+    .i_send_ready    (send_ready),
+    .o_send          (send),
+    .o_free_valid    (free_valid[FREE_RCV]),
+    .o_free_slot     (free_slot[FREE_RCV]),
+    .o_rcvmark_valid (rcvmark_valid),
+    .o_rcvmark_slot  (rcvmark_slot)
+  );
+
+  // DECODER POOL
+  ilc_pool u_pool (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_weights       (weights),
+    .i_chase_share   (gcfg.chase_share),
+    .i_slot_ctx      (slot_ctx),
+    .i_discard       (discard),
+    .i_dec_req       (dec_req),
+    .i_dec_slot      (dec_slot),
+    .o_dec_grant     (dec_grant),
+    .o_dec_grant_q   (dec_grant_q),
+    .o_dec_res_valid (dec_res_valid),
+    .i_dec_res_ready (dec_res_ready),
+    .o_dec_res       (dec_res),
+    .i_bg_req        (bg_req),
+    .o_bg_grant      (bg_grant),
+    .i_bg_synd       (bg_synd),
+    .i_bg_slot       (bg_slot),
+    .o_bg_res_valid  (bg_res_valid),
+    .o_bg_res_ok     (bg_res_ok),
+    .o_sread_valid   (sread_valid),
+    .i_sread_ready   (sread_ready),
+    .o_sread_slot    (sread_slot),
+    .i_sread_rvalid  (sread_rvalid),
+    .i_sread_data    (sread_data),
+    .o_wp_valid      (wp_valid[NUM_WP-1:WP_FIX]),
+    .i_wp_ready      (wp_ready[NUM_WP-1:WP_FIX]),
+    .o_wp_req        (wp_req[WP_FIX:NUM_WP-1]),
+    .i_wp_rvalid     (wp_rvalid[NUM_WP-1:WP_FIX]),
+    .i_wp_rdata      (wp_rdata[WP_FIX:NUM_WP-1])
+  );
+
+  // WRITER
+  ilc_wr u_wr (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .o_m_awvalid      (o_m_awvalid),
+    .i_m_awready      (i_m_awready),
+    .o_m_awaddr       (o_m_awaddr),
+    .o_m_awlen        (o_m_awlen),
+    .o_m_wvalid       (o_m_wvalid),
+    .i_m_wready       (i_m_wready),
+    .o_m_wdata        (o_m_wdata),
+    .o_m_wstrb        (o_m_wstrb),
+    .o_m_wlast        (o_m_wlast),
+    .i_m_bvalid       (i_m_bvalid),
+    .o_m_bready       (o_m_bready),
+    .i_m_bresp        (i_m_bresp),
+    .i_pass_valid     (pass_valid),
+    .i_pass_slot      (pass_slot),
+    .i_rec_valid      (rec_valid),
+    .o_rec_ready      (rec_ready),
+    .i_rec            (rec),
+    .i_slot_ctx       (slot_ctx),
+    .i_discard        (discard),
+    .o_rd_valid       (wp_valid[WP_WR]),
+    .i_rd_ready       (wp_ready[WP_WR]),
+    .o_rd_req         (wp_req[WP_WR]),
+    .i_rd_rvalid      (wp_rvalid[WP_WR]),
+    .i_rd_rdata       (wp_rdata[WP_WR]),
+    .o_mread_valid    (mread_valid),
+    .o_mread_slot     (mread_slot),
+    .i_mread_rvalid   (mread_rvalid),
+    .i_mread_data     (mread_data),
+    .o_sect_lk_valid  (sect_lk_valid),
+    .o_sect_lk_job    (sect_lk_job),
+    .o_sect_lk_rel    (sect_lk_rel),
+    .i_sect_lk        (sect_lk),
+    .o_seg_lk_valid   (seg_lk_valid),
+    .o_seg_lk_job     (seg_lk_job),
+    .o_seg_lk_idx     (seg_lk_idx),
+    .i_seg_lk         (seg_lk),
+    .o_wdone_valid    (wdone_valid),
+    .i_wdone_ready    (wdone_ready),
+    .o_wdone          (wdone),
+    .o_free_valid     (free_valid[FREE_WR]),
+    .o_free_slot      (free_slot[FREE_WR]),
+    .i_cpl_valid      (cpl_valid),
+    .o_cpl_ready      (cpl_ready),
+    .i_cpl            (cpl),
+    .o_cpl_done_valid (cpl_done_valid),
+    .o_cpl_done       (cpl_done)
+  );
+
+  assign o_m_awid = '0;
+  assign o_m_awsize = 3'd4;
+  assign o_m_awburst = 2'b01;
+
+endmodule
