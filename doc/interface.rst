@@ -748,6 +748,13 @@ programs are:
 * die reset: after a channel reset, after a die timeout, and once for every
   die after ``i_rst_n``.
 
+The sequencer keeps, for each die, the four offset bytes it last sent. Before
+an array read it runs the set-offset program when the offsets of the row to
+be used differ from that record. A normal read uses row 0 of the job's page
+type, so two page types with different row-0 offsets on one die each get
+their own offsets. The die reset program returns a die's offsets to zero, and
+the record with it.
+
 A die that stays busy for ``DIE_TIMEOUT`` cycles in one ``WAIT_RDY`` ends its
 job with ``NAND_TIMEOUT`` for the sectors not yet read. The die reset program
 then runs on that die, and the die takes no other job until it is ready. If it
