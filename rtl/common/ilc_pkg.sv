@@ -331,6 +331,16 @@ package ilc_pkg;
     logic [7:0]        bits;
   } rec_t;
 
+  // Chien engine operations.
+  typedef enum logic [1:0] {
+    CH_CORRECT = 2'd0,  // search, correct in place, recompute
+    CH_COUNT   = 2'd1,  // search only, root count
+    CH_LIST    = 2'd2,  // search only, root list out
+    CH_APPLY   = 2'd3   // apply a given position list, recompute
+  } chien_op_e;
+
+  localparam int LAMBDA_BITS = (T_MAX + 1) * GF_M;
+
   // FUNCTIONS
   function automatic int t_of(tsel_e tsel);
     case (tsel)
