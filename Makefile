@@ -10,9 +10,12 @@ JOBS     ?= $(shell nproc)
 
 export SIM_CMD SIM_SEED SIM_TOP
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model-check mutants clean
 
 all: lint elab test
+
+# The test command of the README and of continuous integration.
+ci: lint elab test model-check mutants
 
 lint: lint-verilator lint-slang
 
@@ -33,6 +36,9 @@ test-unit:
 
 test-top:
 	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^top\.$(FILTER)'
+
+model-check:
+	python3 dv/model/check_galois.py --build $(BUILD)/model
 
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants

@@ -666,6 +666,33 @@ sectors that cannot be decoded are marked in ``FAIL`` and the job is
 ``UNCORRECTABLE``. A metadata-only read fetches only the 18 metadata bytes of
 each sector, writes the corrected words to ``META_ADDR``, and runs no BCH.
 
+Recovery and sharing rules
+--------------------------
+
+A sector goes through these steps in order and skips the steps its mode
+disables: fast path (zero syndromes), hard decode, retry through the table
+(rows 1 to ``RETRIES``), soft reads and Chase, mailbox, uncorrectable. The
+block as built runs the fast path and hard decode. The rules below bind the
+later steps as well.
+
+* A decode lane flips at most t bits of the word it was given. Chase adds at
+  most L flips at the positions its lane selected. Only the mailbox may flip
+  more. A sector reported delivered always has all-zero recomputed syndromes.
+* Decoder grants for foreground work (hard decodes and mailbox locator runs)
+  are weighted round-robin over queues with the ``WEIGHT`` registers, one
+  unit per grant. While foreground work waits, background work (Chase
+  candidates) uses at most ``CHASE_SHARE``/16 of the Chien engines' cycles,
+  charged for a whole scan when the scan starts. A scan that has started always
+  runs to its end.
+* Slots in recovery (past hard decode) are counted per die and queue. When a
+  queue's count on a die reaches ``DIE_RCV_CAP``, that queue's jobs on the die
+  get no new slot and park, and other queues' jobs on the die go ahead.
+* A soft slot is released when Chase ends or before the sector waits for a
+  mailbox slot. A sector that later gets a mailbox slot repeats its soft reads
+  to fill the mailbox's reliability map.
+* Mailbox waits and retry state of one queue never hold back another queue's
+  completions.
+
 PHY port
 --------
 

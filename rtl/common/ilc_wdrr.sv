@@ -37,10 +37,10 @@ module ilc_wdrr #(
     next_idx = ptr_r;
     next_found = 1'b0;
     for (int k = 1; k <= N; k++) begin
-      int idx;
-      idx = (int'(ptr_r) + k) % N;
+      logic [IDX_W-1:0] idx;
+      idx = ptr_r + IDX_W'(k);
       if (!next_found && i_req[idx]) begin
-        next_idx = IDX_W'(idx);
+        next_idx = idx;
         next_found = 1'b1;
       end
     end
@@ -72,6 +72,10 @@ module ilc_wdrr #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    if (N != (1 << IDX_W)) $fatal(1, "ilc_wdrr: N must be a power of two");
+  end
+
   a_take_needs_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_take |-> o_grant_valid)
     else $error("ilc_wdrr: grant taken without a valid grant");
 `endif

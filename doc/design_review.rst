@@ -1,0 +1,150 @@
+Design review
+=============
+
+The plan was reviewed twice by readers who had no part in it and who were
+given only the requirements and the plan. Each finding below is a case they
+worked through by hand. The fix is in the plan, the specification or the RTL,
+as noted, and the last column names the test or run that covers it. A test
+named there that is not in the suite yet is marked "planned", because the part
+it exercises is not built.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A die's recovering sectors fill its slot allowance in mid-page. The next sector waits for a slot, the slot waits for a re-read, the re-read waits for the die, and the die hangs.
+     - serious
+     - A refused reservation parks the job at the sector boundary and frees the die for re-reads. Re-reads go first on their die. A parked job resumes with a row-0 array read from its next sector.
+     - ``unit.seq.park`` (parking and resume); the 32-sector job with four failing sectors and a low ``DIE_RCV_CAP`` is planned with retry
+   * - 2
+     - Two pushes onto one list in adjacent cycles both read the old tail, or a push and a pop meet on a one-entry list, and a slot is lost.
+     - serious
+     - List heads and tails are written in one stage, next-pointer writes are forwarded, push and pop on a one-entry list are handled explicitly, and events on one slot stall.
+     - ``unit.rcv.*`` back-to-back and same-cycle events, with the one-list-per-slot assertion
+   * - 3
+     - One queue's sectors hold every shared soft slot through slow Chase and a slow mailbox, and another queue's soft reads wait.
+     - serious
+     - Per-queue caps on shared soft slots, round-robin grants, release at Chase end or on mailbox entry.
+     - planned with soft reads and the mailbox
+   * - 4
+     - Chase candidates written into the syndrome store leave it describing a flipped word, so the mailbox's syndromes disagree with the slot.
+     - serious
+     - The BM takes syndromes from the store or from Chase's candidate registers. Chase never writes the store.
+     - pool background port (``unit.pool.*``); the top-level test is planned with Chase
+   * - 5
+     - The invariant allows t flips from the raw read, but every Chase result flips more, because Chase runs only after hard decode fails.
+     - serious
+     - The specification reads it as at most t decoder flips of the word given, at most L test flips at the selected positions, and more only from the mailbox. The README lists it as an open question.
+     - flip-count assertion in ``ilc_chien``; the scoreboard check is planned with Chase
+   * - 6
+     - A channel reset leaves slots in mid-fill with no owner, and an abort waits for an event that a starved Chase sector never gets.
+     - serious
+     - One owner per slot, discard flags set for all matching slots in one cycle, list heads that pop discarded entries for free, per-job live counts, and ``CHASE_SHARE`` = 0 meaning off.
+     - ``unit.seq.chan_reset``, ``unit.rcv.*`` discards, ``unit.jobq.*`` abort and channel reset
+   * - 7
+     - A mailbox timeout or abort frees a slot while an accepted apply is still correcting it, so the next sector in that slot is corrupted and reported OK.
+     - serious
+     - An accepted apply moves the slot to APPLYING and stops its timer. A timeout wins a tie. A discard during APPLYING is freed by the correction stage.
+     - planned with the mailbox
+   * - 8
+     - Mode registers read live, so a change in mid-job writes 1 KiB from a 512-byte slot or drops the centre read.
+     - serious
+     - Modes are latched per job at admission and carried in the slot context.
+     - ``top.mode_change``
+   * - 9
+     - Shared lists put four coincident clean sectors three cycles apart, so the fourth misses the 12-cycle pass decision.
+     - serious
+     - Clean sectors go into a per-channel pass FIFO read by the writer, off the event pipeline.
+     - ``top.lockstep`` with the pass latency target, ``unit.synd.*``
+   * - 10
+     - At t = 72 the generator has degree 1,001, so a 1,008-bit parity assumption disagrees with the reference library.
+     - minor
+     - The specification fixes the parity field at 14 t bits with the top 7 zero, and the generator check tests the degree for every t.
+     - ``make model-check``
+   * - 11
+     - A soft word of 128 positions x 3 bits does not fit the ASAP7 macros within 32 KiB.
+     - minor
+     - Words of 80 positions x 3 bits in two 64x256 macros per soft slot.
+     - planned with the soft store and ``make synth``
+   * - 12
+     - The syndrome store cannot take four channels' results directly, because the next sector starts too soon.
+     - minor
+     - A snapshot register in each syndrome unit, drained round-robin.
+     - ``unit.synd.*``, ``unit.buf.*``
+   * - 13
+     - A Chase share counted in grants lets Chase take about 30% of the Chien time at a 25% setting.
+     - minor
+     - The share is counted in Chien cycles. The second review removed the dropping of background scans (case 6 below).
+     - ``unit.pool.*`` background cap; the storm target is planned with Chase
+   * - 14
+     - With L = 0 the centre read of a soft read was never decoded.
+     - minor
+     - The centre read goes through the fast path and hard decode before Chase.
+     - planned with soft reads
+   * - 15
+     - Two completions in flight on one queue took the same ring entry from the tail.
+     - minor
+     - Entries are allocated from an issue index, and the visible tail moves on the write response. All writes use one AXI ID.
+     - ``unit.jobq.*`` ring wrap, ``top.ring_wrap``
+   * - 16
+     - A descriptor with count 0 or short segments never completes.
+     - minor
+     - Descriptors are checked at fetch and complete with ``DESC_ERROR``.
+     - ``unit.jobq.*``, ``top.desc_checks``
+   * - 17
+     - A 16-byte completion cannot carry scrub counts and bitmaps.
+     - minor
+     - 32-byte completions.
+     - ``top.*`` completion checks; scrub counts with the decoder pool
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A page that reads as all zeros has zero syndromes and zero metadata checks, because both codes are linear, so it would be delivered as a clean sector carrying the bare scrambler sequence.
+     - serious
+     - Parity and check bytes are stored inverted and inverted back by the sequencer before the stream fans out. An all-zero read then has non-zero syndromes and failing checks.
+     - ``top.zero_page``, ``unit.seq.*`` inversion
+   * - 2
+     - After a die timeout the die is given the next job while still busy. It ignores the new read, finishes the old page, and the next job receives that page as good data.
+     - serious
+     - After a timeout the die reset program runs and the die takes no job until it is ready. A die still busy after that fails its next job with ``NAND_TIMEOUT`` without a read.
+     - ``unit.seq.timeout``, ``top.die_timeout``
+   * - 3
+     - An aborted job's table entry is released while a die FIFO still names it, so a later job of another queue in that entry is dispatched twice.
+     - serious
+     - The ``ABORTED`` completion is written at once, but the entry stays allocated until it has left the die's list and its segment-list reads have returned. Channel reset does the same.
+     - ``unit.jobq.abort_reuse``
+   * - 4
+     - ``SET_OFFSET`` runs only when the die's retry row differs, so two page types at the same row share one set of offsets.
+     - serious
+     - The sequencer records the offset bytes last sent to each die and runs the set-offset program whenever the row to be used has other bytes. A die reset clears the record to zero.
+     - ``unit.seq.offsets``; the retry case is planned with retry
+   * - 5
+     - One queue's mailbox waits hold its die's recovery allowance and the soft slots, so other queues' reads on that die stall.
+     - serious
+     - To be settled with the mailbox: the recovery allowance is counted per die and queue, and the soft slot is released before a mailbox wait.
+     - planned with the mailbox
+   * - 6
+     - Dropping background scans whenever foreground work arrives can stop a Chase candidate for ever under steady foreground load.
+     - serious
+     - Background scans are never dropped. The share credit is charged when a scan starts.
+     - ``unit.pool.*`` background tests
