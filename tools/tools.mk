@@ -10,3 +10,9 @@ SYN_CMD      := gatesyn
 ELAB_CMD     := gatesyn lint --rules chip --no-latches
 EQ_CMD       := eqcheck
 PNR_EXE      := /usr/local/bin/laypnr
+
+.PHONY: tools-check
+tools-check:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
