@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its unit tests.
+
+A mutant is killed when its tests fail in simulation, by a check, an assertion
+or the testbench's cycle watchdog. A build error or a wall-clock time-out is
+not a kill. Only rows of the units listed in ci_units.txt run; a survivor that
+is not waived in waivers.txt fails the run.
+"""
+import argparse
+import concurrent.futures as cf
+import csv
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+HERE = os.path.join(ROOT, "dv", "mutants")
+
+
+def read_list(name):
+    path = os.path.join(HERE, name)
+    items = {}
+    if os.path.exists(path):
+        for line in open(path):
+            line = line.split("#", 1)[0].strip()
+            if line:
+                key, _, reason = line.partition(" ")
+                items[key] = reason.strip()
+    return items
+
+
+def run_mutant(row, build, timeout):
+    work = os.path.join(build, f"m{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    for part in ("rtl", "dv", "tools"):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(work, part),
+                        ignore=shutil.ignore_patterns("__pycache__"))
+    target = os.path.join(work, row["file"])
+    lines = open(target).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(target, "w").write("\n".join(lines))
+
+    # A mutant that does not build is not counted.
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "-f", "rtl/ilc.f", "--top-module", "ilc_top"],
+                          cwd=work, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row, "does not build", lint.stderr[-2000:]
+
+    proc = subprocess.run([sys.executable, "dv/regress.py", "--filter", row["test"], "--sims", "p",
+                           "--jobs", "2", "--timeout", str(timeout), "--build", os.path.join(work, "build")],
+                          cwd=work, capture_output=True, text=True)
+    out = proc.stdout
+    fails = [l for l in out.splitlines() if l.startswith("FAIL ")]
+    real = [l for l in fails if "wall-clock time-out" not in l and "build failed" not in l]
+    if real:
+        return row, "killed", real[0]
+    if fails:
+        return row, "not decided", fails[0]
+    return row, "survived", out[-500:]
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    ap.add_argument("--timeout", type=int, default=600)
+    ap.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    ap.add_argument("--all", action="store_true", help="run every row, not only the CI units")
+    opts = ap.parse_args()
+
+    table = os.path.join(HERE, "table.tsv")
+    if not os.path.exists(table):
+        print("no mutant table")
+        return 1
+    rows = list(csv.DictReader(open(table), delimiter="\t"))
+    units = read_list("ci_units.txt")
+    waived = read_list("waivers.txt")
+    chosen = [r for r in rows if opts.all or r["unit"] in units]
+    if not chosen:
+        print("no mutant row belongs to a unit listed in ci_units.txt")
+        return 1
+
+    os.makedirs(opts.build, exist_ok=True)
+    bad = gone = 0
+    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        futs = [pool.submit(run_mutant, r, opts.build, opts.timeout) for r in chosen]
+        for fut in cf.as_completed(futs):
+            row, verdict, detail = fut.result()
+            label = f"mutant {row['id']} {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}'"
+            if verdict == "killed":
+                print(f"KILLED {label}")
+            elif verdict == "survived" and row["id"] in waived:
+                print(f"SURVIVED (waived: {waived[row['id']]}) {label}")
+            elif verdict in ("line gone", "does not build"):
+                gone += 1
+                print(f"{verdict.upper()}, row to leave the table: {label}")
+            else:
+                bad += 1
+                print(f"{verdict.upper()} {label}\n  {detail.strip()[:400]}")
+    killed = len(chosen) - bad - gone
+    print(f"mutants: {killed} passed, {bad} failed, {gone} rows to leave the table")
+    return 0 if bad == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
