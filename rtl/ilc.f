@@ -1,10 +1,10 @@
--F common/common.f
--F csr/csr.f
--F jobq/jobq.f
--F seq/seq.f
--F synd/synd.f
--F buf/buf.f
--F rcv/rcv.f
--F pool/pool.f
--F wr/wr.f
-top/ilc_top.sv
+-F rtl/common/common.f
+-F rtl/csr/csr.f
+-F rtl/jobq/jobq.f
+-F rtl/seq/seq.f
+-F rtl/synd/synd.f
+-F rtl/buf/buf.f
+-F rtl/rcv/rcv.f
+-F rtl/pool/pool.f
+-F rtl/wr/wr.f
+rtl/top/ilc_top.sv
