@@ -1,0 +1,103 @@
+// Linked slot lists sharing one next-pointer array, one push and any pops a cycle.
+module ilc_rcv_list
+  import ilc_pkg::*;
+#(
+  parameter int NUM_LISTS = NUM_QUEUES + 1,
+  localparam int LIST_W = $clog2(NUM_LISTS)
+) (
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+
+  // PUSH
+  input  logic                  i_push_valid,
+  input  logic [LIST_W-1:0]     i_push_list,
+  input  logic [SLOT_W-1:0]     i_push_slot,
+
+  // POP
+  input  logic [NUM_LISTS-1:0]  i_pop,
+
+  // HEADS
+  output logic [NUM_LISTS-1:0]  o_nonempty,
+  output logic [SLOT_W-1:0]     o_head [NUM_LISTS]
+);
+
+  logic [SLOT_W-1:0]    head_r [NUM_LISTS];
+  logic [SLOT_W-1:0]    tail_r [NUM_LISTS];
+  logic [NUM_LISTS-1:0] nonempty_r;
+  logic [SLOT_W-1:0]    next_r [NUM_SLOTS];
+
+  logic [SLOT_W-1:0]    head_nxt [NUM_LISTS];
+  logic [SLOT_W-1:0]    tail_nxt [NUM_LISTS];
+  logic [NUM_LISTS-1:0] nonempty_nxt;
+  logic                 link_we;
+  logic [SLOT_W-1:0]    link_slot;
+
+  assign o_nonempty = nonempty_r;
+  assign o_head = head_r;
+
+  // HEAD AND TAIL UPDATE
+  // A push onto a list whose only entry pops in the same cycle becomes the
+  // new head, and the stale link of the popped entry is never written.
+  always_comb begin
+    head_nxt = head_r;
+    tail_nxt = tail_r;
+    nonempty_nxt = nonempty_r;
+    link_we = 1'b0;
+    link_slot = '0;
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      logic empty_after_pop;
+      empty_after_pop = i_pop[l] ? (head_r[l] == tail_r[l]) : !nonempty_r[l];
+      if (i_pop[l]) begin
+        if (head_r[l] == tail_r[l]) begin
+          nonempty_nxt[l] = 1'b0;
+        end else begin
+          head_nxt[l] = next_r[head_r[l]];
+        end
+      end
+      if (i_push_valid && i_push_list == LIST_W'(l)) begin
+        if (empty_after_pop) begin
+          head_nxt[l] = i_push_slot;
+        end else begin
+          link_we = 1'b1;
+          link_slot = tail_r[l];
+        end
+        tail_nxt[l] = i_push_slot;
+        nonempty_nxt[l] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nonempty_r <= '0;
+      for (int l = 0; l < NUM_LISTS; l++) begin
+        head_r[l] <= '0;
+        tail_r[l] <= '0;
+      end
+    end else begin
+      nonempty_r <= nonempty_nxt;
+      head_r <= head_nxt;
+      tail_r <= tail_nxt;
+    end
+  end
+
+  // NEXT POINTERS
+  // A link is read only behind a push that wrote it, so no reset.
+  always_ff @(posedge i_clk) begin
+    if (link_we) next_r[link_slot] <= i_push_slot;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_chk
+    a_pop_nonempty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop[l] |-> nonempty_r[l])
+      else $error("ilc_rcv_list: pop of empty list %0d", l);
+  end
+
+  a_push_list: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push_valid |-> (int'(i_push_list) < NUM_LISTS))
+    else $error("ilc_rcv_list: push onto unknown list");
+`endif
+
+endmodule
