@@ -1,6 +1,7 @@
 # Ilchester-ECC build and test entry points.
 
 include tools/tools.mk
+include tools/synth.mk
 
 TOP      ?= ilc_top
 RTL_F    := rtl/ilc.f
@@ -37,11 +38,20 @@ test-unit:
 test-top:
 	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^top\.$(FILTER)'
 
+MODEL_C := dv/model/ilc_model.c dv/model/ilc_nand_model.c dv/model/ilc_sb.c
+
 model-check:
-	python3 dv/model/check_galois.py --build $(BUILD)/model
+	mkdir -p $(BUILD)/model
+	cc -O2 -DILC_NO_DPI -o $(BUILD)/model/selftest dv/model/selftest.c $(MODEL_C)
+	$(BUILD)/model/selftest
+	python3 dv/model/check_galois.py --build $(BUILD)/model --jobs $(JOBS)
 
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants
+
+.PHONY: synth
+synth:
+	$(SYNTH_CMD)
 
 clean:
 	rm -rf $(BUILD)

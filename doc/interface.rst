@@ -441,7 +441,8 @@ positions. An error at codeword bit i shows as the root alpha^(-i). The
 decode fails, and nothing is changed, when the locator degree exceeds t or
 when the number of roots found within the n positions differs from the
 degree. A successful decode flips the bits found and is accepted only when
-every syndrome of the corrected word is zero. Errors in the top 7 parity bits
+S_1, S_3, ..., S_(2t-1) of the corrected word are all zero. The locator degree
+is the length of the Berlekamp-Massey register. Errors in the top 7 parity bits
 at t = 72 are positions of the code like any other.
 
 Metadata SEC-DED
@@ -459,6 +460,8 @@ bits read. s = 0 and e = 0 is clean. e = 1 is a single error: at the data bit
 whose code is s, or in the check bits when s is zero or a power of two; a data
 bit is corrected. s not zero and e = 0 is a double error: the word is passed on
 unchanged and the sector's bit in the completion's ``META_DBL`` bitmap is set.
+e = 1 with an s that names no bit (not zero, not a power of two and no data
+code) shows three or more errors, and is reported like a double error.
 Metadata never fails a sector and BCH never touches it.
 
 Scrambler
@@ -467,8 +470,7 @@ Scrambler
 Data bytes are scrambled with a 32-bit Galois LFSR of x^32 + x^22 + x^2 + x +
 1. One step is ``out = s[31]; s = (s << 1) ^ (out ? 0x0040_0007 : 0)``. The
 seed of sector k of row r (a 24-bit row, k the sector index within the page)
-is ``{r[23:0], 3'b000, k[4:0]} ^ 0x9E37_79B9``, and a seed of zero is
-replaced by 1. Step j of the sequence, from j = 0, gives the bit that is XORed
+is ``{r[23:0], 3'b000, k[4:0]} ^ 0x9E37_79B9``, which is never zero. Step j of the sequence, from j = 0, gives the bit that is XORed
 into data bit j, where bit j is bit 7 - (j mod 8) of data byte j/8. Parity and
 metadata are not scrambled. The block writes the descrambled data to the host.
 
@@ -588,7 +590,7 @@ which need not be ring order of their descriptors.
      - ``META_DBL``, bit i set for a double metadata error in sector ``FIRST`` + i
    * - 4
      - [15:0]
-     - ``BITS``, bit errors corrected or, for scrub, found, over the job
+     - ``BITS``, BCH bit errors corrected or, for scrub, found, over the job (metadata corrections are not counted)
    * - 4
      - [23:16]
      - ``MAX_BITS``, the largest count in one sector

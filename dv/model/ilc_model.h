@@ -1,0 +1,68 @@
+#ifndef ILC_MODEL_H
+#define ILC_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// FIELD AND CODE SIZES
+#define ILC_GF_M      14
+#define ILC_GF_N      16383
+#define ILC_GF_POLY   0x4443
+#define ILC_T_MAX     72
+#define ILC_NUM_SYND  72
+#define ILC_META_BYTES 18
+#define ILC_MAX_SECTOR (1024 + 126 + 18)
+
+// GEOMETRY
+int ilc_t_valid(int t);
+int ilc_parity_bytes(int t);
+int ilc_sector_bytes(int t, int s_bytes);
+int ilc_geometry_from_len(int len, int *t, int *s_bytes);
+
+// BCH
+int  ilc_m_generator(int t, unsigned char *coeff_bits);
+void ilc_bch_parity(int t, int s_bytes, const uint8_t *data, uint8_t *parity);
+void ilc_syndromes(int t, int s_bytes, const uint8_t *code, int *synd);
+int  ilc_decode(int t, int s_bytes, uint8_t *code, int *positions);
+int  ilc_code_bit(int t, int s_bytes, const uint8_t *code, int position);
+void ilc_flip_code_bit(int t, int s_bytes, uint8_t *code, int position);
+
+// METADATA, SCRAMBLER, SECTOR IMAGE
+int  ilc_secded_check(uint64_t data);
+int  ilc_secded_decode(uint64_t data, int check, uint64_t *corrected);
+uint32_t ilc_scramble_seed(int row, int sector);
+void ilc_scramble(int row, int sector, int s_bytes, uint8_t *data);
+void ilc_sector_image(int t, int s_bytes, int row, int sector, const uint8_t *host_data,
+                      uint64_t meta0, uint64_t meta1, uint8_t *image);
+void ilc_completion(int tag, int status, int phase, int sq_index, int count, int fail,
+                    int meta_dbl, int bits, int max_bits, int recovered, uint32_t *entry);
+
+// NAND ARRAY
+void ilc_nand_init(int seed);
+void ilc_nand_set_vt_mix(int worn_percent, int retained_percent);
+void ilc_nand_set_errors(int chan, int die, int row, int mode, int param);
+void ilc_nand_set_sector_errors(int chan, int die, int row, int sector, int nerr, int region);
+void ilc_nand_set_best_offsets(int chan, int die, int row, uint32_t offsets);
+uint32_t ilc_nand_best_offsets(int chan, int die, int row);
+void ilc_nand_read_range(int chan, int die, int row, int sector, int sector_len, int first,
+                         int len, const uint8_t *stored, const int *offsets, int read_index,
+                         uint8_t *raw);
+
+// SCOREBOARD
+int ilc_sb_sector_core(int t, int s_bytes, int kind, int row, int sector, const uint8_t *raw,
+                       uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits,
+                       int *meta_status);
+int ilc_sb_read_core(int chan, int die, int row, int sector, int t, int s_bytes, int kind,
+                     const uint8_t *image, const int *offsets, int read_index, uint8_t *raw,
+                     uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits, int *meta_status);
+int64_t ilc_sb_job_address_core(int segs, const uint32_t *seg_addr, const uint32_t *seg_len,
+                                int offset);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,2 @@
+-f dv/model/model.f
+dv/model/ilc_model_tb.sv
