@@ -1,1 +1,3 @@
+ilc_seq_eng.sv
+ilc_seq_strm.sv
 ilc_seq.sv

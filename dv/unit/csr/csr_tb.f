@@ -1,0 +1,3 @@
+-F rtl/common/common.f
+-F rtl/csr/csr.f
+dv/unit/csr/tb_csr.sv

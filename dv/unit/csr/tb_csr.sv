@@ -1,0 +1,750 @@
+// Unit testbench of the register slave against a register model written from the register map.
+`timescale 1ns / 1ps
+module tb_csr;
+  import ilc_pkg::*;
+
+  localparam int WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic                  awvalid;
+  logic                  awready;
+  logic [15:0]           awaddr;
+  logic                  wvalid;
+  logic                  wready;
+  logic [31:0]           wdata;
+  logic [3:0]            wstrb;
+  logic                  bvalid;
+  logic                  bready;
+  logic [1:0]            bresp;
+  logic                  arvalid;
+  logic                  arready;
+  logic [15:0]           araddr;
+  logic                  rvalid;
+  logic                  rready;
+  logic [31:0]           rdata;
+  logic [1:0]            rresp;
+  queue_cfg_t            qcfg [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] q_start;
+  logic [NUM_QUEUES-1:0] q_abort;
+  mode_t                 mode_tab [NUM_QUEUES][NUM_PTYPES];
+  retry_row_t            retry_tab [NUM_PTYPES][RETRY_ROWS];
+  glob_cfg_t             gcfg;
+  ucode_entry_t          uentry;
+  logic                  ucode_we;
+  logic [UADDR_W-1:0]    ucode_addr;
+  logic [31:0]           ucode_wdata;
+  queue_stat_t           qstat [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] q_disable;
+  logic [NUM_QUEUES-1:0] cpl_irq;
+  logic [NUM_QUEUES-1:0] fetch_halt;
+  logic [NUM_QUEUES-1:0] cq_halt;
+  logic [NUM_CHAN-1:0]   chan_busy;
+  logic [NUM_CHAN-1:0]   chan_rst_busy;
+  logic                  irq;
+
+  ilc_csr u_dut (
+    .i_clk           (clk),
+    .i_rst_n         (rst_n),
+    .i_awvalid       (awvalid),
+    .o_awready       (awready),
+    .i_awaddr        (awaddr),
+    .i_wvalid        (wvalid),
+    .o_wready        (wready),
+    .i_wdata         (wdata),
+    .i_wstrb         (wstrb),
+    .o_bvalid        (bvalid),
+    .i_bready        (bready),
+    .o_bresp         (bresp),
+    .i_arvalid       (arvalid),
+    .o_arready       (arready),
+    .i_araddr        (araddr),
+    .o_rvalid        (rvalid),
+    .i_rready        (rready),
+    .o_rdata         (rdata),
+    .o_rresp         (rresp),
+    .o_qcfg          (qcfg),
+    .o_q_start       (q_start),
+    .o_q_abort       (q_abort),
+    .o_mode          (mode_tab),
+    .o_retry         (retry_tab),
+    .o_gcfg          (gcfg),
+    .o_ucode_entry   (uentry),
+    .o_ucode_we      (ucode_we),
+    .o_ucode_addr    (ucode_addr),
+    .o_ucode_wdata   (ucode_wdata),
+    .i_qstat         (qstat),
+    .i_q_disable     (q_disable),
+    .i_cpl_irq       (cpl_irq),
+    .i_fetch_halt    (fetch_halt),
+    .i_cq_halt       (cq_halt),
+    .i_chan_busy     (chan_busy),
+    .i_chan_rst_busy (chan_rst_busy),
+    .o_irq           (irq)
+  );
+
+  // REGISTER MODEL
+  logic [31:0] m_irq_status;
+  logic [31:0] m_irq_mask;
+  logic [31:0] m_err_status;
+  logic [31:0] m_glob [16];
+  logic [31:0] m_q [NUM_QUEUES][16];
+  logic [31:0] m_mode [NUM_QUEUES][NUM_PTYPES];
+  logic [31:0] m_retry [NUM_PTYPES][RETRY_ROWS];
+  logic [31:0] m_ucode [UCODE_DEPTH];
+  int          m_starts [NUM_QUEUES];
+  int          m_aborts [NUM_QUEUES];
+
+  // MONITORS
+  int          seen_starts [NUM_QUEUES];
+  int          seen_aborts [NUM_QUEUES];
+  logic [31:0] seen_ucode [UCODE_DEPTH];
+  int          errors;
+  int          seed;
+  int          cycle;
+  logic [15:0] check_holes [10] = '{16'h0044, 16'h00FC, 16'h0300, 16'h0480, 16'h0500, 16'h0700,
+                                    16'h0A00, 16'h1000, 16'hFFFC, 16'h8800};
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    logic [31:0] m;
+    for (int b = 0; b < 4; b++) m[8*b+:8] = {8{strb[b]}};
+    return m;
+  endfunction
+
+  function automatic void model_reset();
+    m_irq_status = 0;
+    m_irq_mask = 0;
+    m_err_status = 0;
+    foreach (m_glob[i]) m_glob[i] = 0;
+    m_glob[4] = 32'h000F_FFFF;
+    m_glob[5] = 8;
+    m_glob[6] = 4;
+    m_glob[7] = 32'h0010_0000;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int i = 0; i < 16; i++) m_q[q][i] = 0;
+      m_q[q][1] = 2;
+      m_q[q][5] = 2;
+      m_q[q][10] = 1;
+      m_q[q][11] = 8;
+      m_q[q][12] = 12;
+      m_q[q][13] = 1;
+      for (int p = 0; p < NUM_PTYPES; p++) m_mode[q][p] = 0;
+    end
+    for (int p = 0; p < NUM_PTYPES; p++) for (int r = 0; r < RETRY_ROWS; r++) m_retry[p][r] = 0;
+    foreach (m_ucode[i]) m_ucode[i] = 0;
+  endfunction
+
+  function automatic logic [31:0] clamp(logic [31:0] v);
+    if (v < 2) return 2;
+    if (v > 1024) return 1024;
+    return v;
+  endfunction
+
+  function automatic bit q_disabled(int q);
+    return qstat[q].state == QS_DISABLED && m_q[q][8][0] == 1'b0;
+  endfunction
+
+  // Value software reads at an address, from the model
+  function automatic logic [31:0] model_read(logic [15:0] a);
+    int q;
+    int k;
+    if (a < 16'h0040) begin
+      case (a[5:2])
+        0: return 32'h494C_4301;
+        1: return m_irq_status;
+        2: return m_irq_mask;
+        3: return m_err_status;
+        10: return {20'd0, chan_rst_busy, 4'd0, chan_busy};
+        4, 5, 6, 7, 8, 9: return m_glob[a[5:2]];
+        default: return 0;
+      endcase
+    end
+    if (a >= 16'h0100 && a < 16'h0300) begin
+      q = (int'(a) - 'h100) / 'h40;
+      k = a[5:2];
+      case (k)
+        3: return 32'(qstat[q].sq_head);
+        7: return 32'(qstat[q].cq_tail);
+        9: return 32'(qstat[q].state);
+        15: return 0;
+        default: return m_q[q][k];
+      endcase
+    end
+    if (a >= 16'h0400 && a < 16'h0480) return m_mode[a[6:4]][a[3:2]];
+    if (a >= 16'h0600 && a < 16'h0700) return m_retry[a[7:6]][a[5:2]];
+    if (a >= 16'h0800 && a < 16'h0A00) return m_ucode[a[8:2]];
+    return 0;
+  endfunction
+
+  function automatic void model_write(logic [15:0] a, logic [31:0] d, logic [3:0] s);
+    logic [31:0] mask;
+    logic [31:0] v;
+    int q;
+    int k;
+    int sum;
+    mask = strobe_mask(s);
+    if (a < 16'h0040) begin
+      k = a[5:2];
+      case (k)
+        1: m_irq_status &= ~(d & mask & 32'hFFFF);
+        2: m_irq_mask = ((m_irq_mask & ~mask) | (d & mask)) & 32'hFFFF;
+        3: m_err_status &= ~(d & mask & 32'h1_FFFF);
+        4, 7: m_glob[k] = (m_glob[k] & ~mask) | (d & mask);
+        5, 6: m_glob[k] = ((m_glob[k] & ~mask) | (d & mask)) & 32'h1F;
+        8: m_glob[k] = ((m_glob[k] & ~mask) | (d & mask)) & 32'hF;
+        9: m_glob[k] = ((m_glob[k] & ~mask) | (d & mask)) & 32'h7F7F_7F7F;
+        default: ;
+      endcase
+    end else if (a >= 16'h0100 && a < 16'h0300) begin
+      q = (int'(a) - 'h100) / 'h40;
+      k = a[5:2];
+      v = (m_q[q][k] & ~mask) | (d & mask);
+      case (k)
+        0, 4: if (q_disabled(q)) m_q[q][k] = v & 32'hFFFF_FFE0;
+        1, 5: if (q_disabled(q)) m_q[q][k] = clamp(v);
+        2: if (v < m_q[q][1]) m_q[q][k] = v;
+        6: if (v < m_q[q][5]) m_q[q][k] = v;
+        8: begin
+          if (s[0]) begin
+            if (d[0] && !m_q[q][8][0]) begin
+              m_starts[q]++;
+              m_q[q][2] = 0;
+              m_q[q][6] = 0;
+            end
+            m_q[q][8] = d[0];
+            if (d[1] && (qstat[q].state == QS_ACTIVE || qstat[q].state == QS_HALTED)) m_aborts[q]++;
+          end
+        end
+        10: m_q[q][k] = v & 32'hFF;
+        11: m_q[q][k] = v & 32'h7F;
+        12: m_q[q][k] = v & 32'h3F;
+        13: m_q[q][k] = v & 32'h7;
+        14: begin
+          sum = 0;
+          for (int o = 0; o < NUM_QUEUES; o++) if (o != q) sum += m_q[o][14];
+          if (sum + (v & 7) > 4) m_err_status |= 32'h1_0000;
+          else m_q[q][k] = v & 32'h7;
+        end
+        default: ;
+      endcase
+    end else if (a >= 16'h0400 && a < 16'h0480) begin
+      m_mode[a[6:4]][a[3:2]] = ((m_mode[a[6:4]][a[3:2]] & ~mask) | (d & mask)) & 32'h7_FFFF;
+    end else if (a >= 16'h0600 && a < 16'h0700) begin
+      m_retry[a[7:6]][a[5:2]] = (m_retry[a[7:6]][a[5:2]] & ~mask) | (d & mask);
+    end else if (a >= 16'h0800 && a < 16'h0A00) begin
+      m_ucode[a[8:2]] = (m_ucode[a[8:2]] & ~mask) | (d & mask);
+    end
+  endfunction
+
+  // Hardware events, applied to the model in the cycle the DUT sees them
+  function automatic void model_events();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (cpl_irq[q]) m_irq_status[q] = 1'b1;
+      if (fetch_halt[q] || cq_halt[q]) m_irq_status[8+q] = 1'b1;
+      if (fetch_halt[q]) m_err_status[q] = 1'b1;
+      if (cq_halt[q]) m_err_status[8+q] = 1'b1;
+      if (q_disable[q]) m_q[q][8] = 0;
+    end
+  endfunction
+
+  // AXI DRIVERS
+  // Inputs change at the falling edge. Readies and valids of the DUT come
+  // from its registers, so they are sampled there too.
+  task automatic axi_write(input logic [15:0] a, input logic [31:0] d, input logic [3:0] s,
+                           input int aw_delay, input int w_delay);
+    bit aw_done;
+    bit w_done;
+    bit b_done;
+    int n;
+    aw_done = 0;
+    w_done = 0;
+    b_done = 0;
+    n = 0;
+    while (!b_done) begin
+      @(negedge clk);
+      awvalid = !aw_done && n >= aw_delay;
+      awaddr = awvalid ? a : 16'($urandom);
+      wvalid = !w_done && n >= w_delay;
+      wdata = wvalid ? d : $urandom;
+      wstrb = s;
+      bready = ($urandom % 4) != 0;
+      #1;
+      if (awvalid && awready) aw_done = 1;
+      if (wvalid && wready) w_done = 1;
+      if (bvalid && bready) begin
+        b_done = 1;
+        if (bresp != 2'b00) fail("write response not OKAY");
+        if (!(aw_done && w_done)) fail("write response before address and data");
+      end
+      n++;
+    end
+    @(negedge clk);
+    awvalid = 0;
+    wvalid = 0;
+    bready = 0;
+    model_write(a, d, s);
+  endtask
+
+  task automatic axi_read(input logic [15:0] a, output logic [31:0] d);
+    bit ar_done;
+    bit r_done;
+    int delay;
+    int n;
+    ar_done = 0;
+    r_done = 0;
+    delay = $urandom % 3;
+    n = 0;
+    while (!r_done) begin
+      @(negedge clk);
+      arvalid = !ar_done && n >= delay;
+      araddr = arvalid ? a : 16'($urandom);
+      rready = ($urandom % 4) != 0;
+      #1;
+      if (arvalid && arready) ar_done = 1;
+      if (rvalid && rready) begin
+        r_done = 1;
+        d = rdata;
+        if (rresp != 2'b00) fail("read response not OKAY");
+      end
+      n++;
+    end
+    @(negedge clk);
+    arvalid = 0;
+    rready = 0;
+  endtask
+
+  task automatic wr(input logic [15:0] a, input logic [31:0] d, input logic [3:0] s = 4'hF);
+    axi_write(a, d, s, $urandom % 3, $urandom % 3);
+  endtask
+
+  task automatic check_reg(input logic [15:0] a);
+    logic [31:0] got;
+    axi_read(a, got);
+    if (got !== model_read(a))
+      fail($sformatf("read 0x%04h: got 0x%08h, expected 0x%08h", a, got, model_read(a)));
+  endtask
+
+  task automatic check_all();
+    for (int a = 0; a < 'h40; a += 4) check_reg(16'(a));
+    for (int a = 'h100; a < 'h300; a += 4) check_reg(16'(a));
+    for (int a = 'h400; a < 'h480; a += 4) check_reg(16'(a));
+    for (int a = 'h600; a < 'h700; a += 4) check_reg(16'(a));
+    for (int a = 'h800; a < 'hA00; a += 4) check_reg(16'(a));
+    foreach (check_holes[i]) check_reg(check_holes[i]);
+    check_outputs();
+  endtask
+
+  function automatic void check_outputs();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (qcfg[q].sq_base !== m_q[q][0] || 32'(qcfg[q].sq_size) !== m_q[q][1]
+          || 32'(qcfg[q].sq_tail) !== m_q[q][2] || qcfg[q].cq_base !== m_q[q][4]
+          || 32'(qcfg[q].cq_size) !== m_q[q][5] || 32'(qcfg[q].cq_head) !== m_q[q][6]
+          || 32'(qcfg[q].enable) !== m_q[q][8] || 32'(qcfg[q].weight) !== m_q[q][10]
+          || 32'(qcfg[q].out_limit) !== m_q[q][11] || 32'(qcfg[q].shared_cap) !== m_q[q][12]
+          || 32'(qcfg[q].soft_cap) !== m_q[q][13] || 32'(qcfg[q].mbx_cap) !== m_q[q][14])
+        fail($sformatf("queue %0d configuration output differs from the model", q));
+      if (seen_starts[q] != m_starts[q])
+        fail($sformatf("queue %0d: %0d start pulses, expected %0d", q, seen_starts[q], m_starts[q]));
+      if (seen_aborts[q] != m_aborts[q])
+        fail($sformatf("queue %0d: %0d abort pulses, expected %0d", q, seen_aborts[q], m_aborts[q]));
+      for (int p = 0; p < NUM_PTYPES; p++) begin
+        if (32'(mode_tab[q][p]) !== m_mode[q][p]) fail($sformatf("mode output %0d/%0d differs", q, p));
+      end
+    end
+    for (int p = 0; p < NUM_PTYPES; p++) begin
+      for (int r = 0; r < RETRY_ROWS; r++) begin
+        if (retry_tab[p][r] !== m_retry[p][r]) fail($sformatf("retry output %0d/%0d differs", p, r));
+      end
+    end
+    if (gcfg.die_timeout !== m_glob[4] || 32'(gcfg.die_rcv_cap) !== m_glob[5]
+        || 32'(gcfg.chase_share) !== m_glob[6] || gcfg.mbx_timeout !== m_glob[7]
+        || 32'(gcfg.chan_reset) !== m_glob[8])
+      fail("global configuration output differs from the model");
+    if (32'(uentry.read) !== 32'(m_glob[9][6:0]) || 32'(uentry.dout) !== 32'(m_glob[9][14:8])
+        || 32'(uentry.set_offset) !== 32'(m_glob[9][22:16]) || 32'(uentry.reset) !== 32'(m_glob[9][30:24]))
+      fail("microcode entry output differs from the model");
+    for (int i = 0; i < UCODE_DEPTH; i++) begin
+      if (seen_ucode[i] !== m_ucode[i]) fail($sformatf("microcode broadcast of word %0d differs", i));
+    end
+    if (irq !== |(m_irq_status & m_irq_mask)) fail("irq differs from status AND mask");
+  endfunction
+
+  // MONITORS AND EVENTS
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+    if (rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (q_start[q]) seen_starts[q]++;
+        if (q_abort[q]) seen_aborts[q]++;
+      end
+      if (ucode_we) seen_ucode[ucode_addr] = ucode_wdata;
+    end
+  end
+
+  // Reset quietness is checked in the cycle reset is first seen low too
+  always @(negedge clk) begin
+    if (!rst_n && (awready || wready || arready || bvalid || rvalid || irq))
+      fail("an AXI ready or valid, or the interrupt, is high in reset");
+  end
+
+  task automatic pulse_events(input logic [NUM_QUEUES-1:0] cpl, input logic [NUM_QUEUES-1:0] fh,
+                              input logic [NUM_QUEUES-1:0] ch, input logic [NUM_QUEUES-1:0] dis);
+    @(negedge clk);
+    cpl_irq = cpl;
+    fetch_halt = fh;
+    cq_halt = ch;
+    q_disable = dis;
+    model_events();
+    @(negedge clk);
+    cpl_irq = 0;
+    fetch_halt = 0;
+    cq_halt = 0;
+    q_disable = 0;
+  endtask
+
+  task automatic do_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    #1;
+    if (awready || wready || arready || bvalid || rvalid || irq) fail("outputs not quiet in the first reset cycle");
+    repeat (cycles) @(negedge clk);
+    model_reset();
+    foreach (seen_starts[q]) begin
+      seen_starts[q] = 0;
+      seen_aborts[q] = 0;
+      m_starts[q] = 0;
+      m_aborts[q] = 0;
+    end
+    foreach (seen_ucode[i]) seen_ucode[i] = 0;
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    check_all();
+  endtask
+
+  task automatic test_read_write();
+    logic [15:0] a;
+    // every global RW register, with random strobes
+    for (int k = 4; k <= 9; k++) begin
+      repeat (3) wr(16'(4 * k), $urandom, 4'($urandom));
+      check_reg(16'(4 * k));
+    end
+    wr(16'h0008, 32'hFFFF_FFFF);
+    check_reg(16'h0008);
+    wr(16'h0000, 32'h1234_5678);
+    wr(16'h0028, 32'hFFFF_FFFF);
+    check_reg(16'h0000);
+    check_reg(16'h0028);
+    // queue registers while disabled
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int k = 0; k < 15; k++) begin
+        if (k == 8) continue;
+        a = 16'('h100 + 'h40 * q + 4 * k);
+        wr(a, $urandom, 4'($urandom));
+        wr(a, $urandom % 1100, 4'hF);
+      end
+    end
+    // tables
+    for (int i = 0; i < 60; i++) wr(16'('h400 + 4 * ($urandom % 32)), $urandom, 4'($urandom));
+    for (int i = 0; i < 60; i++) wr(16'('h600 + 4 * ($urandom % 64)), $urandom, 4'($urandom));
+    for (int i = 0; i < 60; i++) wr(16'('h800 + 4 * ($urandom % 128)), $urandom, 4'($urandom));
+    // undefined addresses
+    foreach (check_holes[i]) wr(check_holes[i], $urandom);
+    check_all();
+  endtask
+
+  task automatic test_queue_rules();
+    logic [15:0] b;
+    b = 16'h0100 + 16'h0040 * 16'd3;
+    // sizes clamp, doorbells at or above the size are ignored
+    wr(b + 4, 0);
+    check_reg(b + 4);
+    wr(b + 4, 5000);
+    check_reg(b + 4);
+    wr(b + 4, 16);
+    wr(b + 8, 16);
+    wr(b + 8, 15);
+    check_reg(b + 8);
+    wr(b + 8, 16);
+    check_reg(b + 8);
+    wr(b + 'h14, 1);
+    wr(b + 'h18, 1);
+    wr(b + 'h18, 2);
+    check_reg(b + 'h18);
+    // base and size are frozen outside DISABLED
+    qstat[3].state = QS_ACTIVE;
+    wr(b, 32'hABCD_EF00);
+    wr(b + 4, 100);
+    wr(b + 'h10, 32'h1111_1100);
+    wr(b + 'h14, 100);
+    check_all();
+    qstat[3].state = QS_DISABLED;
+    wr(b, 32'hABCD_EF1F);
+    check_reg(b);
+    // enable clears the doorbells and pulses start once
+    wr(b + 8, 7);
+    wr(b + 'h18, 1);
+    wr(b + 'h20, 1);
+    check_all();
+    qstat[3].state = QS_ACTIVE;
+    wr(b + 'h20, 1);
+    wr(b + 4, 50);
+    check_all();
+    // abort only in ACTIVE or HALTED
+    wr(b + 'h20, 3);
+    qstat[3].state = QS_HALTED;
+    wr(b + 'h20, 3);
+    qstat[3].state = QS_ABORTING;
+    wr(b + 'h20, 3);
+    qstat[3].state = QS_DISABLED;
+    wr(b + 'h20, 2);
+    check_all();
+    // the job queue clears ENABLE when the queue is done
+    wr(b + 'h20, 1);
+    pulse_events(0, 0, 0, 8'h08);
+    check_all();
+    // mailbox caps add up to four at most
+    wr(16'h0100 + 'h38, 3);
+    wr(16'h0140 + 'h38, 2);
+    check_all();
+    wr(16'h0140 + 'h38, 1);
+    wr(16'h0180 + 'h38, 1);
+    check_all();
+    wr(16'h000C, 32'h0001_0000);
+    check_all();
+  endtask
+
+  task automatic test_irq();
+    wr(16'h0008, 32'h0000_00FF);
+    pulse_events(8'h05, 8'h10, 8'h02, 0);
+    check_all();
+    wr(16'h0008, 32'h0000_FF00);
+    check_all();
+    wr(16'h0004, 32'h0000_1001, 4'h1);
+    check_all();
+    wr(16'h0004, 32'h0000_FFFF);
+    wr(16'h000C, 32'hFFFF_FFFF, 4'h3);
+    check_all();
+    wr(16'h000C, 32'hFFFF_FFFF);
+    check_all();
+    wr(16'h0008, 0);
+    check_all();
+  endtask
+
+  // A hardware set in the same cycle as a W1C of the bit leaves it set. The
+  // write takes effect in the cycle before B first shows, which is found by
+  // watching B; a set before that cycle is cleared, at or after it stays.
+  task automatic test_w1c_race();
+    int write_cycle;
+    int set_cycle;
+    bit b_seen;
+    logic [31:0] got;
+    for (int offset = 0; offset < 5; offset++) begin
+      pulse_events(8'h01, 0, 0, 0);
+      @(negedge clk);
+      awvalid = 1;
+      awaddr = 16'h0004;
+      wvalid = 1;
+      wdata = 32'h1;
+      wstrb = 4'hF;
+      bready = 0;
+      write_cycle = -1;
+      b_seen = 0;
+      for (int n = 0; n < 8; n++) begin
+        if (n == offset) begin
+          cpl_irq = 8'h01;
+          set_cycle = n;
+        end else begin
+          cpl_irq = 0;
+        end
+        @(negedge clk);
+        if (n == 0) begin
+          awvalid = 0;
+          wvalid = 0;
+        end
+        if (bvalid && !b_seen) begin
+          b_seen = 1;
+          write_cycle = n;
+        end
+      end
+      cpl_irq = 0;
+      bready = 1;
+      @(negedge clk);
+      bready = 0;
+      if (!b_seen) fail("no write response");
+      axi_read(16'h0004, got);
+      m_irq_status[0] = set_cycle >= write_cycle;
+      if (got[0] !== m_irq_status[0])
+        fail($sformatf("W1C race, set in cycle %0d, write in cycle %0d: bit is %0b", set_cycle,
+                       write_cycle, got[0]));
+    end
+    wr(16'h0004, 32'hFFFF);
+  endtask
+
+  // A read and a write in flight at once, to the same and to other addresses
+  task automatic test_concurrent();
+    logic [31:0] got;
+    for (int i = 0; i < 40; i++) begin
+      logic [15:0] wa;
+      logic [15:0] ra;
+      logic [31:0] expect_old;
+      logic [31:0] wd;
+      wa = (i % 2) ? 16'h0010 : 16'h0800 + 16'(4 * (i % 8));
+      ra = (i % 3 == 0) ? wa : 16'h0600 + 16'(4 * (i % 16));
+      wd = $urandom;
+      expect_old = model_read(ra);
+      fork
+        axi_write(wa, wd, 4'hF, $urandom % 2, $urandom % 2);
+        axi_read(ra, got);
+      join
+      // order is free when both hit one address
+      if (ra == wa) begin
+        if (got !== expect_old && got !== model_read(ra)) fail("concurrent read returned neither value");
+      end else if (got !== model_read(ra)) begin
+        fail($sformatf("concurrent read 0x%04h: got 0x%08h", ra, got));
+      end
+    end
+    check_all();
+  endtask
+
+  // Reset in the middle of accesses; an access offered in the first cycle
+  // after reset must be taken in that cycle
+  task automatic test_mid_reset();
+    bit got_r;
+    bit got_b;
+    for (int k = 0; k < 4; k++) begin
+      wr(16'h0010, 32'h5555_0000 + k);
+      wr(16'h0840, 32'hDEAD_0000 + k);
+      @(negedge clk);
+      awvalid = (k != 1);
+      awaddr = 16'h0010;
+      wvalid = (k != 2);
+      wdata = 32'hFFFF_FFFF;
+      wstrb = 4'hF;
+      arvalid = 1;
+      araddr = (k % 2) ? 16'h0840 : 16'h0010;
+      bready = 0;
+      rready = 0;
+      repeat (k) @(negedge clk);
+      do_reset(3);
+      // first cycle after reset: both a read and a write are presented
+      rst_n = 1;
+      arvalid = 1;
+      araddr = 16'h0010;
+      awvalid = 1;
+      awaddr = 16'h0018;
+      wvalid = 1;
+      wdata = 32'h13;
+      wstrb = 4'hF;
+      #1;
+      if (!arready || !awready || !wready) fail("access in the first cycle after reset not accepted");
+      @(negedge clk);
+      arvalid = 0;
+      awvalid = 0;
+      wvalid = 0;
+      rready = 1;
+      bready = 1;
+      got_r = 0;
+      got_b = 0;
+      for (int n = 0; n < 20 && !(got_r && got_b); n++) begin
+        #1;
+        if (rvalid) begin
+          got_r = 1;
+          if (rdata !== 32'h000F_FFFF) fail($sformatf("read after reset: 0x%08h", rdata));
+        end
+        if (bvalid) got_b = 1;
+        @(negedge clk);
+      end
+      if (!(got_r && got_b)) fail("no response to the accesses after reset");
+      rready = 0;
+      bready = 0;
+      model_write(16'h0018, 32'h13, 4'hF);
+      check_all();
+    end
+  endtask
+
+  // Random register traffic against the model
+  task automatic test_random();
+    logic [15:0] a;
+    for (int i = 0; i < 600; i++) begin
+      case ($urandom % 6)
+        0: a = 16'(4 * ($urandom % 16));
+        1: a = 16'('h100 + 4 * ($urandom % 128));
+        2: a = 16'('h400 + 4 * ($urandom % 32));
+        3: a = 16'('h600 + 4 * ($urandom % 64));
+        4: a = 16'('h800 + 4 * ($urandom % 128));
+        default: a = 16'($urandom & 16'hFFFC);
+      endcase
+      if ($urandom % 5 == 0) begin
+        int q;
+        q = $urandom % NUM_QUEUES;
+        qstat[q].state = qstate_e'($urandom);
+        qstat[q].sq_head = 10'($urandom);
+        qstat[q].cq_tail = 10'($urandom);
+      end
+      if ($urandom % 7 == 0) pulse_events(8'($urandom), 8'($urandom & $urandom), 8'($urandom & $urandom),
+                                          8'($urandom & $urandom));
+      chan_busy = 4'($urandom);
+      chan_rst_busy = 4'($urandom);
+      if ($urandom % 2) axi_write(a, $urandom, 4'($urandom), $urandom % 4, $urandom % 4);
+      else check_reg(a);
+    end
+    check_all();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    awvalid = 0;
+    wvalid = 0;
+    arvalid = 0;
+    bready = 0;
+    rready = 0;
+    awaddr = 0;
+    araddr = 0;
+    wdata = 0;
+    wstrb = 0;
+    q_disable = 0;
+    cpl_irq = 0;
+    fetch_halt = 0;
+    cq_halt = 0;
+    chan_busy = 4'h5;
+    chan_rst_busy = 4'hA;
+    for (int q = 0; q < NUM_QUEUES; q++) qstat[q] = '{sq_head: 10'(3 * q + 1), cq_tail: 10'(q), state: QS_DISABLED};
+    do_reset(4);
+    rst_n = 1;
+
+    $display("%0t test_reset_values", $time);
+    test_reset_values();
+    $display("%0t test_read_write", $time);
+    test_read_write();
+    $display("%0t test_queue_rules", $time);
+    test_queue_rules();
+    $display("%0t test_irq", $time);
+    test_irq();
+    $display("%0t test_w1c_race", $time);
+    test_w1c_race();
+    $display("%0t test_concurrent", $time);
+    test_concurrent();
+    $display("%0t test_mid_reset", $time);
+    test_mid_reset();
+    $display("%0t test_random", $time);
+    test_random();
+
+    repeat (5) @(negedge clk);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1015 @@
+// Unit testbench of one channel sequencer with a PHY, eight NAND dies, an allocator and a job source.
+`timescale 1ns / 1ps
+module tb_seq;
+  import ilc_pkg::*;
+
+  localparam int CHAN = 2;
+  localparam int NDIE = DIES_PER_CHAN;
+  localparam int T_FEAT = 40;
+  localparam int T_RST = 150;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic                  chan_rst;
+  logic                  ucode_we;
+  logic [UADDR_W-1:0]    ucode_addr;
+  logic [31:0]           ucode_wdata;
+  ucode_entry_t          uentry;
+  retry_row_t            retry [NUM_PTYPES][RETRY_ROWS];
+  logic [31:0]           die_timeout;
+  logic [NUM_QUEUES-1:0] q_aborting;
+  logic                  disp_valid;
+  logic                  disp_ready;
+  disp_t                 disp;
+  logic [NDIE-1:0]       die_idle;
+  logic                  jobend_valid;
+  logic                  jobend_ready;
+  jobend_t               jobend;
+  logic                  alloc_req;
+  sect_ctx_t             alloc_ctx;
+  logic                  alloc_ack;
+  logic                  alloc_ok;
+  logic [SLOT_W-1:0]     alloc_slot;
+  logic                  free_valid;
+  logic [SLOT_W-1:0]     free_slot;
+  logic                  step_valid;
+  logic                  step_ready;
+  phy_step_t             step;
+  logic [NDIE-1:0]       rb_n;
+  logic                  rd_valid;
+  logic [2:0]            rd_nbytes;
+  logic [31:0]           rd_data;
+  stream_t               strm;
+  sect_ctx_t             strm_ctx;
+  logic                  busy;
+  logic                  rst_busy;
+
+  ilc_seq #(
+    .CHAN (CHAN)
+  ) u_dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_chan_rst     (chan_rst),
+    .i_ucode_we     (ucode_we),
+    .i_ucode_addr   (ucode_addr),
+    .i_ucode_wdata  (ucode_wdata),
+    .i_ucode_entry  (uentry),
+    .i_retry        (retry),
+    .i_die_timeout  (die_timeout),
+    .i_q_aborting   (q_aborting),
+    .i_disp_valid   (disp_valid),
+    .o_disp_ready   (disp_ready),
+    .i_disp         (disp),
+    .o_die_idle     (die_idle),
+    .o_jobend_valid (jobend_valid),
+    .i_jobend_ready (jobend_ready),
+    .o_jobend       (jobend),
+    .o_alloc_req    (alloc_req),
+    .o_alloc_ctx    (alloc_ctx),
+    .i_alloc_ack    (alloc_ack),
+    .i_alloc_ok     (alloc_ok),
+    .i_alloc_slot   (alloc_slot),
+    .o_free_valid   (free_valid),
+    .o_free_slot    (free_slot),
+    .o_step_valid   (step_valid),
+    .i_step_ready   (step_ready),
+    .o_step         (step),
+    .i_rb_n         (rb_n),
+    .i_rd_valid     (rd_valid),
+    .i_rd_nbytes    (rd_nbytes),
+    .i_rd_data      (rd_data),
+    .o_strm         (strm),
+    .o_strm_ctx     (strm_ctx),
+    .o_busy         (busy),
+    .o_rst_busy     (rst_busy)
+  );
+
+  // KNOBS
+  string test_name;
+  int    seed;
+  int    num_jobs;
+  int    count_min;
+  int    count_max;
+  int    t_read;
+  int    refuse_pct;
+  int    slot_cap;
+  int    release_min;
+  int    early_ready;
+  int    watchdog;
+  int    check_target;
+
+  // CHECK STATE
+  int       errors;
+  longint   cycle;
+  longint   abort_rise [NUM_QUEUES];
+  longint   rst_release;
+  longint   phy_taken;
+  longint   offer_cycle;     // cycle the offered step first showed
+  bit       offer_open;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  // MICROCODE
+  function automatic logic [31:0] instr(uop_e op, usrc_e src, int imm);
+    return {op, src, 8'd0, 16'(imm)};
+  endfunction
+
+  logic [31:0] program_words [UCODE_DEPTH];
+
+  task automatic load_ucode(input int base_read, input int base_dout, input int base_ofs, input int base_rst);
+    int a;
+    foreach (program_words[i]) program_words[i] = 32'($urandom) | 32'hF000_0000;
+    a = base_read;
+    program_words[a++] = instr(UOP_CMD, USRC_IMM, 'h00);
+    program_words[a++] = instr(UOP_ADDR, USRC_COL_LO, 0);
+    program_words[a++] = instr(UOP_ADDR, USRC_COL_HI, 0);
+    program_words[a++] = instr(UOP_ADDR, USRC_ROW0, 0);
+    program_words[a++] = instr(UOP_ADDR, USRC_ROW1, 0);
+    program_words[a++] = instr(UOP_ADDR, USRC_ROW2, 0);
+    program_words[a++] = instr(UOP_CMD, USRC_IMM, 'h30);
+    program_words[a++] = instr(UOP_WAIT_RDY, USRC_IMM, 0);
+    program_words[a++] = instr(UOP_END, USRC_IMM, 0);
+    a = base_dout;
+    program_words[a++] = instr(UOP_CMD, USRC_IMM, 'h05);
+    program_words[a++] = instr(UOP_ADDR, USRC_COL_LO, 0);
+    program_words[a++] = instr(UOP_ADDR, USRC_COL_HI, 0);
+    program_words[a++] = instr(UOP_CMD, USRC_IMM, 'hE0);
+    program_words[a++] = instr(UOP_WAIT, USRC_IMM, 16);
+    program_words[a++] = instr(UOP_DOUT, USRC_IMM, 0);
+    program_words[a++] = instr(UOP_END, USRC_IMM, 0);
+    a = base_ofs;
+    program_words[a++] = instr(UOP_CMD, USRC_IMM, 'hEF);
+    program_words[a++] = instr(UOP_ADDR, USRC_IMM, 'h89);
+    program_words[a++] = instr(UOP_DIN, USRC_OFS0, 0);
+    program_words[a++] = instr(UOP_DIN, USRC_OFS1, 0);
+    program_words[a++] = instr(UOP_DIN, USRC_OFS2, 0);
+    program_words[a++] = instr(UOP_DIN, USRC_OFS3, 0);
+    program_words[a++] = instr(UOP_WAIT_RDY, USRC_IMM, 0);
+    program_words[a++] = instr(UOP_END, USRC_IMM, 0);
+    a = base_rst;
+    program_words[a++] = instr(UOP_CMD, USRC_IMM, 'hFF);
+    program_words[a++] = instr(UOP_WAIT_RDY, USRC_IMM, 0);
+    program_words[a++] = instr(UOP_END, USRC_IMM, 0);
+    for (int i = 0; i < UCODE_DEPTH; i++) begin
+      @(negedge clk);
+      ucode_we = 1;
+      ucode_addr = UADDR_W'(i);
+      ucode_wdata = program_words[i];
+    end
+    @(negedge clk);
+    ucode_we = 0;
+    uentry.read = UADDR_W'(base_read);
+    uentry.dout = UADDR_W'(base_dout);
+    uentry.set_offset = UADDR_W'(base_ofs);
+    uentry.reset = UADDR_W'(base_rst);
+  endtask
+
+  // NAND DIES
+  typedef enum int {
+    DS_IDLE,
+    DS_READ_ADDR,
+    DS_READ_CONFIRM,
+    DS_COL_ADDR,
+    DS_COL_CONFIRM,
+    DS_FEAT_ADDR,
+    DS_FEAT_DATA
+  } dstate_e;
+
+  dstate_e     d_state [NDIE];
+  int          d_nbytes [NDIE];
+  logic [39:0] d_addr [NDIE];
+  longint      d_busy_until [NDIE];
+  bit          d_dead [NDIE];        // busy for good, a reset does not help
+  bit          d_slow [NDIE];        // its next array read takes very long
+  logic [31:0] d_ofs [NDIE];
+  logic [31:0] d_feat [NDIE];
+  bit          d_page_valid [NDIE];
+  int          d_page_row [NDIE];
+  logic [31:0] d_page_ofs [NDIE];
+  int          d_col [NDIE];
+  bit          d_pending_read [NDIE];
+  int          d_pending_row [NDIE];
+  bit          d_need_ffh [NDIE];
+  int          d_ofs_sets [NDIE];
+  int          d_reads [NDIE];
+
+  function automatic bit die_busy(int d);
+    return d_dead[d] || cycle < d_busy_until[d];
+  endfunction
+
+  function automatic logic [7:0] page_byte(int d, int row, logic [31:0] ofs, int col);
+    logic [31:0] x;
+    x = 32'(d) * 32'h9E37_79B1 ^ 32'(row) * 32'h85EB_CA6B ^ ofs * 32'hC2B2_AE35 ^ 32'(col) * 32'h27D4_EB2F;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 12);
+    return x[7:0];
+  endfunction
+
+  // A die finishes a pending array read when its busy time ends
+  function automatic void die_tick(int d);
+    if (d_pending_read[d] && !die_busy(d)) begin
+      d_pending_read[d] = 0;
+      d_page_valid[d] = 1;
+      d_page_row[d] = d_pending_row[d];
+      d_page_ofs[d] = d_ofs[d];
+      d_reads[d]++;
+    end
+  endfunction
+
+  function automatic void die_command(int d, logic [7:0] cmd);
+    if (cmd == 8'hFF) begin
+      d_state[d] = DS_IDLE;
+      d_pending_read[d] = 0;
+      d_page_valid[d] = 0;
+      d_ofs[d] = 0;
+      d_busy_until[d] = cycle + T_RST;
+      d_need_ffh[d] = 0;
+      return;
+    end
+    if (d_need_ffh[d] && phy_taken >= rst_release) fail($sformatf("die %0d: command %02h before its reset", d, cmd));
+    if (die_busy(d)) begin
+      fail($sformatf("die %0d: command %02h while busy", d, cmd));
+      return;
+    end
+    case (cmd)
+      8'h00: begin
+        d_state[d] = DS_READ_ADDR;
+        d_nbytes[d] = 0;
+      end
+      8'h30: begin
+        if (d_state[d] != DS_READ_CONFIRM) fail($sformatf("die %0d: 30h out of sequence", d));
+        d_state[d] = DS_IDLE;
+        d_pending_read[d] = 1;
+        d_pending_row[d] = int'(d_addr[d][39:16]);
+        d_col[d] = int'(d_addr[d][15:0]);
+        d_busy_until[d] = cycle + (d_slow[d] ? 64'd1_000_000_000 : longint'(t_read));
+        d_slow[d] = 0;
+        d_page_valid[d] = 0;
+      end
+      8'h05: begin
+        d_state[d] = DS_COL_ADDR;
+        d_nbytes[d] = 0;
+      end
+      8'hE0: begin
+        if (d_state[d] != DS_COL_CONFIRM) fail($sformatf("die %0d: E0h out of sequence", d));
+        d_state[d] = DS_IDLE;
+        d_col[d] = int'(d_addr[d][15:0]);
+      end
+      8'hEF: begin
+        d_state[d] = DS_FEAT_ADDR;
+        d_nbytes[d] = 0;
+      end
+      default: fail($sformatf("die %0d: unknown command %02h", d, cmd));
+    endcase
+  endfunction
+
+  function automatic void die_address(int d, logic [7:0] a);
+    if ((d_need_ffh[d] && phy_taken >= rst_release) || die_busy(d)) begin
+      fail($sformatf("die %0d: address cycle while busy or before its reset", d));
+      return;
+    end
+    case (d_state[d])
+      DS_READ_ADDR: begin
+        d_addr[d][8*d_nbytes[d]+:8] = a;
+        d_nbytes[d]++;
+        if (d_nbytes[d] == 5) d_state[d] = DS_READ_CONFIRM;
+      end
+      DS_COL_ADDR: begin
+        d_addr[d][8*d_nbytes[d]+:8] = a;
+        d_nbytes[d]++;
+        if (d_nbytes[d] == 2) d_state[d] = DS_COL_CONFIRM;
+      end
+      DS_FEAT_ADDR: begin
+        if (a != 8'h89) fail($sformatf("die %0d: feature address %02h", d, a));
+        d_state[d] = DS_FEAT_DATA;
+        d_nbytes[d] = 0;
+      end
+      default: fail($sformatf("die %0d: address cycle out of sequence", d));
+    endcase
+  endfunction
+
+  function automatic void die_data_in(int d, logic [7:0] b);
+    if ((d_need_ffh[d] && phy_taken >= rst_release) || die_busy(d) || d_state[d] != DS_FEAT_DATA) begin
+      fail($sformatf("die %0d: data-in out of sequence", d));
+      return;
+    end
+    d_feat[d][8*d_nbytes[d]+:8] = b;
+    d_nbytes[d]++;
+    if (d_nbytes[d] == 4) begin
+      d_ofs[d] = d_feat[d];
+      d_ofs_sets[d]++;
+      d_state[d] = DS_IDLE;
+      d_busy_until[d] = cycle + T_FEAT;
+    end
+  endfunction
+
+  // PHY
+  int          phy_left;
+  int          phy_beats;
+  int          phy_bytes;
+  int          phy_beat_idx;
+  phy_step_t   phy_cur;
+  longint      bus_data_cycles;
+  longint      bus_window;
+  bit          measuring;
+
+  function automatic int dout_beats(int nbytes);
+    int n;
+    n = 0;
+    while (nbytes > 0) begin
+      nbytes -= (n % 3 == 2) ? 2 : 3;
+      n++;
+    end
+    return n;
+  endfunction
+
+  // Drives the PHY outputs for this cycle from its state
+  function automatic void phy_drive();
+    for (int d = 0; d < NDIE; d++) begin
+      die_tick(d);
+      rb_n[d] = !die_busy(d);
+    end
+    step_ready = phy_left == 0;
+    rd_valid = 0;
+    rd_nbytes = 3'($urandom);
+    rd_data = $urandom;
+    if (phy_beats > 0) begin
+      int n;
+      int d;
+      d = phy_cur.ce;
+      n = (phy_beat_idx % 3 == 2) ? 2 : 3;
+      if (n > phy_bytes) n = phy_bytes;
+      for (int k = 0; k < n; k++) begin
+        rd_data[8*k+:8] = page_byte(d, d_page_row[d], d_page_ofs[d], d_col[d]);
+        d_col[d]++;
+      end
+      rd_valid = 1;
+      rd_nbytes = 3'(n);
+      phy_bytes -= n;
+      phy_beat_idx++;
+      phy_beats--;
+      if (measuring) bus_data_cycles++;
+    end
+    if (measuring) bus_window++;
+  endfunction
+
+  function automatic void phy_finish();
+    case (phy_cur.op)
+      STEP_CMD: die_command(phy_cur.ce, phy_cur.arg[7:0]);
+      STEP_ADDR: die_address(phy_cur.ce, phy_cur.arg[7:0]);
+      STEP_DIN: die_data_in(phy_cur.ce, phy_cur.arg[7:0]);
+      default: ;
+    endcase
+  endfunction
+
+  // Takes a step offered in this cycle, or runs the current one
+  function automatic void phy_sample();
+    if (chan_rst && step_valid) fail("step offered during a channel reset");
+    if (step_valid && !offer_open) begin
+      offer_open = 1;
+      offer_cycle = cycle;
+    end
+    if (!step_valid || step_ready) offer_open = 0;
+    if (step_valid && step_ready) begin
+      if ($isunknown(step)) fail("step with unknown fields");
+      phy_cur = step;
+      phy_taken = cycle;
+      phy_beat_idx = 0;
+      case (step.op)
+        STEP_CMD, STEP_ADDR, STEP_DIN: phy_left = 3;
+        STEP_WAIT: phy_left = step.arg == 0 ? 0 : int'(step.arg) - 1;
+        STEP_DOUT: begin
+          int d;
+          d = step.ce;
+          if (die_busy(d) || d_need_ffh[d]) fail($sformatf("die %0d: data-out while busy", d));
+          if (!d_page_valid[d]) fail($sformatf("die %0d: data-out without a loaded page", d));
+          if (step.arg == 0 || step.arg > 16'd1168) fail("data-out length out of range");
+          phy_bytes = int'(step.arg);
+          phy_beats = dout_beats(phy_bytes);
+          phy_left = early_ready ? phy_beats - 1 : phy_beats;
+        end
+        default: begin
+          fail($sformatf("step op %0d", step.op));
+          phy_left = 0;
+        end
+      endcase
+      if (step.op == STEP_CMD) step_log_cmd(step.ce, step.arg[7:0]);
+      if (phy_left == 0) phy_finish();
+    end else if (phy_left > 0) begin
+      phy_left--;
+      if (phy_left == 0) phy_finish();
+    end
+  endfunction
+
+  // JOBS
+  typedef struct {
+    bit          open;
+    disp_t       d;
+    logic [31:0] streamed;
+    int          next_rel;
+    int          alloc_rel;
+    bit          chan_reset_seen;
+    bit          abort_seen;
+    bit          trouble_seen;
+    int          sof_after_abort;
+    logic [31:0] ofs;
+  } job_t;
+
+  job_t        jobs [NUM_JOBS];
+  int          jobs_made;
+  int          jobs_ended;
+  int          status_count [16];
+  bit          die_trouble [NDIE];    // slow or dead die: a NAND_TIMEOUT is allowed
+  bit          die_dead_seen [NDIE];
+  int          dispatch_stop;
+  bit          pend_valid;
+  disp_t       pend;
+  logic [31:0] expect_ofs [NDIE];     // offsets each die has after its last set-offset
+
+  function automatic int flash_len(mode_t m);
+    return int'(flash_bytes(m));
+  endfunction
+
+  function automatic disp_t make_job(int id, int d);
+    disp_t j;
+    int spp;
+    int cnt;
+    j.job = JOB_W'(id);
+    j.queue = QUEUE_W'($urandom);
+    j.die = DIE_W'(d);
+    j.ptype = PTYPE_W'($urandom);
+    j.row = ROW_W'($urandom);
+    j.mode = '0;
+    j.mode.sect_1k = ($urandom % 4) == 0;
+    j.mode.tsel = tsel_e'($urandom % 6);
+    spp = j.mode.sect_1k ? 16 : 32;
+    cnt = count_min + int'($urandom % (count_max - count_min + 1));
+    if (cnt > spp) cnt = spp;
+    j.count = COUNT_W'(cnt);
+    j.first = SECT_W'($urandom % (spp - cnt + 1));
+    return j;
+  endfunction
+
+  function automatic int free_job_id();
+    int start;
+    start = $urandom % NUM_JOBS;
+    for (int k = 0; k < NUM_JOBS; k++) begin
+      if (!jobs[(start + k) % NUM_JOBS].open) return (start + k) % NUM_JOBS;
+    end
+    return -1;
+  endfunction
+
+  // Dispatcher stand-in: offers a job to an idle die, holds it until taken
+  function automatic void disp_drive();
+    if (!pend_valid && jobs_made < num_jobs && cycle < dispatch_stop && !chan_rst) begin
+      int id;
+      int d;
+      int start;
+      id = free_job_id();
+      d = -1;
+      start = $urandom % NDIE;
+      for (int k = 0; k < NDIE; k++) begin
+        if (d < 0 && die_idle[(start + k) % NDIE]) d = (start + k) % NDIE;
+      end
+      if (id >= 0 && d >= 0 && ($urandom % 4) != 0) begin
+        pend = make_job(id, d);
+        while (q_aborting[pend.queue]) pend.queue = QUEUE_W'($urandom);
+        pend_valid = 1;
+      end
+    end
+    disp_valid = pend_valid;
+    if (pend_valid) begin
+      disp = pend;
+    end else begin
+      logic [95:0] junk;
+      junk = {$urandom, $urandom, $urandom};
+      disp = disp_t'(junk[$bits(disp_t)-1:0]);
+    end
+  endfunction
+
+  function automatic void disp_sample();
+    if (disp_valid && disp_ready) begin
+      int id;
+      id = pend.job;
+      if (jobs[id].open) fail($sformatf("job %0d dispatched while open", id));
+      if (!die_idle[pend.die]) fail("dispatch taken by a die that is not idle");
+      jobs[id] = '{open: 1, d: pend, streamed: 0, next_rel: 0, alloc_rel: 0, chan_reset_seen: 0, abort_seen: 0,
+                   trouble_seen: die_trouble[pend.die], sof_after_abort: 0, ofs: retry[pend.ptype][0]};
+      pend_valid = 0;
+      jobs_made++;
+    end
+  endfunction
+
+  function automatic logic [31:0] low_mask(int n);
+    return (n >= 32) ? 32'hFFFF_FFFF : (32'd1 << n) - 1;
+  endfunction
+
+  function automatic void jobend_sample();
+    if (jobend_valid && jobend_ready) begin
+      int id;
+      logic [31:0] expect_unread;
+      id = jobend.job;
+      if (!jobs[id].open) begin
+        fail($sformatf("job end for job %0d, which is not open", id));
+        return;
+      end
+      expect_unread = low_mask(jobs[id].d.count) & ~jobs[id].streamed;
+      if (jobend.unread !== expect_unread)
+        fail($sformatf("job %0d: unread %08h, expected %08h", id, jobend.unread, expect_unread));
+      if (expect_unread == 0) begin
+        if (jobend.status != ST_OK) fail($sformatf("job %0d: status %0d with nothing unread", id, jobend.status));
+      end else begin
+        case (jobend.status)
+          ST_CHANNEL_RESET: if (!jobs[id].chan_reset_seen) fail($sformatf("job %0d: unexpected CHANNEL_RESET", id));
+          ST_ABORTED: if (!jobs[id].abort_seen) fail($sformatf("job %0d: unexpected ABORTED", id));
+          ST_NAND_TIMEOUT: if (!jobs[id].trouble_seen) fail($sformatf("job %0d: unexpected NAND_TIMEOUT", id));
+          default: fail($sformatf("job %0d: status %0d with unread sectors", id, jobend.status));
+        endcase
+      end
+      status_count[jobend.status]++;
+      jobs[id].open = 0;
+      jobs_ended++;
+    end
+  endfunction
+
+  // SLOTS
+  typedef enum int {
+    SL_FREE,
+    SL_ALLOC,
+    SL_FILLING,
+    SL_FILLED
+  } slot_state_e;
+
+  slot_state_e slot_state [NUM_SLOTS];
+  sect_ctx_t   slot_ctx [NUM_SLOTS];
+  longint      slot_release [NUM_SLOTS];
+  int          slots_held;
+  int          ack_wait;
+  int          allocs;
+  int          refusals;
+  int          seq_frees;
+
+  function automatic void alloc_drive();
+    // writer stand-in releases filled slots after a while
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_state[s] == SL_FILLED && cycle >= slot_release[s]) begin
+        slot_state[s] = SL_FREE;
+        slots_held--;
+      end
+    end
+    alloc_ack = 0;
+    alloc_ok = $urandom;
+    alloc_slot = SLOT_W'($urandom);
+    if (alloc_req) begin
+      if (ack_wait < 0) ack_wait = $urandom % 4;
+      if (ack_wait == 0) begin
+        int s;
+        alloc_ack = 1;
+        s = -1;
+        if (slots_held < slot_cap && int'($urandom % 100) >= refuse_pct) begin
+          int start;
+          start = $urandom % NUM_SLOTS;
+          for (int k = 0; k < NUM_SLOTS; k++) begin
+            if (s < 0 && slot_state[(start + k) % NUM_SLOTS] == SL_FREE) s = (start + k) % NUM_SLOTS;
+          end
+        end
+        alloc_ok = s >= 0;
+        if (s >= 0) alloc_slot = SLOT_W'(s);
+      end else begin
+        ack_wait--;
+      end
+    end
+  endfunction
+
+  function automatic void alloc_sample();
+    if (alloc_req && alloc_ack) begin
+      int id;
+      ack_wait = -1;
+      id = alloc_ctx.job;
+      if (!jobs[id].open) fail($sformatf("slot asked for job %0d, which is not open", id));
+      if (alloc_ctx.chan != CHAN_W'(CHAN) || alloc_ctx.die != jobs[id].d.die || alloc_ctx.row != jobs[id].d.row
+          || alloc_ctx.queue != jobs[id].d.queue || alloc_ctx.ptype != jobs[id].d.ptype
+          || alloc_ctx.mode != jobs[id].d.mode || alloc_ctx.rkind != RK_NORMAL
+          || alloc_ctx.sector != jobs[id].d.first + alloc_ctx.rel
+          || int'(alloc_ctx.rel) != jobs[id].alloc_rel)
+        fail($sformatf("slot context of job %0d sector %0d is wrong", id, alloc_ctx.rel));
+      if (alloc_ok) begin
+        slot_state[alloc_slot] = SL_ALLOC;
+        slot_ctx[alloc_slot] = alloc_ctx;
+        slots_held++;
+        allocs++;
+        jobs[id].alloc_rel++;
+      end else begin
+        refusals++;
+      end
+    end
+    if (free_valid) begin
+      if (!(slot_state[free_slot] inside {SL_ALLOC, SL_FILLING}))
+        fail($sformatf("free of slot %0d in state %0d", free_slot, slot_state[free_slot]));
+      else begin
+        slot_state[free_slot] = SL_FREE;
+        slots_held--;
+        seq_frees++;
+      end
+    end
+  endfunction
+
+  // STREAM CHECK
+  int          strm_off;
+  int          strm_slot_cur;
+  int          sectors_streamed;
+  int          sof_count;
+
+  function automatic void strm_sample();
+    sect_ctx_t c;
+    int id;
+    int len;
+    int s_bytes;
+    int p_bytes;
+    if (!strm.valid) return;
+    if (strm.sof) begin
+      if (strm_slot_cur >= 0) fail("sof inside a sector");
+      if (slot_state[strm.slot] != SL_ALLOC) fail($sformatf("sof into slot %0d, which is not reserved", strm.slot));
+      if (strm_ctx != slot_ctx[strm.slot]) fail("stream context differs from the slot's context");
+      c = slot_ctx[strm.slot];
+      id = c.job;
+      if (!jobs[id].open) fail($sformatf("sector streamed for job %0d, which is not open", id));
+      if (int'(c.rel) != jobs[id].next_rel)
+        fail($sformatf("job %0d: sector %0d streamed, expected %0d", id, c.rel, jobs[id].next_rel));
+      if (q_aborting[jobs[id].d.queue]) jobs[id].sof_after_abort++;
+      else jobs[id].sof_after_abort = 0;
+      if (jobs[id].sof_after_abort > 2) fail($sformatf("job %0d: sectors keep streaming after its abort", id));
+      slot_state[strm.slot] = SL_FILLING;
+      strm_slot_cur = strm.slot;
+      strm_off = 0;
+      sof_count++;
+    end
+    if (strm_slot_cur < 0 || strm.slot != SLOT_W'(strm_slot_cur)) begin
+      fail("stream beat outside a sector or with another slot");
+      return;
+    end
+    c = slot_ctx[strm_slot_cur];
+    id = c.job;
+    len = flash_len(c.mode);
+    s_bytes = int'(data_bytes(c.mode.sect_1k));
+    p_bytes = int'(parity_bytes(c.mode.tsel));
+    if (int'(strm.offset) != strm_off) fail($sformatf("beat offset %0d, expected %0d", strm.offset, strm_off));
+    for (int k = 0; k < int'(strm.nbytes); k++) begin
+      int o;
+      logic [7:0] b;
+      o = strm_off + k;
+      b = page_byte(int'(c.die), int'(c.row), jobs[id].ofs, int'(c.sector) * len + o);
+      if ((o >= s_bytes && o < s_bytes + p_bytes) || o == s_bytes + p_bytes + 8 || o == s_bytes + p_bytes + 17)
+        b = ~b;
+      if (strm.data[8*k+:8] !== b)
+        fail($sformatf("job %0d sector %0d byte %0d: %02h, expected %02h", id, c.rel, o, strm.data[8*k+:8], b));
+      if (strm.meta_mask[k] !== (o >= s_bytes + p_bytes)) fail($sformatf("meta mask wrong at byte %0d", o));
+    end
+    for (int k = int'(strm.nbytes); k < 4; k++) begin
+      if (strm.meta_mask[k]) fail("meta mask set past the beat");
+    end
+    strm_off += int'(strm.nbytes);
+    if (strm.eof != (strm_off == len)) fail($sformatf("eof %0b at offset %0d of %0d", strm.eof, strm_off, len));
+    if (strm_off > len) fail("sector overrun");
+    if (strm.eof) begin
+      slot_state[strm_slot_cur] = SL_FILLED;
+      slot_release[strm_slot_cur] = cycle + release_min + ($urandom % (release_min + 1));
+      jobs[id].streamed[c.rel] = 1'b1;
+      jobs[id].next_rel++;
+      strm_slot_cur = -1;
+      sectors_streamed++;
+    end
+  endfunction
+
+  // STEP LOG
+  // Set-offset runs only when the job's row-0 offsets differ from what the
+  // die last received.
+  function automatic void step_log_cmd(int d, logic [7:0] cmd);
+    if (cmd == 8'h00) begin
+      int id;
+      id = -1;
+      for (int j = 0; j < NUM_JOBS; j++) if (jobs[j].open && int'(jobs[j].d.die) == d) id = j;
+      if (id < 0) fail($sformatf("die %0d: array read without a job", d));
+    end
+  endfunction
+
+  // ABORT AND RESET EVENTS
+  // White-box look at program starts: no array read or set-offset may start
+  // for a job whose queue has been aborting for a few cycles.
+  function automatic void check_abort_start();
+    if (u_dut.start && !(|u_dut.cand_resume) && (int'(u_dut.start_prog) == 0 || int'(u_dut.start_prog) == 2)) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (jobs[j].open && int'(jobs[j].d.die) == int'(u_dut.start_die) && q_aborting[jobs[j].d.queue]
+            && cycle > abort_rise[jobs[j].d.queue] + 2)
+          fail($sformatf("job %0d: array read started after its queue aborted", j));
+      end
+    end
+  endfunction
+
+  function automatic void mark_events();
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (!jobs[j].open) continue;
+      if (chan_rst) jobs[j].chan_reset_seen = 1;
+      if (q_aborting[jobs[j].d.queue]) jobs[j].abort_seen = 1;
+      if (die_trouble[jobs[j].d.die]) jobs[j].trouble_seen = 1;
+    end
+  endfunction
+
+  // MAIN LOOP
+  // Every input is driven at the falling edge for the next rising edge, then
+  // the handshakes of that cycle are evaluated.
+  bit          chan_rst_nxt;
+  logic [NUM_QUEUES-1:0] abort_nxt;
+  bit          chan_rst_prev;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > watchdog) $fatal(1, "watchdog: no end after %0d cycles", watchdog);
+      if (chan_rst && !chan_rst_nxt) begin
+        for (int d = 0; d < NDIE; d++) d_need_ffh[d] = 1;
+        rst_release = cycle;
+      end
+      chan_rst_prev = chan_rst;
+      // a sector cut by the channel reset is never finished
+      if (chan_rst) strm_slot_cur = -1;
+      chan_rst = chan_rst_nxt;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (abort_nxt[q] && !q_aborting[q]) abort_rise[q] = cycle;
+      end
+      q_aborting = abort_nxt;
+      phy_drive();
+      alloc_drive();
+      disp_drive();
+      jobend_ready = ($urandom % 3) != 0;
+      #1;
+      mark_events();
+      phy_sample();
+      strm_sample();
+      alloc_sample();
+      disp_sample();
+      jobend_sample();
+      check_die_idle();
+      check_abort_start();
+    end
+  end
+
+  // A die in its reset pass is not idle
+  function automatic void check_die_idle();
+    for (int d = 0; d < NDIE; d++) begin
+      if (die_idle[d] && d_need_ffh[d]) fail($sformatf("die %0d idle before its reset program", d));
+    end
+    if (chan_rst && chan_rst_prev && !rst_busy) fail("reset pass not flagged during a channel reset");
+  endfunction
+
+  function automatic bit queue_open(int q);
+    for (int j = 0; j < NUM_JOBS; j++) if (jobs[j].open && int'(jobs[j].d.queue) == q) return 1;
+    return 0;
+  endfunction
+
+  // SCENARIO HELPERS
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_drain(input int limit);
+    int n;
+    n = 0;
+    while ((jobs_ended < jobs_made || pend_valid || busy || rst_busy || slots_held > 0) && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= limit) fail($sformatf("no drain: %0d of %0d jobs ended, %0d slots held", jobs_ended, jobs_made,
+                                   slots_held));
+  endtask
+
+  task automatic run_jobs(input int n);
+    num_jobs = jobs_made + n;
+    while (jobs_made < num_jobs) @(negedge clk);
+  endtask
+
+  task automatic pulse_chan_rst(input int len);
+    @(negedge clk);
+    chan_rst_nxt = 1;
+    repeat (len) @(negedge clk);
+    chan_rst_nxt = 0;
+  endtask
+
+  function automatic void randomize_retry(int zero_pct);
+    for (int p = 0; p < NUM_PTYPES; p++) begin
+      for (int r = 0; r < RETRY_ROWS; r++) begin
+        retry[p][r] = (int'($urandom % 100) < zero_pct) ? 32'd0 : $urandom;
+      end
+    end
+  endfunction
+
+  // SCENARIOS
+  task automatic scenario_basic();
+    // full pages keep the bus streaming; tR is hidden behind other dies
+    int total;
+    dispatch_stop = 64'h7FFF_FFFF;
+    num_jobs = num_jobs_main() + 16;
+    while (jobs_ended < 12) @(negedge clk);
+    measuring = 1;
+    while (jobs_made < num_jobs) @(negedge clk);
+    measuring = 0;
+    wait_drain(400000);
+    total = 0;
+    $display("bus data cycles %0d of %0d", bus_data_cycles, bus_window);
+    if (bus_window > 0) begin
+      real bus_use;
+      bus_use = 100.0 * real'(bus_data_cycles) / real'(bus_window);
+      if (check_target) $display("TARGET seq_bus_use %0.1f%% 95%% %s", bus_use, bus_use >= 95.0 ? "MET" : "MISSED");
+      else $display("bus use %0.1f%%", bus_use);
+      if (check_target && bus_use < 95.0) fail("bus use below 95%");
+    end
+  endtask
+
+  function automatic int num_jobs_main();
+    int n;
+    if (!$value$plusargs("jobs=%d", n)) n = 60;
+    return n;
+  endfunction
+
+  task automatic scenario_park();
+    run_jobs(num_jobs_main());
+    wait_drain(400000);
+    if (refusals == 0) fail("no slot was refused, parking not exercised");
+  endtask
+
+  task automatic scenario_ofs();
+    for (int k = 0; k < 6; k++) begin
+      run_jobs(10);
+      wait_drain(400000);
+      randomize_retry(40);
+    end
+  endtask
+
+  task automatic scenario_timeout();
+    // a die whose read never finishes, then one that stays busy through reset
+    run_jobs(10);
+    wait_drain(400000);
+    for (int k = 0; k < 3; k++) begin
+      int d;
+      d = $urandom % NDIE;
+      die_trouble[d] = 1;
+      d_slow[d] = 1;
+      run_jobs(12);
+      wait_drain(400000);
+      die_trouble[d] = 0;
+      if (d_slow[d]) d_slow[d] = 0;
+    end
+    begin
+      int d;
+      int ffh_before;
+      d = $urandom % NDIE;
+      die_trouble[d] = 1;
+      d_slow[d] = 1;
+      num_jobs = jobs_made + 200;
+      for (int n = 0; n < 200000 && !d_pending_read[d]; n++) @(negedge clk);
+      num_jobs = jobs_made;
+      if (!d_pending_read[d]) fail("the slow die never started a read");
+      d_dead[d] = 1;
+      die_dead_seen[d] = 1;
+      run_jobs(20);
+      wait_drain(400000);
+      d_dead[d] = 0;
+      d_busy_until[d] = cycle;
+      wait_cycles(10);
+      die_trouble[d] = 0;
+      run_jobs(16);
+      wait_drain(400000);
+    end
+    if (status_count[ST_NAND_TIMEOUT] == 0) fail("no job timed out");
+  endtask
+
+  task automatic scenario_chanrst();
+    for (int k = 0; k < 8; k++) begin
+      fork
+        run_jobs(8);
+        begin
+          wait_cycles(1000 + $urandom % 9000);
+          pulse_chan_rst(1 + $urandom % 40);
+        end
+      join
+    end
+    wait_drain(400000);
+    if (status_count[ST_CHANNEL_RESET] == 0) fail("no job ended by a channel reset");
+  endtask
+
+  task automatic scenario_abort();
+    for (int k = 0; k < 8; k++) begin
+      fork
+        run_jobs(10);
+        begin
+          int q;
+          q = $urandom % NUM_QUEUES;
+          wait_cycles(300 + $urandom % 3000);
+          abort_nxt[q] = 1;
+          wait_cycles(4);
+          // the queue stays ABORTING until none of its jobs is open
+          for (int n = 0; n < 200000 && queue_open(q); n++) @(negedge clk);
+          abort_nxt[q] = 0;
+        end
+      join
+    end
+    wait_drain(400000);
+    if (status_count[ST_ABORTED] == 0) fail("no job aborted");
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("count_min=%d", count_min)) count_min = 8;
+    if (!$value$plusargs("count_max=%d", count_max)) count_max = 32;
+    if (!$value$plusargs("tr=%d", t_read)) t_read = 3000;
+    if (!$value$plusargs("refuse=%d", refuse_pct)) refuse_pct = 0;
+    if (!$value$plusargs("cap=%d", slot_cap)) slot_cap = 60;
+    if (!$value$plusargs("release=%d", release_min)) release_min = 50;
+    if (!$value$plusargs("early=%d", early_ready)) early_ready = $urandom % 2;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3_000_000;
+    if (!$value$plusargs("target=%d", check_target)) check_target = test_name == "basic";
+
+    chan_rst = 0;
+    chan_rst_nxt = 0;
+    ucode_we = 0;
+    ucode_addr = 0;
+    ucode_wdata = 0;
+    uentry = '0;
+    die_timeout = 20000;
+    q_aborting = 0;
+    abort_nxt = 0;
+    disp_valid = 0;
+    disp = '0;
+    jobend_ready = 0;
+    alloc_ack = 0;
+    alloc_ok = 0;
+    alloc_slot = 0;
+    step_ready = 0;
+    rb_n = '1;
+    rd_valid = 0;
+    rd_nbytes = 0;
+    rd_data = 0;
+    randomize_retry(test_name == "ofs" ? 40 : 70);
+    for (int d = 0; d < NDIE; d++) begin
+      d_state[d] = DS_IDLE;
+      d_busy_until[d] = 0;
+      d_ofs[d] = 0;
+      d_page_valid[d] = 0;
+    end
+    foreach (slot_state[s]) slot_state[s] = SL_FREE;
+    ack_wait = -1;
+    strm_slot_cur = -1;
+    dispatch_stop = 64'h7FFF_FFFF;
+    num_jobs = 0;
+    $display("test %s seed %0d early ready %0d", test_name, seed, early_ready);
+
+    repeat (5) @(negedge clk);
+    rst_n = 1;
+
+    // after reset the store reads as END, so the reset pass ends at once
+    while (rst_busy) @(negedge clk);
+    load_ucode(0, 16, 32, 48);
+
+    // a channel reset runs the loaded die reset program on every die
+    pulse_chan_rst(3);
+    wait_cycles(2);
+    if (!rst_busy) fail("no reset pass after the channel reset");
+    while (rst_busy) @(negedge clk);
+    for (int d = 0; d < NDIE; d++) if (d_need_ffh[d]) fail($sformatf("die %0d missed its reset", d));
+
+    case (test_name)
+      "basic":   scenario_basic();
+      "park":    scenario_park();
+      "ofs":     scenario_ofs();
+      "timeout": scenario_timeout();
+      "chanrst": scenario_chanrst();
+      "abort":   scenario_abort();
+      default:   fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    wait_drain(400000);
+    for (int j = 0; j < NUM_JOBS; j++) if (jobs[j].open) fail($sformatf("job %0d never ended", j));
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_state[s] != SL_FREE) fail($sformatf("slot %0d left in state %0d", s, slot_state[s]));
+    end
+    $display("jobs %0d, sectors %0d, slots %0d, refusals %0d, sequencer frees %0d", jobs_ended,
+             sectors_streamed, allocs, refusals, seq_frees);
+    $display("status counts: ok %0d timeout %0d reset %0d aborted %0d", status_count[ST_OK],
+             status_count[ST_NAND_TIMEOUT], status_count[ST_CHANNEL_RESET], status_count[ST_ABORTED]);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
