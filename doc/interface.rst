@@ -121,9 +121,10 @@ returns to its reset value, so queues are disabled and rings are empty. The
 AXI fabric, the memory and the PHYs must be reset with the block, because
 responses to requests issued before the reset are not expected.
 
-A channel reset (``CHAN_RESET``) holds one channel's sequencer, syndrome
-unit and buffer fill port in reset. Its step port issues nothing and its read
-data is ignored. Every job with a sector not yet finished on that channel
+A channel reset (``CHAN_RESET``) holds one channel's sequencer and buffer
+fill port in reset. Its step port issues nothing and its read data is ignored.
+A sector whose last byte had already arrived is still checked and then
+discarded, so every sector that entered the buffer ends exactly once. Every job with a sector not yet finished on that channel
 completes with ``CHANNEL_RESET``. Sectors of such a job that were already
 written stay written. When the bit is cleared, the sequencer runs the die
 reset program on every die of the channel, waits for ready, and then takes
@@ -774,8 +775,12 @@ programs are:
   row change.
 * data-out: position the column and stream the job's sectors.
 * set offset: send the current retry row's offset bytes.
-* die reset: after a channel reset, after a die timeout, and once for every
-  die after ``i_rst_n``.
+* die reset: after a channel reset and after a die timeout.
+
+The microcode store is empty after ``i_rst_n``, so the die reset pass that
+follows a block reset runs no step. Firmware loads the programs and then sets
+and clears ``CHAN_RESET`` on each channel to reset its dies before the first
+job.
 
 The sequencer keeps, for each die, the four offset bytes it last sent. Before
 an array read it runs the set-offset program when the offsets of the row to

@@ -129,7 +129,6 @@ module ilc_top
   // STREAMS
   stream_t                            strm [NUM_CHAN];
   sect_ctx_t                          strm_ctx [NUM_CHAN];
-  logic [NUM_CHAN-1:0]                chan_rst_n;
 
   // SYNDROME UNIT RESULTS
   logic [NUM_CHAN-1:0]                snap_valid;
@@ -313,9 +312,6 @@ module ilc_top
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chan
     phy_step_t step;
 
-    // A channel reset holds the channel's sequencer and syndrome unit.
-    assign chan_rst_n[c] = i_rst_n & ~gcfg.chan_reset[c];
-
     ilc_seq #(
       .CHAN (c)
     ) u_seq (
@@ -362,7 +358,7 @@ module ilc_top
 
     ilc_synd u_synd (
       .i_clk        (i_clk),
-      .i_rst_n      (chan_rst_n[c]),
+      .i_rst_n      (i_rst_n),
       .i_strm       (strm[c]),
       .i_strm_ctx   (strm_ctx[c]),
       .o_snap_valid (snap_valid[c]),
