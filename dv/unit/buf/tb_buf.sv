@@ -1,0 +1,745 @@
+// Testbench of ilc_buf: allocation rules, fill content, word ports and the two stores.
+module tb;
+  import ilc_pkg::*;
+
+  localparam int NUM_FREE = 6;
+  localparam int NUM_WP = 5;
+  localparam int HIST = 4;
+  localparam int WORD_BYTES = AXI_DW / 8;
+  localparam int PORT_WAIT_LIMIT = 400;
+
+  typedef enum int {
+    SL_FREE,
+    SL_ALLOC,
+    SL_FILLING,
+    SL_READY
+  } slot_state_e;
+
+  typedef struct {
+    longint            cycle;
+    logic [AXI_DW-1:0] data;
+    int                slot;
+  } read_exp_t;
+
+  typedef struct {
+    longint               cycle;
+    logic [SYND_BITS-1:0] data;
+  } sread_exp_t;
+
+  typedef struct {
+    longint cycle;
+    meta_t  data;
+  } mread_exp_t;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // PLUSARGS
+  int seed = 1;
+  int run_cycles = 20000;
+  bit fill_stress = 1'b0;
+  bit tight_caps = 1'b0;
+  int errors = 0;
+
+  // DUT
+  logic [NUM_CHAN-1:0]                chan_rst;
+  logic [NUM_QUEUES-1:0][5:0]         shared_cap;
+  logic [4:0]                         die_rcv_cap;
+  logic [NUM_CHAN-1:0]                alloc_req;
+  sect_ctx_t                          alloc_ctx [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                alloc_ack;
+  logic [NUM_CHAN-1:0]                alloc_ok;
+  logic [SLOT_W-1:0]                  alloc_slot [NUM_CHAN];
+  logic [NUM_FREE-1:0]                free_valid;
+  logic [SLOT_W-1:0]                  free_slot [NUM_FREE];
+  logic                               rcvmark_valid;
+  logic [SLOT_W-1:0]                  rcvmark_slot;
+  sect_ctx_t                          slot_ctx [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0]               slot_busy;
+  stream_t                            strm [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                snap_valid;
+  logic [NUM_CHAN-1:0]                snap_ready;
+  logic [SLOT_W-1:0]                  snap_slot [NUM_CHAN];
+  logic [SYND_BITS-1:0]               snap_synd [NUM_CHAN];
+  logic                               sread_valid;
+  logic                               sread_ready;
+  logic [SLOT_W-1:0]                  sread_slot;
+  logic                               sread_rvalid;
+  logic [SYND_BITS-1:0]               sread_data;
+  logic [NUM_CHAN-1:0]                meta_valid;
+  logic [NUM_CHAN-1:0]                meta_ready;
+  meta_wr_t                           meta_wr [NUM_CHAN];
+  logic                               mread_valid;
+  logic [SLOT_W-1:0]                  mread_slot;
+  logic                               mread_rvalid;
+  meta_t                              mread_data;
+  logic [NUM_WP-1:0]                  wp_valid;
+  logic [NUM_WP-1:0]                  wp_ready;
+  word_req_t                          wp_req [NUM_WP];
+  logic [NUM_WP-1:0]                  wp_rvalid;
+  logic [AXI_DW-1:0]                  wp_rdata [NUM_WP];
+
+  ilc_buf #(
+    .NUM_FREE (NUM_FREE),
+    .NUM_WP   (NUM_WP)
+  ) u_dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_chan_rst     (chan_rst),
+    .i_shared_cap   (shared_cap),
+    .i_die_rcv_cap  (die_rcv_cap),
+    .i_alloc_req    (alloc_req),
+    .i_alloc_ctx    (alloc_ctx),
+    .o_alloc_ack    (alloc_ack),
+    .o_alloc_ok     (alloc_ok),
+    .o_alloc_slot   (alloc_slot),
+    .i_free_valid   (free_valid),
+    .i_free_slot    (free_slot),
+    .i_rcvmark_valid(rcvmark_valid),
+    .i_rcvmark_slot (rcvmark_slot),
+    .o_slot_ctx     (slot_ctx),
+    .o_slot_busy    (slot_busy),
+    .i_strm         (strm),
+    .i_snap_valid   (snap_valid),
+    .o_snap_ready   (snap_ready),
+    .i_snap_slot    (snap_slot),
+    .i_snap_synd    (snap_synd),
+    .i_sread_valid  (sread_valid),
+    .o_sread_ready  (sread_ready),
+    .i_sread_slot   (sread_slot),
+    .o_sread_rvalid (sread_rvalid),
+    .o_sread_data   (sread_data),
+    .i_meta_valid   (meta_valid),
+    .o_meta_ready   (meta_ready),
+    .i_meta         (meta_wr),
+    .i_mread_valid  (mread_valid),
+    .i_mread_slot   (mread_slot),
+    .o_mread_rvalid (mread_rvalid),
+    .o_mread_data   (mread_data),
+    .i_wp_valid     (wp_valid),
+    .o_wp_ready     (wp_ready),
+    .i_wp_req       (wp_req),
+    .o_wp_rvalid    (wp_rvalid),
+    .o_wp_rdata     (wp_rdata)
+  );
+
+  // SLOT GEOMETRY
+  function automatic int bank_of(int slot);
+    return slot / SLOTS_PER_BANK;
+  endfunction
+
+  function automatic bit is_reserved(int slot);
+    return (slot % SLOTS_PER_BANK) < RSV_PER_BANK;
+  endfunction
+
+  function automatic int owner_of(int slot);
+    return bank_of(slot) / 2;
+  endfunction
+
+  // MODEL STATE
+  slot_state_e       state [NUM_SLOTS];
+  int                users [NUM_SLOTS];
+  int                nwords [NUM_SLOTS];
+  logic [AXI_DW-1:0] words [NUM_SLOTS][SLOT_WORDS];
+  sect_ctx_t         ctx_model [NUM_SLOTS];
+  bit                busy_m [NUM_SLOTS];
+  bit                mark_m [NUM_SLOTS];
+  int                qcnt_m [NUM_QUEUES];
+  int                die_m [NUM_DIES];
+
+  // History by edge, newest first: busy, counts and caps after each edge.
+  bit                busy_h [HIST][NUM_SLOTS];
+  int                qcnt_h [HIST][NUM_QUEUES];
+  int                die_h [HIST][NUM_DIES];
+  logic [NUM_QUEUES-1:0][5:0] cap_h [HIST];
+  logic [4:0]        rcap_h [HIST];
+
+  // Stream jobs handed from the allocation checker to the channel streamers.
+  int                fill_q [NUM_CHAN][$];
+
+  // Statistics
+  int                grants_rsv = 0;
+  int                grants_sh = 0;
+  int                refusals = 0;
+  int                refusals_die = 0;
+  int                reads_checked = 0;
+  int                fills_done = 0;
+  int                sreads_checked = 0;
+  int                mreads_checked = 0;
+  int                bank_grants [NUM_BANKS];
+  int                max_wait [NUM_WP];
+
+  // Word port requesters
+  int                wait_cycles [NUM_WP];
+  read_exp_t         rd_q [NUM_WP][$];
+  sread_exp_t        sread_q[$];
+  mread_exp_t        mread_q[$];
+  logic [SYND_BITS-1:0] synd_model [NUM_SLOTS];
+  meta_t             meta_model [NUM_SLOTS];
+  bit                synd_known [NUM_SLOTS];
+  bit                meta_known [NUM_SLOTS];
+  logic [1:0]        class_last [NUM_BANKS][2];  // last winner in the correction and recompute classes
+
+  function automatic int pick_ready_slot();
+    int tries;
+    int s;
+    for (tries = 0; tries < 20; tries++) begin
+      s = int'($urandom_range(NUM_SLOTS - 1));
+      if (state[s] == SL_READY && nwords[s] > 0) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [SYND_BITS-1:0] random_synd();
+    logic [SYND_BITS-1:0] v;
+    for (int k = 0; k < SYND_BITS / 32 + 1; k++) v = {v, $urandom()};
+    return v;
+  endfunction
+
+  // ALLOCATION CHECK
+  // Ack seen at this edge: decision made two cycles ago with the counts of
+  // that cycle, and candidates from the slot state one cycle before.
+  task automatic check_acks();
+    int sh_taken;
+    int q_taken [NUM_QUEUES];
+    sh_taken = 0;
+    foreach (q_taken[q]) q_taken[q] = 0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (alloc_ack[c]) begin
+        sect_ctx_t ctx;
+        int        gdie;
+        int        q;
+        bit        blocked;
+        bit        rsv_free;
+        int        sh_free;
+        bit        room;
+        int        slot;
+        ctx = alloc_ctx[c];
+        gdie = c * DIES_PER_CHAN + int'(ctx.die);
+        q = int'(ctx.queue);
+        blocked = rcap_h[0] != 0 && die_h[1][gdie] >= int'(rcap_h[0]);
+        rsv_free = 1'b0;
+        sh_free = -sh_taken;
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (!busy_h[2][s] && !busy_h[1][s]) begin
+            if (is_reserved(s) && owner_of(s) == c) rsv_free = 1'b1;
+            if (!is_reserved(s)) sh_free++;
+          end
+        end
+        room = qcnt_h[1][q] + q_taken[q] < int'(cap_h[0][q]);
+        slot = int'(alloc_slot[c]);
+        if (!alloc_req[c]) begin
+          $error("alloc ch%0d: ack without a request", c);
+          errors++;
+        end
+        if (alloc_ok[c]) begin
+          if (busy_m[slot] || busy_h[1][slot] || busy_h[2][slot]) begin
+            $error("alloc ch%0d: slot %0d granted while busy", c, slot);
+            errors++;
+          end
+          if (blocked) begin
+            $error("alloc ch%0d: granted although die %0d is at its recovery cap", c, gdie);
+            errors++;
+          end
+          if (is_reserved(slot)) begin
+            if (owner_of(slot) != c) begin
+              $error("alloc ch%0d: reserved slot %0d of channel %0d granted", c, slot, owner_of(slot));
+              errors++;
+            end
+            grants_rsv++;
+          end else begin
+            if (rsv_free) begin
+              $error("alloc ch%0d: shared slot %0d granted while a reserved slot was free", c, slot);
+              errors++;
+            end
+            if (!room) begin
+              $error("alloc ch%0d: queue %0d over its shared cap %0d", c, q, cap_h[0][q]);
+              errors++;
+            end
+            sh_taken++;
+            q_taken[q]++;
+            qcnt_m[q]++;
+            grants_sh++;
+          end
+          busy_m[slot] = 1'b1;
+          ctx_model[slot] = ctx;
+          state[slot] = SL_ALLOC;
+          nwords[slot] = 0;
+          if (fill_q[c].size() == 0 && $urandom_range(9) < 8) fill_q[c].push_back(slot);
+          else state[slot] = SL_READY;
+          if (!slot_busy[slot] || slot_ctx[slot] != ctx) begin
+            $error("alloc ch%0d: slot table not written for slot %0d", c, slot);
+            errors++;
+          end
+        end else begin
+          refusals++;
+          if (blocked) refusals_die++;
+          if (!blocked && (rsv_free || (sh_free > 0 && room))) begin
+            $error("alloc ch%0d: refused with reserved free %0b, shared free %0d, room %0b", c,
+                   rsv_free, sh_free, room);
+            errors++;
+          end
+        end
+      end
+    end
+  endtask
+
+  // STREAMERS
+  task automatic stream_sector(int c, int slot, mode_t mode, bit dense);
+    int code_len;
+    int len;
+    int pos;
+    byte unsigned data [];
+    code_len = int'(code_bytes(mode));
+    len = int'(flash_bytes(mode));
+    data = new[len];
+    foreach (data[i]) data[i] = 8'($urandom_range(255));
+    state[slot] = SL_FILLING;
+    pos = 0;
+    while (pos < len) begin
+      stream_t beat;
+      int      n;
+      if (!dense && $urandom_range(4) == 0) repeat ($urandom_range(2, 1)) @(posedge clk);
+      n = dense ? 4 : int'($urandom_range(4, 1));
+      if (n > len - pos) n = len - pos;
+      beat = '0;
+      beat.valid = 1'b1;
+      beat.sof = pos == 0;
+      beat.eof = pos + n == len;
+      beat.nbytes = 3'(n);
+      beat.offset = SECLEN_W'(pos);
+      beat.slot = SLOT_W'(slot);
+      for (int k = 0; k < n; k++) begin
+        beat.data[8*k+:8] = data[pos+k];
+        beat.meta_mask[k] = pos + k >= code_len;
+      end
+      strm[c] <= beat;
+      @(posedge clk);
+      strm[c] <= '0;
+      pos += n;
+    end
+    nwords[slot] = (code_len + WORD_BYTES - 1) / WORD_BYTES;
+    for (int w = 0; w < SLOT_WORDS; w++) words[slot][w] = '0;
+    for (int k = 0; k < code_len; k++) words[slot][k/WORD_BYTES][8*(k%WORD_BYTES)+:8] = data[k];
+    repeat (12) @(posedge clk);
+    state[slot] = SL_READY;
+    fills_done++;
+  endtask
+
+  function automatic mode_t random_mode();
+    mode_t m;
+    m = '0;
+    m.sect_1k = 1'($urandom_range(1));
+    m.tsel = tsel_e'($urandom_range(5));
+    return m;
+  endfunction
+
+  task automatic streamer(int c);
+    forever begin
+      if (fill_stress) begin
+        // Four channels at full rate into slots of one bank.
+        int slot;
+        slot = SLOTS_PER_BANK * ((int'(cycle) / 3000) % NUM_BANKS) + c + NUM_CHAN * ($urandom_range(1));
+        if (state[slot] == SL_READY && users[slot] == 0) begin
+          stream_sector(c, slot, random_mode(), 1'b1);
+        end else begin
+          @(posedge clk);
+        end
+      end else if (fill_q[c].size() != 0) begin
+        stream_sector(c, fill_q[c][0], random_mode(), $urandom_range(3) == 0);
+        void'(fill_q[c].pop_front());
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  // PER-EDGE MODEL AND STIMULUS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_acks();
+
+      // Slot table against the model, before this edge's frees.
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slot_busy[s] != busy_m[s]) begin
+          $error("slot %0d busy %0b, model %0b", s, slot_busy[s], busy_m[s]);
+          errors++;
+        end
+      end
+
+      // Frees and recovery marks of the cycle just ended.
+      for (int k = 0; k < NUM_FREE; k++) begin
+        if (free_valid[k]) begin
+          int s;
+          s = int'(free_slot[k]);
+          if (!is_reserved(s)) qcnt_m[ctx_model[s].queue]--;
+          if (mark_m[s]) die_m[ctx_model[s].chan*DIES_PER_CHAN+ctx_model[s].die]--;
+          busy_m[s] = 1'b0;
+          mark_m[s] = 1'b0;
+          state[s] = SL_FREE;
+        end
+      end
+      if (rcvmark_valid) begin
+        int s;
+        s = int'(rcvmark_slot);
+        if (busy_m[s] && !mark_m[s]) begin
+          mark_m[s] = 1'b1;
+          die_m[ctx_model[s].chan*DIES_PER_CHAN+ctx_model[s].die]++;
+        end
+      end
+
+      // Word ports: priority, fairness, data and latency.
+      for (int p = 0; p < NUM_WP; p++) begin
+        if (wp_valid[p] && wp_ready[p]) begin
+          int  s;
+          int  w;
+          int  b;
+          s = int'(wp_req[p].slot);
+          w = int'(wp_req[p].word);
+          b = bank_of(s);
+          bank_grants[b]++;
+          for (int c = 0; c < NUM_CHAN; c++) begin
+            if (u_dut.fill_valid[c] && int'(u_dut.fill_bank[c]) == b) begin
+              $error("port %0d served at bank %0d while channel %0d fill waits", p, b, c);
+              errors++;
+            end
+          end
+          for (int o = 0; o < NUM_WP; o++) begin
+            int cls_p;
+            int cls_o;
+            cls_p = (p == 0) ? 2 : (p <= 2 ? 0 : 1);
+            cls_o = (o == 0) ? 2 : (o <= 2 ? 0 : 1);
+            if (o != p && wp_valid[o] && bank_of(int'(wp_req[o].slot)) == b) begin
+              if (cls_o < cls_p) begin
+                $error("port %0d served at bank %0d before port %0d of a higher class", p, b, o);
+                errors++;
+              end
+              if (cls_o == cls_p && cls_p < 2) begin
+                if (int'(class_last[b][cls_p]) == p) begin
+                  $error("port %0d served twice at bank %0d while port %0d waits", p, b, o);
+                  errors++;
+                end
+              end
+            end
+          end
+          if (p != 0) class_last[b][(p <= 2) ? 0 : 1] = 2'(p);
+          if (wp_req[p].we) begin
+            words[s][w] = wp_req[p].wdata;
+            users[s]--;
+          end else begin
+            rd_q[p].push_back('{cycle: cycle, data: words[s][w], slot: s});
+          end
+          if (wait_cycles[p] > max_wait[p]) max_wait[p] = wait_cycles[p];
+          wait_cycles[p] = 0;
+        end else if (wp_valid[p]) begin
+          wait_cycles[p]++;
+          // Four channels at full rate into one bank may hold a port off for a whole sector.
+          if (!fill_stress && wait_cycles[p] > PORT_WAIT_LIMIT) begin
+            $error("port %0d waited %0d cycles", p, wait_cycles[p]);
+            errors++;
+            wait_cycles[p] = 0;
+          end
+        end
+        if (wp_rvalid[p]) begin
+          read_exp_t ex;
+          if (rd_q[p].size() == 0) begin
+            $error("port %0d: read data without a request", p);
+            errors++;
+          end else begin
+            ex = rd_q[p].pop_front();
+            users[ex.slot]--;
+            reads_checked++;
+            if (cycle != ex.cycle + 2) begin
+              $error("port %0d: read answered after %0d cycles", p, cycle - ex.cycle);
+              errors++;
+            end
+            if (wp_rdata[p] !== ex.data) begin
+              $error("port %0d: slot %0d read %h, expected %h", p, ex.slot, wp_rdata[p], ex.data);
+              errors++;
+            end
+          end
+        end
+      end
+
+      // Syndrome store.
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (snap_valid[c] && snap_ready[c]) begin
+          synd_model[snap_slot[c]] = snap_synd[c];
+          synd_known[snap_slot[c]] = 1'b1;
+        end
+      end
+      if (sread_valid && sread_ready) begin
+        if (snap_valid != '0) begin
+          $error("syndrome read taken while a snapshot waits");
+          errors++;
+        end
+        sread_q.push_back('{cycle: cycle, data: synd_model[sread_slot]});
+      end
+      if (sread_rvalid) begin
+        sread_exp_t ex;
+        ex = sread_q.pop_front();
+        sreads_checked++;
+        if (cycle != ex.cycle + 2 || sread_data !== ex.data) begin
+          $error("syndrome read: %0d cycles, data %s", cycle - ex.cycle,
+                 sread_data === ex.data ? "ok" : "wrong");
+          errors++;
+        end
+      end
+
+      // Metadata store.
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (meta_valid[c] && meta_ready[c]) begin
+          meta_model[meta_wr[c].slot] = meta_wr[c].meta;
+          meta_known[meta_wr[c].slot] = 1'b1;
+        end
+      end
+      if ($countones(meta_ready) > 1) begin
+        $error("metadata store took two writes in a cycle");
+        errors++;
+      end
+      if (mread_valid) mread_q.push_back('{cycle: cycle, data: meta_model[mread_slot]});
+      if (mread_rvalid) begin
+        mread_exp_t ex;
+        ex = mread_q.pop_front();
+        mreads_checked++;
+        if (cycle != ex.cycle + 2 || mread_data !== ex.data) begin
+          $error("metadata read: %0d cycles, data %s", cycle - ex.cycle,
+                 mread_data === ex.data ? "ok" : "wrong");
+          errors++;
+        end
+      end
+
+      // History after this edge.
+      for (int h = HIST - 1; h > 0; h--) begin
+        busy_h[h] = busy_h[h-1];
+        qcnt_h[h] = qcnt_h[h-1];
+        die_h[h] = die_h[h-1];
+        cap_h[h] = cap_h[h-1];
+        rcap_h[h] = rcap_h[h-1];
+      end
+      busy_h[0] = busy_m;
+      qcnt_h[0] = qcnt_m;
+      die_h[0] = die_m;
+      cap_h[0] = shared_cap;
+      rcap_h[0] = die_rcv_cap;
+
+      drive_next();
+    end
+  end
+
+  // Next cycle's requests. Blocking updates of the model happen before the
+  // nonblocking drives, so the model is never behind what is driven.
+  task automatic drive_next();
+    logic [NUM_SLOTS-1:0] freeing;
+
+    // Allocation requests hold until acknowledged.
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (!fill_stress && (!alloc_req[c] || alloc_ack[c])) begin
+        if ($urandom_range(9) < 3 && !(alloc_req[c] && alloc_ack[c] && $urandom_range(1) == 0)) begin
+          sect_ctx_t ctx;
+          ctx = '0;
+          ctx.job = JOB_W'($urandom());
+          ctx.queue = QUEUE_W'(tight_caps ? $urandom_range(1) : $urandom_range(NUM_QUEUES - 1));
+          ctx.chan = CHAN_W'(c);
+          ctx.die = DIE_W'(tight_caps ? $urandom_range(1) : $urandom_range(DIES_PER_CHAN - 1));
+          ctx.row = ROW_W'($urandom());
+          ctx.mode = random_mode();
+          alloc_req[c] <= 1'b1;
+          alloc_ctx[c] <= ctx;
+        end else begin
+          alloc_req[c] <= 1'b0;
+        end
+      end
+    end
+
+    // Frees of idle slots on random ports.
+    freeing = '0;
+    for (int k = 0; k < NUM_FREE; k++) begin
+      free_valid[k] <= 1'b0;
+      if (!fill_stress && $urandom_range(99) < (tight_caps ? 6 : 12)) begin
+        int s;
+        s = int'($urandom_range(NUM_SLOTS - 1));
+        if (state[s] == SL_READY && users[s] == 0 && !freeing[s]) begin
+          freeing[s] = 1'b1;
+          free_valid[k] <= 1'b1;
+          free_slot[k] <= SLOT_W'(s);
+        end
+      end
+    end
+
+    // Recovery marks of busy slots.
+    rcvmark_valid <= 1'b0;
+    if (!fill_stress && $urandom_range(9) < 2) begin
+      int s;
+      s = int'($urandom_range(NUM_SLOTS - 1));
+      if (busy_m[s] && !mark_m[s] && !freeing[s]) begin
+        rcvmark_valid <= 1'b1;
+        rcvmark_slot <= SLOT_W'(s);
+      end
+    end
+
+    // Caps move now and then.
+    if ($urandom_range(499) == 0) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        shared_cap[q] <= 6'(tight_caps ? $urandom_range(4) : $urandom_range(16));
+      end
+      die_rcv_cap <= 5'(tight_caps ? $urandom_range(3) : $urandom_range(8));
+    end
+
+    // Word ports.
+    for (int p = 0; p < NUM_WP; p++) begin
+      if (!wp_valid[p] || wp_ready[p]) begin
+        wp_valid[p] <= 1'b0;
+        if ($urandom_range(9) < 6) begin
+          int s;
+          s = pick_ready_slot();
+          if (s >= 0 && !freeing[s]) begin
+            word_req_t r;
+            r.slot = SLOT_W'(s);
+            r.word = WORD_W'($urandom_range(nwords[s] - 1));
+            r.we = (p == 1 || p == 2) && $urandom_range(3) == 0;
+            r.wdata = {$urandom(), $urandom(), $urandom(), $urandom()};
+            users[s]++;
+            wp_valid[p] <= 1'b1;
+            wp_req[p] <= r;
+          end
+        end
+      end
+    end
+
+    // Snapshot writers and the syndrome reader.
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (!snap_valid[c] || snap_ready[c]) begin
+        snap_valid[c] <= $urandom_range(19) == 0;
+        snap_slot[c] <= SLOT_W'($urandom_range(NUM_SLOTS - 1));
+        snap_synd[c] <= random_synd();
+      end
+    end
+    if (!sread_valid || sread_ready) begin
+      int s;
+      s = int'($urandom_range(NUM_SLOTS - 1));
+      sread_valid <= synd_known[s] && $urandom_range(2) == 0;
+      sread_slot <= SLOT_W'(s);
+    end
+
+    // Metadata writers and reader.
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (!meta_valid[c] || meta_ready[c]) begin
+        meta_wr_t m;
+        m.slot = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+        m.meta = {$urandom(), $urandom(), $urandom(), $urandom(), 1'($urandom())};
+        meta_valid[c] <= $urandom_range(3) == 0;
+        meta_wr[c] <= m;
+      end
+    end
+    begin
+      int s;
+      s = int'($urandom_range(NUM_SLOTS - 1));
+      mread_valid <= meta_known[s] && $urandom_range(1) == 0;
+      mread_slot <= SLOT_W'(s);
+    end
+  endtask
+
+  // WATCHDOG
+  initial begin
+    void'($value$plusargs("cycles=%d", run_cycles));
+    wait (cycle > longint'(run_cycles) + 2000);
+    $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // MAIN
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cycles=%d", run_cycles));
+    fill_stress = $test$plusargs("fill_stress");
+    tight_caps = $test$plusargs("tight_caps");
+    void'($urandom(seed));
+
+    chan_rst = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) shared_cap[q] = tight_caps ? 6'd2 : 6'd12;
+    die_rcv_cap = tight_caps ? 5'd1 : 5'd8;
+    alloc_req = '0;
+    free_valid = '0;
+    rcvmark_valid = 1'b0;
+    rcvmark_slot = '0;
+    wp_valid = '0;
+    snap_valid = '0;
+    sread_valid = 1'b0;
+    sread_slot = '0;
+    meta_valid = '0;
+    mread_valid = 1'b0;
+    mread_slot = '0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      strm[c] = '0;
+      alloc_ctx[c] = '0;
+      snap_slot[c] = '0;
+      snap_synd[c] = '0;
+      meta_wr[c] = '0;
+    end
+    for (int k = 0; k < NUM_FREE; k++) free_slot[k] = '0;
+    for (int p = 0; p < NUM_WP; p++) begin
+      wp_req[p] = '0;
+      wait_cycles[p] = 0;
+      max_wait[p] = 0;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_grants[b] = 0;
+      class_last[b][0] = 2'd0;
+      class_last[b][1] = 2'd0;
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      state[s] = fill_stress ? SL_READY : SL_FREE;
+      users[s] = 0;
+      nwords[s] = 0;
+      busy_m[s] = 1'b0;
+      mark_m[s] = 1'b0;
+      synd_known[s] = 1'b0;
+      meta_known[s] = 1'b0;
+      ctx_model[s] = '0;
+    end
+    foreach (qcnt_m[q]) qcnt_m[q] = 0;
+    foreach (die_m[d]) die_m[d] = 0;
+    for (int h = 0; h < HIST; h++) begin
+      busy_h[h] = busy_m;
+      qcnt_h[h] = qcnt_m;
+      die_h[h] = die_m;
+      cap_h[h] = shared_cap;
+      rcap_h[h] = die_rcv_cap;
+    end
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      automatic int ch = c;
+      fork
+        streamer(ch);
+      join_none
+    end
+
+    wait (cycle >= longint'(run_cycles));
+    $display("allocation: %0d reserved, %0d shared, %0d refused (%0d at the die cap)", grants_rsv,
+             grants_sh, refusals, refusals_die);
+    $display("fills %0d, word reads %0d, syndrome reads %0d, metadata reads %0d", fills_done,
+             reads_checked, sreads_checked, mreads_checked);
+    $display("word port grants by bank: %p", bank_grants);
+    $display("longest word port wait: %p", max_wait);
+    if (fills_done == 0 || reads_checked == 0 || sreads_checked == 0 || mreads_checked == 0) begin
+      $error("a part of the buffer was not exercised");
+      errors++;
+    end
+    if (!fill_stress && grants_sh == 0) begin
+      $error("no shared slot was granted");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+endmodule

@@ -1,0 +1,81 @@
+// Odd syndromes S1 to S143 of a bit stream taken W bits a cycle.
+module ilc_synd_core
+  import ilc_pkg::*;
+#(
+  parameter int W = 32
+) (
+  input  logic                 i_clk,
+  input  logic                 i_rst_n,
+  input  logic                 i_clear,
+  input  logic                 i_valid,
+  input  logic [W-1:0]         i_data,
+  output logic [SYND_BITS-1:0] o_synd
+);
+
+  typedef logic [GF_M-1:0][GF_M-1:0] acc_mat_t;  // [out bit] mask over accumulator bits
+  typedef logic [GF_M-1:0][W-1:0]    data_mat_t;  // [out bit] mask over word bits
+
+  logic [SYND_BITS-1:0] synd_r;
+  logic [SYND_BITS-1:0] synd_nxt;
+
+  // CONSTANT MATRICES
+  // Accumulator times alpha^(jW), one column per accumulator bit.
+  function automatic acc_mat_t acc_matrix(int j);
+    acc_mat_t        m;
+    logic [GF_M-1:0] step;
+    logic [GF_M-1:0] col;
+    step = gf_pow_alpha(j * W);
+    for (int a = 0; a < GF_M; a++) begin
+      col = gf_mul(step, gf_pow_alpha(a));
+      for (int b = 0; b < GF_M; b++) m[b][a] = col[b];
+    end
+    return m;
+  endfunction
+
+  // Word bit k weighs alpha^(jk).
+  function automatic data_mat_t data_matrix(int j);
+    data_mat_t       m;
+    logic [GF_M-1:0] aj;
+    logic [GF_M-1:0] p;
+    aj = gf_pow_alpha(j);
+    p = GF_M'(1);
+    for (int k = 0; k < W; k++) begin
+      for (int b = 0; b < GF_M; b++) m[b][k] = p[b];
+      p = gf_mul(p, aj);
+    end
+    return m;
+  endfunction
+
+  // ONE SYNDROME PER ODD J
+  for (genvar i = 0; i < NUM_SYND; i++) begin : g_synd
+    localparam acc_mat_t  ACC_M = acc_matrix(2 * i + 1);
+    localparam data_mat_t DATA_M = data_matrix(2 * i + 1);
+
+    logic [GF_M-1:0] acc;
+
+    assign acc = i_clear ? '0 : synd_r[GF_M*i+:GF_M];
+
+    for (genvar b = 0; b < GF_M; b++) begin : g_bit
+      assign synd_nxt[GF_M*i+b] = (^(acc & ACC_M[b])) ^ (^(i_data & DATA_M[b]));
+    end
+  end
+
+  // ACCUMULATORS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      synd_r <= '0;
+    end else if (i_valid) begin
+      synd_r <= synd_nxt;
+    end
+  end
+
+  assign o_synd = synd_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_inputs_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !$isunknown({i_clear, i_data}))
+    else $error("ilc_synd_core: unknown word while valid");
+`endif
+
+endmodule
