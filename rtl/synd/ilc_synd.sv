@@ -100,7 +100,8 @@ module ilc_synd
     for (int i = 0; i < 64; i++) begin
       if (parity && synd == DATA_CODE[i]) fixed[i] = ~data[i];
     end
-    return (synd != '0) && !parity;
+    // Codes above 71 name no bit, so an odd count there is three or more errors.
+    return ((synd != '0) && !parity) || (parity && (synd > 7'd71));
   endfunction
 
   // INPUT STAGE
