@@ -6,3 +6,16 @@ lint_off -rule UNUSEDSIGNAL -file "*/ilc_pkg.sv"
 
 // The struct field name queue is also a C++ library word; the generated model renames it.
 lint_off -rule SYMRSVDWORD
+
+// AXI protection and response IDs carry nothing the block uses: every access
+// is data and every transfer uses ID 0.
+lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*i_csr_awprot*"
+lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*i_csr_arprot*"
+lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*i_m_bid*"
+lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*i_m_rid*"
+
+// The mailbox timeout, the Chase share of the background port and the slot
+// busy vector serve the mailbox and Chase, which are not built yet.
+lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'gcfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'slot_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'bg_*"

@@ -76,9 +76,9 @@ module ilc_top
   localparam int FREE_SEQ = 2;
   localparam int NUM_FREE = FREE_SEQ + NUM_CHAN;
 
+  // Word ports: writer, then the two correction stages, then the two recompute readers.
   localparam int WP_WR = 0;
   localparam int WP_FIX = 1;
-  localparam int WP_RECOMP = 3;
   localparam int NUM_WP = 5;
 
   // CONFIGURATION
