@@ -153,8 +153,9 @@ Writer
 ``ilc_wr`` takes slots from the four pass FIFOs and from ``ilc_rcv``'s
 recovered list, round-robin. A slot whose discard flag is set is freed
 without a write. For each sector it asks ``ilc_jobq`` for the sector's start
-segment and the bytes to skip in it (``sect_lk``), then for each segment
-(``seg_lk``). Both answer in the next cycle. It frees the slot and sends the
+segment, the bytes to skip in it and the sector's own metadata address
+(``sect_lk``), then for each segment (``seg_lk``). Both answer in the next
+cycle. It frees the slot and sends the
 sector end when the last write response of the sector has arrived.
 
 Completions

@@ -133,10 +133,12 @@ def main():
                 print(f"BUILD FAILED verilator {futs[fut]}\n{text[-3000:]}")
 
     passed = failed = known_failed = 0
+    logs = []
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         futs = [pool.submit(run_one, t, opts.build, opts.timeout) for t in tests]
         for fut in cf.as_completed(futs):
             test, ok, why, secs = fut.result()
+            logs.append(os.path.join(opts.build, "logs", f"{test['name']}.{test['sim']}.{test['seed']}.log"))
             label = f"{test['name']} [{'sim' if test['sim'] == 'p' else 'verilator'} seed {test['seed']}]"
             if ok:
                 passed += 1
@@ -150,7 +152,9 @@ def main():
                 print(f"FAIL {label}: {why}", flush=True)
 
     # Target lines printed by the tests themselves.
-    for log in sorted(glob.glob(os.path.join(opts.build, "logs", "*.log"))):
+    for log in sorted(logs):
+        if not os.path.exists(log):
+            continue
         for line in open(log, errors="replace"):
             if line.startswith("TARGET "):
                 print(f"{os.path.basename(log)[:-4]}: {line.rstrip()}")

@@ -279,7 +279,7 @@ module ilc_wr_plan
       dofs_r <= '0;
     end
 
-    if (state_r == PS_SEGREQ) meta_wa_r <= meta_addr_r + (AXI_AW'(rel_r) << LANE_W);
+    if (state_r == PS_SEGREQ) meta_wa_r <= meta_addr_r;
 
     if (state_r == PS_SECT) begin
       seg_r <= i_sect_lk.seg;

@@ -175,7 +175,7 @@ module tb;
         cum += job_seg_len[j][i];
       end
       sect_lk.meta_en <= job_meta_en[j];
-      sect_lk.meta_addr <= job_meta_addr[j];
+      sect_lk.meta_addr <= job_meta_addr[j] + 32'(16 * int'(sect_lk_rel));
     end
     if (seg_lk_valid) begin
       seg_lk.addr <= job_seg_addr[seg_lk_job][seg_lk_idx];
