@@ -1,0 +1,705 @@
+// Decoder pool: grants, two Berlekamp-Massey engines and two Chien engines.
+module ilc_pool
+  import ilc_pkg::*;
+(
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic [NUM_QUEUES-1:0][7:0]    i_weights,
+  input  logic [4:0]                    i_chase_share,
+  input  sect_ctx_t                     i_slot_ctx [NUM_SLOTS],
+  input  logic [NUM_SLOTS-1:0]          i_discard,
+
+  // FOREGROUND REQUESTS AND RESULTS
+  input  logic [NUM_QUEUES-1:0]         i_dec_req,
+  input  logic [SLOT_W-1:0]             i_dec_slot [NUM_QUEUES],
+  output logic                          o_dec_grant,
+  output logic [QUEUE_W-1:0]            o_dec_grant_q,
+  output logic                          o_dec_res_valid,
+  input  logic                          i_dec_res_ready,
+  output dec_res_t                      o_dec_res,
+
+  // BACKGROUND REQUESTS AND RESULTS
+  input  logic                          i_bg_req,
+  output logic                          o_bg_grant,
+  input  logic [SYND_BITS-1:0]          i_bg_synd,
+  input  logic [SLOT_W-1:0]             i_bg_slot,
+  output logic                          o_bg_res_valid,
+  output logic                          o_bg_res_ok,
+
+  // SYNDROME STORE
+  output logic                          o_sread_valid,
+  input  logic                          i_sread_ready,
+  output logic [SLOT_W-1:0]             o_sread_slot,
+  input  logic                          i_sread_rvalid,
+  input  logic [SYND_BITS-1:0]          i_sread_data,
+
+  // WORD PORTS: CHIEN 0 FIX, CHIEN 1 FIX, CHIEN 0 RECOMPUTE, CHIEN 1 RECOMPUTE
+  output logic [3:0]                    o_wp_valid,
+  input  logic [3:0]                    i_wp_ready,
+  output word_req_t                     o_wp_req [4],
+  input  logic [3:0]                    i_wp_rvalid,
+  input  logic [AXI_DW-1:0]             i_wp_rdata [4]
+);
+
+  localparam int NUM_BM = 2;
+  localparam int NUM_CH = 2;
+  localparam int INFLIGHT = 4;            // jobs one Chien engine may hold
+  localparam int LANES = 32;
+  localparam int SHARE_ONE = 16;
+  localparam int SCAN_W = 9;
+  localparam int CREDIT_W = 14;
+  localparam int RES_SRC = NUM_BM + NUM_CH;
+
+  typedef enum logic [2:0] {
+    EN_FREE  = 3'd0,
+    EN_FETCH = 3'd1,                      // syndromes being read
+    EN_RUN   = 3'd2,
+    EN_WAIT  = 3'd3,                      // locator waits for a Chien engine
+    EN_RES   = 3'd4                       // failed or discarded, result pending
+  } eng_state_e;
+
+  typedef logic [1:0][7:0][SCAN_W-1:0] scan_tab_t;
+
+  // SCAN LENGTHS
+  // Search cycles of one sector, ceil(n / 32), by sector size and t.
+  function automatic scan_tab_t scan_table();
+    scan_tab_t tab;
+    for (int size = 0; size < 2; size++) begin
+      for (int sel = 0; sel < 8; sel++) begin
+        int n;
+        n = (size != 0 ? 8192 : 4096) + 14 * t_of(tsel_e'(sel));
+        tab[size][sel] = SCAN_W'((n + LANES - 1) / LANES);
+      end
+    end
+    return tab;
+  endfunction
+
+  localparam scan_tab_t SCAN_CYCLES = scan_table();
+  localparam int MAX_SCAN = (8192 + 14 * T_MAX + LANES - 1) / LANES;
+  localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(MAX_SCAN * SHARE_ONE);
+
+  function automatic logic [CREDIT_W-1:0] scan_cost(logic sect_1k, tsel_e tsel);
+    return CREDIT_W'(SCAN_CYCLES[sect_1k][tsel]) << $clog2(SHARE_ONE);
+  endfunction
+
+  // ENGINE RECORDS
+  eng_state_e              eng_state_r [NUM_BM];
+  logic [NUM_BM-1:0]       eng_bg_r;
+  logic [NUM_BM-1:0]       eng_pass_r;  // background granted while no foreground waited
+  logic [SLOT_W-1:0]       eng_slot_r [NUM_BM];
+  mode_t                   eng_mode_r [NUM_BM];
+  logic                    wait_first_r;
+
+  logic [NUM_BM-1:0]       eng_free;
+  logic [NUM_BM-1:0]       eng_wait_fg;
+  logic [NUM_BM-1:0]       eng_discard;
+
+  // Berlekamp-Massey engines
+  logic [NUM_BM-1:0]       bm_start;
+  tsel_e                   bm_tsel [NUM_BM];
+  logic [SYND_BITS-1:0]    bm_synd [NUM_BM];
+  logic [NUM_BM-1:0]       bm_idle;
+  logic [NUM_BM-1:0]       bm_done;
+  logic [NUM_BM-1:0]       bm_fail;
+  logic [LAMBDA_BITS-1:0]  bm_lambda [NUM_BM];
+  logic [6:0]              bm_degree [NUM_BM];
+
+  // Foreground intake
+  logic                    arb_valid;
+  logic [QUEUE_W-1:0]      arb_idx;
+  logic                    fg_take;
+  logic                    fg_eng;
+  logic                    fetch_req_r;
+  logic                    fetch_wait_r;
+  logic                    fetch_eng_r;
+  logic [SLOT_W-1:0]       fetch_slot_r;
+  logic                    fetch_start;
+  mode_t                   fetch_mode;
+  logic                    fg_waiting;
+
+  // Background intake
+  logic [4:0]              share;
+  logic                    bg_seen_r;
+  mode_t                   bg_mode;
+  mode_t                   bg_mode_r;
+  logic [CREDIT_W-1:0]     bg_cost_r;
+  logic                    bg_active;
+  logic                    bg_ok;
+  logic                    bg_take;
+  logic                    bg_eng;
+  logic [CREDIT_W-1:0]     credit_r;
+  logic [CREDIT_W:0]       credit_sum;
+  logic                    bg_scan_start;
+  logic [CREDIT_W-1:0]     bg_scan_cost;
+  logic                    bg_scan_pass;
+
+  // Chien engines
+  logic [NUM_CH-1:0]       ch_ready_raw;
+  logic [NUM_CH-1:0]       ch_ready;
+  logic [NUM_CH-1:0]       ch_start;
+  logic                    ch_src [NUM_CH];
+  chien_op_e               ch_op [NUM_CH];
+  logic [NUM_CH-1:0]       ch_res_valid;
+  logic [NUM_CH-1:0]       ch_res_ready;
+  logic [SLOT_W-1:0]       ch_res_slot [NUM_CH];
+  logic [NUM_CH-1:0]       ch_res_ok;
+  logic [7:0]              ch_res_count [NUM_CH];
+  logic [NUM_CH-1:0]       ch_res_bg;
+  logic [NUM_CH-1:0]       ch_res_take;
+  logic [NUM_BM-1:0]       eng_to_ch;
+
+  // Jobs held by each Chien engine, looked up by slot because its results can overtake each other
+  logic [INFLIGHT-1:0]     fl_valid_r [NUM_CH];
+  logic [INFLIGHT-1:0]     fl_bg_r [NUM_CH];
+  logic [SLOT_W-1:0]       fl_slot_r [NUM_CH][INFLIGHT];
+  logic [NUM_BM-1:0]       eng_in_flight;
+
+  // Results
+  logic [RES_SRC-1:0]      fg_res_valid;
+  dec_res_t                fg_res [RES_SRC];
+  logic [$clog2(RES_SRC)-1:0] fg_ptr_r;
+  logic                    fg_pick_valid;
+  logic [$clog2(RES_SRC)-1:0] fg_pick;
+  logic                    res_full;
+  logic                    res_empty;
+  logic                    res_push;
+  logic [1:0]              res_count;
+  logic [NUM_BM-1:0]       eng_res_take;
+  logic                    bg_res_valid_r;
+  logic                    bg_res_ok_r;
+
+  assign share = (i_chase_share > 5'(SHARE_ONE)) ? 5'(SHARE_ONE) : i_chase_share;
+
+  // ENGINE STATUS
+  always_comb begin
+    for (int e = 0; e < NUM_BM; e++) begin
+      eng_free[e] = (eng_state_r[e] == EN_FREE);
+      eng_wait_fg[e] = (eng_state_r[e] == EN_WAIT) && !eng_bg_r[e];
+      eng_discard[e] = 1'b0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (eng_slot_r[e] == SLOT_W'(s) && i_discard[s] && !eng_bg_r[e]) eng_discard[e] = 1'b1;
+      end
+    end
+  end
+
+  // Slot numbers stop at NUM_SLOTS - 1, so lookups decode them in full.
+  always_comb begin
+    bg_mode = '0;
+    fetch_mode = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (i_bg_slot == SLOT_W'(s)) bg_mode = i_slot_ctx[s].mode;
+      if (fetch_slot_r == SLOT_W'(s)) fetch_mode = i_slot_ctx[s].mode;
+    end
+  end
+
+  assign fg_waiting = (|i_dec_req) || (|eng_wait_fg);
+  assign bg_active = |(eng_bg_r & ~eng_free);
+
+  // BACKGROUND GRANT
+  // The slot's cost is registered first, so a request is granted from its second cycle on.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bg_seen_r <= 1'b0;
+    end else begin
+      bg_seen_r <= i_bg_req && !o_bg_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bg_mode_r <= bg_mode;
+    bg_cost_r <= scan_cost(bg_mode.sect_1k, bg_mode.tsel);
+  end
+
+  assign bg_ok = i_bg_req && bg_seen_r && (share != '0) && !bg_active &&
+                 (!fg_waiting || (credit_r >= bg_cost_r));
+  assign bg_eng = eng_free[0] ? 1'b0 : 1'b1;
+  assign bg_take = bg_ok && (|eng_free);
+  assign o_bg_grant = bg_take && i_rst_n;
+
+  // FOREGROUND GRANT
+  // A waiting background request with credit has the engines first, so it is not starved.
+  ilc_wdrr #(
+    .N      (NUM_QUEUES),
+    .COST_W (1)
+  ) u_arb (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_req         (i_dec_req),
+    .i_cost        ({NUM_QUEUES{1'b1}}),
+    .i_weight      (i_weights),
+    .o_grant_valid (arb_valid),
+    .o_grant_idx   (arb_idx),
+    .i_grant_take  (fg_take)
+  );
+
+  always_comb begin
+    fg_eng = 1'b0;
+    fg_take = 1'b0;
+    if (arb_valid && !fetch_req_r && !fetch_wait_r && i_rst_n) begin
+      for (int e = NUM_BM - 1; e >= 0; e--) begin
+        if (eng_free[e] && !(bg_take && bg_eng == 1'(e))) begin
+          fg_eng = 1'(e);
+          fg_take = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_dec_grant = fg_take;
+  assign o_dec_grant_q = arb_idx;
+
+  // SYNDROME FETCH
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_req_r <= 1'b0;
+      fetch_wait_r <= 1'b0;
+    end else begin
+      if (fg_take) fetch_req_r <= 1'b1;
+      else if (i_sread_ready) fetch_req_r <= 1'b0;
+      if (fetch_req_r && i_sread_ready) fetch_wait_r <= 1'b1;
+      else if (i_sread_rvalid) fetch_wait_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fg_take) begin
+      fetch_eng_r <= fg_eng;
+      fetch_slot_r <= i_dec_slot[arb_idx];
+    end
+  end
+
+  assign o_sread_valid = fetch_req_r && i_rst_n;
+  assign o_sread_slot = fetch_slot_r;
+  assign fetch_start = fetch_wait_r && i_sread_rvalid;
+
+  // BERLEKAMP-MASSEY ENGINES
+  for (genvar e = 0; e < NUM_BM; e++) begin : g_bm
+    logic from_fetch;
+    logic from_bg;
+
+    assign from_fetch = fetch_start && (fetch_eng_r == 1'(e));
+    assign from_bg = bg_take && (bg_eng == 1'(e));
+    assign bm_start[e] = from_fetch || from_bg;
+    assign bm_tsel[e] = from_bg ? bg_mode_r.tsel : fetch_mode.tsel;
+    assign bm_synd[e] = from_bg ? i_bg_synd : i_sread_data;
+
+    ilc_bm u_bm (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (bm_start[e]),
+      .i_tsel   (bm_tsel[e]),
+      .i_synd   (bm_synd[e]),
+      .o_idle   (bm_idle[e]),
+      .o_done   (bm_done[e]),
+      .o_fail   (bm_fail[e]),
+      .o_lambda (bm_lambda[e]),
+      .o_degree (bm_degree[e])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        eng_state_r[e] <= EN_FREE;
+        eng_bg_r[e] <= 1'b0;
+        eng_pass_r[e] <= 1'b0;
+      end else begin
+        case (eng_state_r[e])
+          EN_FREE: begin
+            if (from_bg) begin
+              eng_state_r[e] <= EN_RUN;
+              eng_bg_r[e] <= 1'b1;
+              eng_pass_r[e] <= !fg_waiting;
+            end else if (fg_take && fg_eng == 1'(e)) begin
+              eng_state_r[e] <= EN_FETCH;
+              eng_bg_r[e] <= 1'b0;
+              eng_pass_r[e] <= 1'b0;
+            end
+          end
+          EN_FETCH: begin
+            if (from_fetch) eng_state_r[e] <= EN_RUN;
+          end
+          EN_RUN: begin
+            if (bm_done[e]) eng_state_r[e] <= (bm_fail[e] || eng_discard[e]) ? EN_RES : EN_WAIT;
+          end
+          EN_WAIT: begin
+            if (eng_to_ch[e]) eng_state_r[e] <= EN_FREE;
+            else if (eng_discard[e]) eng_state_r[e] <= EN_RES;
+          end
+          EN_RES: begin
+            if (eng_res_take[e]) eng_state_r[e] <= EN_FREE;
+          end
+          default: eng_state_r[e] <= EN_FREE;
+        endcase
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (from_bg) begin
+        eng_slot_r[e] <= i_bg_slot;
+        eng_mode_r[e] <= bg_mode_r;
+      end else if (fg_take && fg_eng == 1'(e)) begin
+        eng_slot_r[e] <= i_dec_slot[arb_idx];
+      end else if (from_fetch) begin
+        eng_mode_r[e] <= fetch_mode;
+      end
+    end
+  end
+
+  // Oldest waiting locator goes first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_first_r <= 1'b0;
+    end else begin
+      if (eng_state_r[0] == EN_WAIT && eng_state_r[1] != EN_WAIT) wait_first_r <= 1'b0;
+      else if (eng_state_r[1] == EN_WAIT && eng_state_r[0] != EN_WAIT) wait_first_r <= 1'b1;
+    end
+  end
+
+  // BACKGROUND CREDIT
+  // Counted in sixteenths of a search cycle, refilled by the share of both engines each cycle.
+  assign credit_sum = {1'b0, credit_r} + (CREDIT_W + 1)'(NUM_CH * share);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= '0;
+    end else begin
+      logic [CREDIT_W:0] left;
+      left = credit_sum;
+      if (bg_scan_start) begin
+        left = (left > (CREDIT_W + 1)'(bg_scan_cost)) ? left - (CREDIT_W + 1)'(bg_scan_cost) : '0;
+      end
+      credit_r <= (left > (CREDIT_W + 1)'(CREDIT_MAX)) ? CREDIT_MAX : left[CREDIT_W-1:0];
+    end
+  end
+
+  // CHIEN ASSIGNMENT
+  // A background locator may take an engine while no foreground request waits,
+  // when it came in under that rule, when its credit is there, or once Chase is off.
+  always_comb begin
+    logic [NUM_BM-1:0] elig;
+    logic              pref;
+    for (int e = 0; e < NUM_BM; e++) begin
+      elig[e] = (eng_state_r[e] == EN_WAIT) && !eng_in_flight[e] &&
+                (eng_bg_r[e] ? (!fg_waiting || eng_pass_r[e] || share == '0 ||
+                                credit_r >= scan_cost(eng_mode_r[e].sect_1k, eng_mode_r[e].tsel)) : !eng_discard[e]);
+    end
+    pref = wait_first_r;
+    for (int e = 0; e < NUM_BM; e++) begin
+      if (elig[e] && eng_bg_r[e]) pref = 1'(e);
+    end
+    eng_to_ch = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      ch_start[c] = 1'b0;
+      ch_src[c] = 1'b0;
+      for (int k = 0; k < NUM_BM; k++) begin
+        logic e;
+        e = (k == 0) ? pref : !pref;
+        if (ch_ready[c] && !ch_start[c] && elig[e] && !eng_to_ch[e]) begin
+          ch_start[c] = 1'b1;
+          ch_src[c] = e;
+          eng_to_ch[e] = 1'b1;
+        end
+      end
+    end
+    bg_scan_start = 1'b0;
+    bg_scan_cost = '0;
+    bg_scan_pass = 1'b0;
+    for (int e = 0; e < NUM_BM; e++) begin
+      if (eng_to_ch[e] && eng_bg_r[e]) begin
+        bg_scan_start = 1'b1;
+        bg_scan_cost = scan_cost(eng_mode_r[e].sect_1k, eng_mode_r[e].tsel);
+        bg_scan_pass = eng_pass_r[e] || !fg_waiting || share == '0;
+      end
+    end
+  end
+
+  // A slot held by a Chien engine for the other class waits, so a slot's result
+  // names its class. Several background candidates of one slot may run at once.
+  always_comb begin
+    for (int e = 0; e < NUM_BM; e++) begin
+      eng_in_flight[e] = 1'b0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int k = 0; k < INFLIGHT; k++) begin
+          if (fl_valid_r[c][k] && fl_slot_r[c][k] == eng_slot_r[e] && fl_bg_r[c][k] != eng_bg_r[e]) begin
+            eng_in_flight[e] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // CHIEN ENGINES
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
+    logic [INFLIGHT-1:0] fl_match;
+    logic [INFLIGHT-1:0] fl_clear;
+    logic [INFLIGHT-1:0] fl_alloc;
+    mode_t               mode;
+
+    assign ch_ready[c] = ch_ready_raw[c] && !(&fl_valid_r[c]);
+    assign mode = eng_mode_r[ch_src[c]];
+    assign ch_op[c] = eng_bg_r[ch_src[c]] ? CH_LIST : (mode.kind == KIND_SCRUB) ? CH_COUNT : CH_CORRECT;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                pos_ready;
+    logic                root_valid;
+    logic [GF_M-1:0]     root_pos;
+    logic                root_last;
+    logic                scan_busy;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ilc_chien u_chien (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (ch_start[c]),
+      .o_ready      (ch_ready_raw[c]),
+      .i_op         (ch_op[c]),
+      .i_slot       (eng_slot_r[ch_src[c]]),
+      .i_mode       (mode),
+      .i_lambda     (bm_lambda[ch_src[c]]),
+      .i_degree     (bm_degree[ch_src[c]]),
+      .i_pos_valid  (1'b0),
+      .o_pos_ready  (pos_ready),
+      .i_pos        ('0),
+      .i_pos_last   (1'b0),
+      .o_root_valid (root_valid),
+      .o_root_pos   (root_pos),
+      .o_root_last  (root_last),
+      .o_res_valid  (ch_res_valid[c]),
+      .i_res_ready  (ch_res_ready[c]),
+      .o_res_slot   (ch_res_slot[c]),
+      .o_res_ok     (ch_res_ok[c]),
+      .o_res_count  (ch_res_count[c]),
+      .o_fix_valid  (o_wp_valid[c]),
+      .i_fix_ready  (i_wp_ready[c]),
+      .o_fix_req    (o_wp_req[c]),
+      .i_fix_rvalid (i_wp_rvalid[c]),
+      .i_fix_rdata  (i_wp_rdata[c]),
+      .o_rc_valid   (o_wp_valid[NUM_CH+c]),
+      .i_rc_ready   (i_wp_ready[NUM_CH+c]),
+      .o_rc_req     (o_wp_req[NUM_CH+c]),
+      .i_rc_rvalid  (i_wp_rvalid[NUM_CH+c]),
+      .i_rc_rdata   (i_wp_rdata[NUM_CH+c]),
+      .o_scan_busy  (scan_busy)
+    );
+
+    // In-flight records
+    always_comb begin
+      logic found;
+      logic hit;
+      found = 1'b0;
+      hit = 1'b0;
+      fl_alloc = '0;
+      fl_clear = '0;
+      for (int k = 0; k < INFLIGHT; k++) begin
+        fl_match[k] = fl_valid_r[c][k] && (fl_slot_r[c][k] == ch_res_slot[c]);
+        if (!hit && fl_match[k]) begin
+          fl_clear[k] = 1'b1;
+          hit = 1'b1;
+        end
+        if (!found && !fl_valid_r[c][k]) begin
+          fl_alloc[k] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+
+    assign ch_res_bg[c] = |(fl_match & fl_bg_r[c]);
+    assign ch_res_take[c] = ch_res_valid[c] && ch_res_ready[c];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        fl_valid_r[c] <= '0;
+      end else begin
+        fl_valid_r[c] <= (fl_valid_r[c] & ~(ch_res_take[c] ? fl_clear : '0)) |
+                         (ch_start[c] ? fl_alloc : '0);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < INFLIGHT; k++) begin
+        if (ch_start[c] && fl_alloc[k]) begin
+          fl_slot_r[c][k] <= eng_slot_r[ch_src[c]];
+          fl_bg_r[c][k] <= eng_bg_r[ch_src[c]];
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_start_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n) ch_start[c] |-> ch_ready_raw[c])
+      else $error("ilc_pool: Chien %0d started while not ready", c);
+    a_res_known: assert property (@(posedge i_clk) disable iff (!i_rst_n) ch_res_valid[c] |-> (fl_match != '0))
+      else $error("ilc_pool: Chien %0d result for slot %0d not in flight", c, ch_res_slot[c]);
+    a_res_one_class: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ch_res_valid[c] |-> ((fl_match & fl_bg_r[c]) == '0 || (fl_match & ~fl_bg_r[c]) == '0))
+      else $error("ilc_pool: Chien %0d holds slot %0d for both classes", c, ch_res_slot[c]);
+    a_scan_not_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_busy |-> !ch_ready_raw[c])
+      else $error("ilc_pool: Chien %0d ready while its search runs", c);
+`endif
+  end
+
+  // FOREGROUND RESULTS
+  // Sources 0 and 1 are the BM engines' early answers, 2 and 3 the Chien engines.
+  always_comb begin
+    for (int e = 0; e < NUM_BM; e++) begin
+      fg_res_valid[e] = (eng_state_r[e] == EN_RES) && !eng_bg_r[e];
+      fg_res[e].slot = eng_slot_r[e];
+      fg_res[e].ok = 1'b0;
+      fg_res[e].bits = '0;
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      fg_res_valid[NUM_BM+c] = ch_res_valid[c] && !ch_res_bg[c];
+      fg_res[NUM_BM+c].slot = ch_res_slot[c];
+      fg_res[NUM_BM+c].ok = ch_res_ok[c];
+      fg_res[NUM_BM+c].bits = ch_res_count[c];
+    end
+  end
+
+  always_comb begin
+    fg_pick_valid = 1'b0;
+    fg_pick = fg_ptr_r;
+    for (int k = RES_SRC - 1; k >= 0; k--) begin
+      logic [$clog2(RES_SRC)-1:0] idx;
+      idx = fg_ptr_r + $clog2(RES_SRC)'(k);
+      if (fg_res_valid[idx]) begin
+        fg_pick_valid = 1'b1;
+        fg_pick = idx;
+      end
+    end
+  end
+
+  assign res_push = fg_pick_valid && !res_full;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fg_ptr_r <= '0;
+    end else if (res_push) begin
+      fg_ptr_r <= fg_pick + $clog2(RES_SRC)'(1);
+    end
+  end
+
+  ilc_fifo #(
+    .WIDTH ($bits(dec_res_t)),
+    .DEPTH (2)
+  ) u_res_fifo (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_push  (res_push),
+    .i_data  (fg_res[fg_pick]),
+    .o_full  (res_full),
+    .i_pop   (o_dec_res_valid && i_dec_res_ready),
+    .o_data  (o_dec_res),
+    .o_empty (res_empty),
+    .o_count (res_count)
+  );
+
+  assign o_dec_res_valid = !res_empty && i_rst_n;
+
+  // BACKGROUND RESULTS
+  // One pulse a cycle: the BM engine's early answer first, then Chien 0, then Chien 1.
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    eng_res_take = '0;
+    for (int e = 0; e < NUM_BM; e++) begin
+      if (eng_state_r[e] == EN_RES && eng_bg_r[e] && !taken) begin
+        eng_res_take[e] = 1'b1;
+        taken = 1'b1;
+      end
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      ch_res_ready[c] = 1'b0;
+      if (ch_res_valid[c] && ch_res_bg[c] && !taken) begin
+        ch_res_ready[c] = 1'b1;
+        taken = 1'b1;
+      end
+    end
+    for (int e = 0; e < NUM_BM; e++) begin
+      if (res_push && fg_pick == $clog2(RES_SRC)'(e)) eng_res_take[e] = 1'b1;
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (res_push && fg_pick == $clog2(RES_SRC)'(NUM_BM + c)) ch_res_ready[c] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bg_res_valid_r <= 1'b0;
+      bg_res_ok_r <= 1'b0;
+    end else begin
+      bg_res_valid_r <= 1'b0;
+      for (int c = NUM_CH - 1; c >= 0; c--) begin
+        if (ch_res_valid[c] && ch_res_bg[c] && ch_res_ready[c]) begin
+          bg_res_valid_r <= 1'b1;
+          bg_res_ok_r <= ch_res_ok[c];
+        end
+      end
+      for (int e = 0; e < NUM_BM; e++) begin
+        if (eng_state_r[e] == EN_RES && eng_bg_r[e] && eng_res_take[e]) begin
+          bg_res_valid_r <= 1'b1;
+          bg_res_ok_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_bg_res_valid = bg_res_valid_r;
+  assign o_bg_res_ok = bg_res_ok_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  int unsigned                fg_open;
+  logic [NUM_SLOTS-1:0]       slot_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fg_open <= 0;
+      slot_open <= '0;
+    end else begin
+      fg_open <= fg_open + (o_dec_grant ? 1 : 0) - ((o_dec_res_valid && i_dec_res_ready) ? 1 : 0);
+      if (o_dec_grant) slot_open[i_dec_slot[o_dec_grant_q]] <= 1'b1;
+      if (o_dec_res_valid && i_dec_res_ready) slot_open[o_dec_res.slot] <= 1'b0;
+    end
+  end
+
+  a_grant_fresh: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_grant |-> !slot_open[i_dec_slot[o_dec_grant_q]])
+    else $error("ilc_pool: slot %0d granted while its decode is open", i_dec_slot[o_dec_grant_q]);
+  a_result_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dec_res_valid && i_dec_res_ready) |-> slot_open[o_dec_res.slot])
+    else $error("ilc_pool: result for slot %0d that holds no grant", o_dec_res.slot);
+  a_grant_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_grant |-> i_dec_req[o_dec_grant_q])
+    else $error("ilc_pool: grant of a queue without a request");
+  a_results_bounded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fg_open <= NUM_BM + NUM_CH * INFLIGHT + 2)
+    else $error("ilc_pool: %0d decodes open", fg_open);
+  a_bm_start_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|(bm_start & ~bm_idle)) == 1'b0)
+    else $error("ilc_pool: BM engine started while busy");
+  a_fetch_data: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sread_rvalid |-> fetch_wait_r)
+    else $error("ilc_pool: syndrome data without a read");
+  a_fetch_engine: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_start |-> (eng_state_r[fetch_eng_r] == EN_FETCH))
+    else $error("ilc_pool: syndromes for an engine that is not fetching");
+  a_sread_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_sread_valid && !i_sread_ready) |=> (o_sread_valid && $stable(o_sread_slot)))
+    else $error("ilc_pool: syndrome read dropped before it was taken");
+  a_credit_charge: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (bg_scan_start && !bg_scan_pass) |-> ({1'b0, bg_scan_cost} <= credit_sum))
+    else $error("ilc_pool: background scan would drive the credit negative");
+  a_credit_max: assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_MAX)
+    else $error("ilc_pool: credit above its cap");
+  a_no_bg_when_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bg_grant |-> (i_chase_share != '0))
+    else $error("ilc_pool: background grant with Chase off");
+  a_one_bg_engine: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(eng_bg_r[0] && !eng_free[0] && eng_bg_r[1] && !eng_free[1]))
+    else $error("ilc_pool: two background decodes in the BM stage");
+  a_res_count: assert property (@(posedge i_clk) disable iff (!i_rst_n) res_count <= 2'd2)
+    else $error("ilc_pool: result queue count out of range");
+  a_res_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dec_res_valid && !i_dec_res_ready) |=> (o_dec_res_valid && $stable(o_dec_res)))
+    else $error("ilc_pool: result changed before it was taken");
+`endif
+
+endmodule
