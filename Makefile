@@ -23,8 +23,10 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
 
+# Casts that pin the width of a wrapping difference are kept for the reader,
+# although the operands already have that width.
 lint-slang:
-	slang --quiet -Weverything -Wno-unused-but-set-net -f $(RTL_F) --top $(TOP)
+	slang --quiet -Wextra -Wno-useless-cast -Werror -f $(RTL_F) --top $(TOP)
 
 elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
