@@ -1,1 +1,7 @@
+ilc_jobq_pkg.sv
+ilc_jobq_fetch.sv
+ilc_jobq_seg.sv
+ilc_jobq_tab.sv
+ilc_jobq_evt.sv
+ilc_jobq_cpl.sv
 ilc_jobq.sv

@@ -1,0 +1,478 @@
+// Directed and random scenarios of the job manager testbench.
+
+// Descriptors left in the ring of a halted or aborted queue are never fetched.
+task automatic mark_unfetched(int q);
+  int left;
+  int size;
+  size = rsize(int'(qcfg[q].sq_size));
+  left = (m_tail[q] - int'(qstat[q].sq_head) + size) % size;
+  for (int i = jd.size() - 1; i >= 0 && left > 0; i--) begin
+    if (jd[i].q == q && !jd[i].completed && !jd[i].skip) begin
+      jd[i].skip = 1'b1;
+      left--;
+    end
+  end
+endtask
+
+// BASIC TRAFFIC
+task automatic t_basic();
+  setup_queue(0, 16, 8, 1, 8);
+  setup_queue(1, 16, 8, 2, 8);
+  enable_queue(0);
+  enable_queue(1);
+  fork
+    submit_n(0, 40);
+    submit_n(1, 40);
+  join
+  wait_done(8'h03);
+  check_rings(0);
+  check_rings(1);
+  check_idle();
+endtask
+
+// DESCRIPTOR CHECKS
+// Every rule of the descriptor section, with valid jobs in between and the
+// limits that are still valid.
+task automatic t_checks();
+  int id;
+  setup_queue(0, 32, 32, 1, 16);
+  setup_queue(1, 8, 8, 1, 16);
+  enable_queue(0);
+  enable_queue(1);
+  fork
+    begin
+      for (int r = 0; r < 4; r++) begin
+        for (int k = K_COUNT0; k <= K_SHORT; k++) begin
+          submit(0, k, -1, -1, 0, id);
+          submit(0, K_VALID, -1, -1, 0, id);
+        end
+      end
+      // Full pages are valid.
+      for (int r = 0; r < 6; r++) submit(0, K_VALID, -1, -1, 32, id);
+    end
+    submit_n(1, 20);
+  join
+  wait_done(8'h03);
+  foreach (jd[i]) begin
+    if (jd[i].q == 0 && jd[i].desc_err && jd[i].dispatched) fail_msg("bad descriptor ran");
+  end
+  check_rings(0);
+  check_rings(1);
+  check_idle();
+endtask
+
+// WDRR SHARES
+// Three queues stay backlogged while the job table limits admission. The
+// dispatched sectors must follow the weights.
+bit stop_submit;
+
+task automatic keep_busy(int q, int count);
+  int id;
+  while (!stop_submit) submit(q, K_VALID, -1, -1, count, id);
+endtask
+
+task automatic t_wdrr();
+  int s0;
+  int s1;
+  int s2;
+  real r1;
+  real r2;
+  sect_cycles_min = 30;
+  sect_cycles_max = 50;
+  bad_sector_pct = 0;
+  for (int q = 0; q < 3; q++) begin
+    for (int p = 0; p < NUM_PTYPES; p++) begin
+      mode_raw[q][p][0] = 1'b0;
+      mode_tab[q][p] = mode_t'(mode_raw[q][p]);
+    end
+  end
+  setup_queue(0, 64, 64, 1, 64);
+  setup_queue(1, 64, 64, 3, 64);
+  setup_queue(2, 64, 64, 2, 64);
+  enable_queue(0);
+  enable_queue(1);
+  enable_queue(2);
+  stop_submit = 1'b0;
+  fork
+    keep_busy(0, 32);
+    keep_busy(1, 32);
+    keep_busy(2, 8);
+    begin
+      wait_cycles(8000);
+      for (int q = 0; q < 3; q++) disp_sectors[q] = 0;
+      wait_cycles(40000);
+      s0 = disp_sectors[0];
+      s1 = disp_sectors[1];
+      s2 = disp_sectors[2];
+      stop_submit = 1'b1;
+    end
+  join
+  r1 = real'(s1) / real'(s0);
+  r2 = real'(s2) / real'(s0);
+  if (r1 > 2.4 && r1 < 3.6) $display("TARGET wdrr_share_q1_over_q0 %0.2f 3.00 MET", r1);
+  else $display("TARGET wdrr_share_q1_over_q0 %0.2f 3.00 MISSED", r1);
+  if (r2 > 1.6 && r2 < 2.4) $display("TARGET wdrr_share_q2_over_q0 %0.2f 2.00 MET", r2);
+  else $display("TARGET wdrr_share_q2_over_q0 %0.2f 2.00 MISSED", r2);
+  if (!(r1 > 2.4 && r1 < 3.6 && r2 > 1.6 && r2 < 2.4))
+    fail_msg($sformatf("WDRR sector shares %0d %0d %0d do not follow weights 1:3:2", s0, s1, s2));
+  wait_done(8'h07);
+  check_rings(0);
+  check_rings(1);
+  check_rings(2);
+  check_idle();
+endtask
+
+// OUTSTANDING LIMITS
+task automatic t_limits();
+  sect_cycles_min = 20;
+  sect_cycles_max = 40;
+  setup_queue(0, 16, 16, 1, 2);
+  setup_queue(1, 16, 16, 1, 0);
+  setup_queue(2, 16, 16, 1, 5);
+  setup_queue(3, 16, 16, 1, 64);
+  for (int q = 0; q < 4; q++) enable_queue(q);
+  fork
+    submit_n(0, 12);
+    submit_n(1, 12);
+    submit_n(2, 12);
+    submit_n(3, 12);
+  join
+  wait_done(8'h0D);
+  if (disp_sectors[1] != 0) fail_msg("queue with OUT_LIMIT 0 dispatched a job");
+  if (m_cpls[1] != 0) fail_msg("queue with OUT_LIMIT 0 completed a job");
+  if (m_open_max[0] != 2) fail_msg($sformatf("q0 reached %0d jobs out, limit 2", m_open_max[0]));
+  if (m_open_max[2] > 5 || m_open_max[2] < 3) fail_msg($sformatf("q2 reached %0d jobs out, limit 5", m_open_max[2]));
+  qcfg[1].out_limit <= 7'd3;
+  wait_done(8'h02);
+  if (m_open_max[1] > 3) fail_msg("q1 passed its raised limit");
+  for (int q = 0; q < 4; q++) check_rings(q);
+  check_idle();
+endtask
+
+// RING WRAP
+task automatic t_wrap();
+  setup_queue(0, 3, 2, 1, 8);
+  setup_queue(1, 5, 4, 1, 8);
+  setup_queue(2, 0, 2000, 1, 8);
+  setup_queue(3, 1024, 3, 1, 8);
+  for (int q = 0; q < 4; q++) enable_queue(q);
+  fork
+    submit_n(0, 25);
+    submit_n(1, 25);
+    submit_n(2, 25);
+    submit_n(3, 25);
+  join
+  wait_done(8'h0F);
+  for (int q = 0; q < 4; q++) check_rings(q);
+  check_idle();
+endtask
+
+// FULL COMPLETION RING
+task automatic t_cqfull();
+  setup_queue(0, 16, 4, 1, 16);
+  setup_queue(1, 16, 8, 1, 16);
+  enable_queue(0);
+  enable_queue(1);
+  m_cq_hold[0] = 1'b1;
+  fork
+    submit_n(0, 10);
+    submit_n(1, 30);
+  join
+  wait_done(8'h02);
+  wait_cycles(500);
+  if (m_cpls[0] != 3) fail_msg($sformatf("q0 wrote %0d completions into a 4-entry ring", m_cpls[0]));
+  m_cq_hold[0] = 1'b0;
+  wait_done(8'h01);
+  check_rings(0);
+  check_rings(1);
+  check_idle();
+endtask
+
+// DESCRIPTOR FETCH ERROR
+task automatic t_fetcherr();
+  int id;
+  int bad;
+  setup_queue(0, 16, 16, 1, 8);
+  setup_queue(1, 16, 16, 1, 8);
+  enable_queue(0);
+  enable_queue(1);
+  fork
+    begin
+      submit_n(0, 4);
+      submit(0, K_FETCHERR, -1, -1, 0, bad);
+      for (int i = 0; i < 3; i++) begin
+        submit(0, K_VALID, -1, -1, 0, id);
+        jd[id].skip = 1'b1;
+      end
+    end
+    submit_n(1, 12);
+  join
+  wait_done(8'h03);
+  expect_state(0, QS_HALTED);
+  if (m_fetch_halts[0] != 1) fail_msg($sformatf("q0 fetch halt pulses %0d", m_fetch_halts[0]));
+  if (int'(qstat[0].sq_head) != jd[bad].sq_index) fail_msg("SQ_HEAD moved past the failed descriptor");
+  if (m_cpls[0] != 5) fail_msg($sformatf("halted queue wrote %0d completions", m_cpls[0]));
+  wait_cycles(300);
+  if (m_cpls[0] != 5) fail_msg("halted queue went on fetching");
+  check_rings(1);
+
+  // Disable, then start again.
+  qcfg[0].enable <= 1'b0;
+  wait_cycles(20);
+  expect_state(0, QS_DISABLED);
+  u_mem.clear_ranges();
+  enable_queue(0);
+  expect_state(0, QS_ACTIVE);
+  submit_n(0, 6);
+  wait_done(8'h01);
+  check_rings(0);
+  check_idle();
+endtask
+
+// SEGMENT-LIST READ ERRORS
+task automatic t_segerr();
+  int id;
+  setup_queue(0, 16, 16, 1, 8);
+  setup_queue(1, 16, 16, 2, 8);
+  enable_queue(0);
+  enable_queue(1);
+  fork
+    for (int i = 0; i < 30; i++) submit(0, (rnd(0, 2) == 0) ? K_SEGERR : K_VALID, -1, -1, 0, id);
+    for (int i = 0; i < 30; i++) submit(1, (rnd(0, 3) == 0) ? K_SEGERR : rnd(0, 9) == 0 ? K_SHORT : K_VALID,
+                                        -1, -1, 0, id);
+  join
+  wait_done(8'h03);
+  check_rings(0);
+  check_rings(1);
+  check_idle();
+endtask
+
+// COMPLETION WRITE ERROR
+task automatic t_cqerr();
+  setup_queue(0, 16, 64, 1, 8);
+  setup_queue(1, 16, 16, 1, 8);
+  enable_queue(0);
+  enable_queue(1);
+  submit_n(0, 5);
+  wait_done(8'h01);
+  cq_err_next[0] = 1'b1;
+  fork
+    submit_n(0, 8);
+    submit_n(1, 10);
+  join
+  while (qstat[0].state != QS_HALTED) @(posedge clk);
+  wait_cycles(500);
+  mark_unfetched(0);
+  wait_done(8'h03);
+  if (m_cq_halts[0] != 1) fail_msg($sformatf("q0 completion halt pulses %0d", m_cq_halts[0]));
+  expect_state(0, QS_HALTED);
+  if (int'(qstat[0].cq_tail) != 5) fail_msg($sformatf("CQ_TAIL %0d after a failed write", qstat[0].cq_tail));
+  check_rings(0);
+  check_rings(1);
+  qcfg[0].enable <= 1'b0;
+  wait_cycles(20);
+  expect_state(0, QS_DISABLED);
+  enable_queue(0);
+  submit_n(0, 6);
+  wait_done(8'h01);
+  check_rings(0);
+  check_idle();
+endtask
+
+// ABORT
+task automatic t_abort();
+  longint t_abort;
+  sect_cycles_min = 40;
+  sect_cycles_max = 80;
+  setup_queue(0, 32, 32, 1, 32);
+  setup_queue(1, 16, 16, 1, 8);
+  enable_queue(0);
+  enable_queue(1);
+  fork
+    submit_n(0, 30, K_VALID, 0);
+    submit_n(1, 12, K_VALID, 1);
+  join
+  while (int'(qstat[0].sq_head) != m_tail[0] || disp_sectors[0] < 40) @(posedge clk);
+  wait_cycles(100);
+  abort_queue(0);
+  t_abort = cyc;
+  @(posedge clk);
+  if (!q_aborting[0]) fail_msg("q0 not aborting after the abort");
+  while (qstat[0].state != QS_DISABLED && cyc - t_abort < 20000) @(posedge clk);
+  expect_state(0, QS_DISABLED);
+  wait_cycles(5);
+  if (m_disables[0] != 1) fail_msg($sformatf("q0 disable pulses %0d", m_disables[0]));
+  if (qcfg[0].enable) fail_msg("ENABLE still set after the abort");
+  mark_unfetched(0);
+  wait_done(8'h03);
+  check_rings(1);
+
+  // The queue runs again after a new start.
+  enable_queue(0);
+  submit_n(0, 6);
+  wait_done(8'h01);
+  check_rings(0);
+  check_idle();
+endtask
+
+// CHANNEL RESET
+task automatic t_chanreset();
+  sect_cycles_min = 30;
+  sect_cycles_max = 60;
+  setup_queue(0, 64, 64, 1, 40);
+  setup_queue(1, 64, 64, 1, 40);
+  enable_queue(0);
+  enable_queue(1);
+  for (int d = 0; d < 4; d++) die_hold[2][d] = 1'b1;
+  fork
+    submit_n(0, 40);
+    submit_n(1, 40);
+  join
+  while (int'(qstat[0].sq_head) != m_tail[0] || int'(qstat[1].sq_head) != m_tail[1]) @(posedge clk);
+  wait_cycles(200);
+  chan_reset[2] <= 1'b1;
+  m_cr_on[2] = cyc;
+  wait_cycles(1500);
+  foreach (jd[i]) begin
+    if (jd[i].chan == 2 && !jd[i].dispatched && !jd[i].completed)
+      fail_msg($sformatf("tag %0d waited for channel 2 through its reset", jd[i].tag));
+  end
+  chan_reset[2] <= 1'b0;
+  m_cr_off[2] = cyc;
+  for (int d = 0; d < 4; d++) die_hold[2][d] = 1'b0;
+  wait_done(8'h03);
+  // Channel 2 takes jobs again.
+  submit_n(0, 8, K_VALID, 2);
+  wait_done(8'h01);
+  check_rings(0);
+  check_rings(1);
+  check_idle();
+endtask
+
+// REVIEW CASE
+// Queue A's job waits in die 5's list behind queue B's job while die 5 is
+// busy, and A's second job waits for a slow segment list. A is aborted (or
+// channel 0 reset). Both complete at once, and queue C then fills the table
+// so a freed entry is reused at once.
+task automatic t_review(bit by_reset);
+  int   b1;
+  int   a1;
+  int   a2;
+  longint t0;
+  sect_cycles_min = 10;
+  sect_cycles_max = 30;
+  setup_queue(0, 16, 16, 1, 8);
+  setup_queue(1, 16, 16, 1, 8);
+  setup_queue(2, 64, 64, 1, 64);
+  for (int q = 0; q < 3; q++) enable_queue(q);
+  die_hold[0][5] = 1'b1;
+  submit(1, K_VALID, 0, 5, 0, b1);
+  wait_cycles(300);
+  submit(0, K_VALID, 0, 5, 0, a1);
+  wait_cycles(300);
+  u_mem.slow_cycles = 4000;
+  u_mem.add_slow({list_ptr[31:4], 4'd0}, {list_ptr[31:4], 4'd0} + 32'h2000);
+  submit(0, K_VALID, 0, 6, 0, a2);
+  list_ptr = {list_ptr[31:4], 4'd0} + 32'h2000;
+  wait_cycles(200);
+  if (jd[a1].completed || jd[a2].completed || jd[b1].completed) fail_msg("review setup did not hold");
+  if (by_reset) begin
+    chan_reset[0] <= 1'b1;
+    m_cr_on[0] = cyc;
+  end else begin
+    abort_queue(0);
+  end
+  t0 = cyc;
+  while (!(jd[a1].completed && jd[a2].completed) && cyc - t0 < 1000) @(posedge clk);
+  if (!(jd[a1].completed && jd[a2].completed))
+    fail_msg("cancelled jobs did not complete at once");
+  // Their entries stay taken: A's first job is still linked (behind B's job
+  // unless the reset killed B too), A's second still has a list read out.
+  wait_cycles(100);
+  if ($countones(u_dut.u_tab.alloc_r) < (by_reset ? 1 : 3))
+    fail_msg($sformatf("cancelled entries released early, %0d entries in use", $countones(u_dut.u_tab.alloc_r)));
+  if (by_reset) begin
+    wait_cycles(200);
+    chan_reset[0] <= 1'b0;
+    m_cr_off[0] = cyc;
+  end
+  fork
+    submit_n(2, 90, K_VALID, 0);
+    begin
+      wait_cycles(1500);
+      die_hold[0][5] = 1'b0;
+    end
+  join
+  wait_done(8'h07);
+  if (!by_reset) begin
+    while (qstat[0].state != QS_DISABLED) @(posedge clk);
+    mark_unfetched(0);
+  end
+  check_rings(1);
+  check_rings(2);
+  check_idle();
+endtask
+
+// RANDOM TRAFFIC
+task automatic random_queue(int q, int n);
+  int id;
+  for (int i = 0; i < n; i++) begin
+    int r;
+    int kind;
+    r = rnd(0, 99);
+    kind = K_VALID;
+    if (r < 8) kind = rnd(K_COUNT0, K_SHORT);
+    else if (r < 13) kind = K_SEGERR;
+    submit(q, kind, -1, -1, 0, id);
+    if (rnd(0, 9) == 0) wait_cycles(rnd(0, 200));
+  end
+endtask
+
+task automatic t_random();
+  nand_timeout_pct = 10;
+  for (int q = 0; q < NQ; q++) begin
+    setup_queue(q, rnd(2, 20), rnd(2, 12), rnd(0, 4), rnd(1, 12));
+    enable_queue(q);
+  end
+  fork
+    for (int q = 0; q < NQ; q++) begin
+      automatic int qq = q;
+      fork
+        random_queue(qq, 30);
+      join_none
+    end
+    begin
+      repeat (40) begin
+        int q;
+        q = rnd(0, NQ - 1);
+        m_cq_hold[q] = 1'b1;
+        wait_cycles(rnd(100, 600));
+        m_cq_hold[q] = 1'b0;
+      end
+    end
+  join
+  wait fork;
+  wait_done(8'hFF, 400000);
+  for (int q = 0; q < NQ; q++) check_rings(q);
+  check_idle();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "basic":       t_basic();
+    "checks":      t_checks();
+    "wdrr":        t_wdrr();
+    "limits":      t_limits();
+    "wrap":        t_wrap();
+    "cqfull":      t_cqfull();
+    "fetcherr":    t_fetcherr();
+    "segerr":      t_segerr();
+    "cqerr":       t_cqerr();
+    "abort":       t_abort();
+    "chanreset":   t_chanreset();
+    "review":      t_review(1'b0);
+    "review_cr":   t_review(1'b1);
+    "random":      t_random();
+    default:       fail_msg($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,492 @@
+// Job manager: queue states, descriptor checks and admission, around the fetch, table, event and completion units.
+module ilc_jobq
+  import ilc_pkg::*;
+  import ilc_jobq_pkg::*;
+(
+  input  logic                                   i_clk,
+  input  logic                                   i_rst_n,
+
+  // CONFIGURATION
+  input  queue_cfg_t                             i_qcfg [NUM_QUEUES],
+  input  logic [NUM_QUEUES-1:0]                  i_q_start,
+  input  logic [NUM_QUEUES-1:0]                  i_q_abort,
+  input  mode_t                                  i_mode [NUM_QUEUES][NUM_PTYPES],
+  input  logic [NUM_CHAN-1:0]                    i_chan_reset,
+  output queue_stat_t                            o_qstat [NUM_QUEUES],
+  output logic [NUM_QUEUES-1:0]                  o_q_aborting,
+  output logic [NUM_QUEUES-1:0]                  o_q_disable,
+  output logic [NUM_QUEUES-1:0]                  o_cpl_irq,
+  output logic [NUM_QUEUES-1:0]                  o_fetch_halt,
+  output logic [NUM_QUEUES-1:0]                  o_cq_halt,
+
+  // AXI READ
+  output logic                                   o_m_arvalid,
+  input  logic                                   i_m_arready,
+  output logic [AXI_AW-1:0]                      o_m_araddr,
+  output logic [7:0]                             o_m_arlen,
+  input  logic                                   i_m_rvalid,
+  output logic                                   o_m_rready,
+  input  logic [AXI_DW-1:0]                      i_m_rdata,
+  input  logic [1:0]                             i_m_rresp,
+  input  logic                                   i_m_rlast,
+
+  // DISPATCH
+  output logic [NUM_CHAN-1:0]                    o_disp_valid,
+  input  logic [NUM_CHAN-1:0]                    i_disp_ready,
+  output disp_t                                  o_disp [NUM_CHAN],
+  input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] i_die_idle,
+
+  // JOB AND SECTOR ENDS
+  input  logic [NUM_CHAN-1:0]                    i_jobend_valid,
+  output logic [NUM_CHAN-1:0]                    o_jobend_ready,
+  input  jobend_t                                i_jobend [NUM_CHAN],
+  input  logic                                   i_wdone_valid,
+  output logic                                   o_wdone_ready,
+  input  sect_end_t                              i_wdone,
+  input  logic                                   i_send_valid,
+  output logic                                   o_send_ready,
+  input  sect_end_t                              i_send,
+
+  // WRITER LOOKUPS
+  input  logic                                   i_sect_lk_valid,
+  input  logic [JOB_W-1:0]                       i_sect_lk_job,
+  input  logic [SECT_W-1:0]                      i_sect_lk_rel,
+  output sect_lk_t                               o_sect_lk,
+  input  logic                                   i_seg_lk_valid,
+  input  logic [JOB_W-1:0]                       i_seg_lk_job,
+  input  logic [SEG_W-1:0]                       i_seg_lk_idx,
+  output seg_lk_t                                o_seg_lk,
+
+  // COMPLETIONS
+  output logic                                   o_cpl_valid,
+  input  logic                                   i_cpl_ready,
+  output cpl_req_t                               o_cpl,
+  input  logic                                   i_cpl_done_valid,
+  input  cpl_done_t                              i_cpl_done
+);
+
+  localparam int SPEC_W = 4;
+  localparam int ADM_QSHIFT = 5;                          // weight 1 admits one 32-sector job a visit
+
+  // QUEUE CONFIGURATION
+  logic [NUM_QUEUES-1:0][AXI_AW-1:0]     sq_base;
+  logic [NUM_QUEUES-1:0][RSIZE_W-1:0]    sq_size;
+  logic [NUM_QUEUES-1:0][RING_W-1:0]     sq_tail;
+  logic [NUM_QUEUES-1:0][AXI_AW-1:0]     cq_base;
+  logic [NUM_QUEUES-1:0][RSIZE_W-1:0]    cq_size;
+  logic [NUM_QUEUES-1:0][RING_W-1:0]     cq_head;
+  logic [NUM_QUEUES-1:0][7:0]            weight;
+  logic [NUM_QUEUES-1:0]                 enable;
+
+  // QUEUE STATE
+  qstate_e                               state_r [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0][OPEN_W-1:0]     jobs_r;          // table jobs without a completion response
+  logic [NUM_QUEUES-1:0][SPEC_W-1:0]     specs_r;         // staged completions in flight
+  logic [NUM_QUEUES-1:0]                 start;
+  logic [NUM_QUEUES-1:0]                 aborting;
+  logic [NUM_QUEUES-1:0]                 idle;
+  logic [NUM_QUEUES-1:0]                 fetch_en;
+  logic [NUM_QUEUES-1:0]                 disable_r;
+
+  // FETCH
+  logic [NUM_QUEUES-1:0][RING_W-1:0]     sq_head;
+  logic [NUM_QUEUES-1:0]                 inflight;
+  logic [NUM_QUEUES-1:0]                 fetch_err;
+  logic [NUM_QUEUES-1:0]                 staged;
+  logic [NUM_QUEUES-1:0]                 staged_err;
+  desc_t                                 desc [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0]                 take;
+  logic                                  segq_full;
+  seg_job_t                              segq;
+  logic                                  sbeat_valid;
+  logic                                  sbeat_ready;
+  rd_tag_t                               sbeat_tag;
+  logic [AXI_DW-1:0]                     sbeat_data;
+  logic                                  sbeat_err;
+  logic                                  sbeat_last;
+  logic                                  seg_done;
+  logic [JOB_W-1:0]                      seg_job;
+  seg_res_e                              seg_res;
+
+  // CHECKS AND ADMISSION
+  logic [NUM_QUEUES-1:0]                 bad_now;
+  logic [NUM_QUEUES-1:0]                 spec_req;
+  spec_cpl_t                             spec [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0]                 spec_take;
+  logic [NUM_QUEUES-1:0]                 adm_req;
+  logic [NUM_QUEUES-1:0]                 want_more;
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0]    adm_cost;
+  logic                                  grant_valid;
+  logic [QUEUE_W-1:0]                    grant_queue;
+  logic                                  adm_take;
+  desc_t                                 adm_desc;
+  mode_t                                 adm_mode;
+  disp_t                                 adm_disp;
+
+  // TABLE AND EVENTS
+  logic                                  free_ok;
+  logic [JOB_W-1:0]                      free_job;
+  logic                                  kill_valid;
+  logic                                  kill_ready;
+  logic [JOB_W-1:0]                      kill_job;
+  status_e                               kill_status;
+  logic                                  fin;
+  logic [JOB_W-1:0]                      fin_job;
+  logic [NUM_JOBS-1:0][QUEUE_W-1:0]      job_queue;
+  logic [NUM_JOBS-1:0][COUNT_W-1:0]      job_count;
+  logic [NUM_JOBS-1:0]                   job_crhit;
+  logic [NUM_JOBS-1:0]                   job_alloc;
+  logic [NUM_QUEUES-1:0]                 list_ne;
+  logic [NUM_QUEUES-1:0][JOB_W-1:0]      list_head;
+  logic                                  pop;
+  logic [QUEUE_W-1:0]                    pop_queue;
+  logic                                  acc_re;
+  logic [JOB_W-1:0]                      acc_job;
+  acc_t                                  acc;
+
+  // COMPLETIONS
+  logic [NUM_QUEUES-1:0][RING_W-1:0]     cq_tail;
+  logic [NUM_QUEUES-1:0]                 cq_err;
+  logic                                  release_valid;
+  logic [JOB_W-1:0]                      release_job;
+  logic [NUM_QUEUES-1:0]                 job_done;
+  logic [NUM_QUEUES-1:0]                 spec_done;
+
+  // CONFIGURATION FIELDS
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      sq_base[q] = i_qcfg[q].sq_base;
+      sq_size[q] = ring_size(i_qcfg[q].sq_size);
+      sq_tail[q] = i_qcfg[q].sq_tail;
+      cq_base[q] = i_qcfg[q].cq_base;
+      cq_size[q] = ring_size(i_qcfg[q].cq_size);
+      cq_head[q] = i_qcfg[q].cq_head;
+      weight[q] = i_qcfg[q].weight;
+      enable[q] = i_qcfg[q].enable;
+    end
+  end
+
+  // QUEUE STATES
+  // A start during an abort is ignored: the abort finishes first and then
+  // clears ENABLE.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      aborting[q] = (state_r[q] == QS_ABORTING);
+      start[q] = i_q_start[q] && !aborting[q];
+      idle[q] = (jobs_r[q] == '0) && (specs_r[q] == '0) && !staged[q] && !inflight[q];
+      fetch_en[q] = (state_r[q] == QS_ACTIVE) && enable[q];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) state_r[q] <= QS_DISABLED;
+      disable_r <= '0;
+    end else begin
+      disable_r <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        case (state_r[q])
+          QS_DISABLED: begin
+            if (start[q]) state_r[q] <= QS_ACTIVE;
+          end
+          QS_ACTIVE, QS_HALTED: begin
+            if (start[q]) state_r[q] <= QS_ACTIVE;
+            else if (i_q_abort[q]) state_r[q] <= QS_ABORTING;
+            else if (fetch_err[q] || cq_err[q]) state_r[q] <= QS_HALTED;
+            else if (!enable[q] && idle[q]) state_r[q] <= QS_DISABLED;
+          end
+          default: begin
+            if (idle[q]) begin
+              state_r[q] <= QS_DISABLED;
+              disable_r[q] <= 1'b1;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jobs_r <= '0;
+      specs_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        jobs_r[q] <= jobs_r[q] + OPEN_W'(adm_take && (grant_queue == QUEUE_W'(q))) - OPEN_W'(job_done[q]);
+        specs_r[q] <= specs_r[q] + SPEC_W'(spec_take[q]) - SPEC_W'(spec_done[q]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      o_qstat[q] = '{sq_head: sq_head[q], cq_tail: cq_tail[q], state: state_r[q]};
+    end
+  end
+
+  assign o_q_aborting = aborting;
+  assign o_q_disable = disable_r;
+  assign o_fetch_halt = fetch_err;
+  assign o_cq_halt = cq_err;
+
+  // DESCRIPTOR CHECKS
+  // The page-size rule reads the mode word in the same cycle as admission
+  // copies it, so a job never runs with a mode it was not checked against.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic sect_1k;
+      sect_1k = i_mode[q][desc[q].ptype].sect_1k;
+      bad_now[q] = (desc[q].count == '0) || (desc[q].count > COUNT_W'(MAX_SECTORS)) ||
+                   (({1'b0, desc[q].first} + desc[q].count) > sectors_per_page(sect_1k)) ||
+                   (desc[q].segs == '0) || (desc[q].segs > SEGS_W'(MAX_SEGS)) ||
+                   (desc[q].seg_addr[2:0] != '0) ||
+                   (desc[q].meta_en && (desc[q].meta_addr[3:0] != '0));
+      spec_req[q] = staged[q] && (staged_err[q] || bad_now[q] || aborting[q]);
+      adm_req[q] = (staged[q] ? !(staged_err[q] || bad_now[q]) : (inflight[q] || want_more[q])) &&
+                   !aborting[q] && ((state_r[q] == QS_ACTIVE) || (state_r[q] == QS_HALTED)) &&
+                   (jobs_r[q] < OPEN_W'(i_qcfg[q].out_limit));
+      adm_cost[q] = staged[q] ? desc[q].count : '0;
+      spec[q].sq_index = desc[q].sq_index;
+      if (staged_err[q]) begin
+        spec[q].tag = '0;
+        spec[q].count = '0;
+        spec[q].status = ST_FETCH_ERROR;
+      end else begin
+        spec[q].tag = desc[q].tag;
+        spec[q].count = desc[q].count;
+        spec[q].status = bad_now[q] ? ST_DESC_ERROR : ST_ABORTED;
+      end
+    end
+  end
+
+  // ADMISSION
+  // A queue keeps requesting while its next descriptor is on the way, so it
+  // does not lose its deficit between two staged descriptors. The grant is
+  // taken once the descriptor is staged.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) want_more[q] = fetch_en[q] && (sq_head[q] != sq_tail[q]);
+  end
+
+  ilc_wdrr #(
+    .N      (NUM_QUEUES),
+    .COST_W (COUNT_W),
+    .QSHIFT (ADM_QSHIFT)
+  ) u_wdrr (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_req         (adm_req),
+    .i_cost        (adm_cost),
+    .i_weight      (weight),
+    .o_grant_valid (grant_valid),
+    .o_grant_idx   (grant_queue),
+    .i_grant_take  (adm_take)
+  );
+
+  assign adm_take = grant_valid && staged[grant_queue] && free_ok && !segq_full;
+  assign adm_desc = desc[grant_queue];
+  assign adm_mode = mode_clean(i_mode[grant_queue][adm_desc.ptype]);
+
+  always_comb begin
+    adm_disp = '{
+      job: free_job,
+      queue: grant_queue,
+      die: adm_desc.die,
+      ptype: adm_desc.ptype,
+      row: adm_desc.row,
+      first: adm_desc.first,
+      count: adm_desc.count,
+      mode: adm_mode
+    };
+    segq = '{
+      job: free_job,
+      seg_addr: adm_desc.seg_addr,
+      segs: adm_desc.segs,
+      count: adm_desc.count,
+      sect_1k: adm_mode.sect_1k
+    };
+    take = spec_take;
+    if (adm_take) take[grant_queue] = 1'b1;
+  end
+
+  // FETCH
+  ilc_jobq_fetch u_fetch (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_fetch_en    (fetch_en),
+    .i_start       (start),
+    .i_drop        (aborting),
+    .i_sq_base     (sq_base),
+    .i_sq_size     (sq_size),
+    .i_sq_tail     (sq_tail),
+    .o_sq_head     (sq_head),
+    .o_inflight    (inflight),
+    .o_fetch_err   (fetch_err),
+    .o_staged      (staged),
+    .o_staged_err  (staged_err),
+    .o_desc        (desc),
+    .i_take        (take),
+    .i_segq_push   (adm_take),
+    .i_segq        (segq),
+    .o_segq_full   (segq_full),
+    .o_sbeat_valid (sbeat_valid),
+    .i_sbeat_ready (sbeat_ready),
+    .o_sbeat_tag   (sbeat_tag),
+    .o_sbeat_data  (sbeat_data),
+    .o_sbeat_err   (sbeat_err),
+    .o_sbeat_last  (sbeat_last),
+    .o_m_arvalid   (o_m_arvalid),
+    .i_m_arready   (i_m_arready),
+    .o_m_araddr    (o_m_araddr),
+    .o_m_arlen     (o_m_arlen),
+    .i_m_rvalid    (i_m_rvalid),
+    .o_m_rready    (o_m_rready),
+    .i_m_rdata     (i_m_rdata),
+    .i_m_rresp     (i_m_rresp),
+    .i_m_rlast     (i_m_rlast)
+  );
+
+  // SEGMENT AND SECTOR TABLES
+  ilc_jobq_seg u_seg (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_sbeat_valid   (sbeat_valid),
+    .o_sbeat_ready   (sbeat_ready),
+    .i_sbeat_tag     (sbeat_tag),
+    .i_sbeat_data    (sbeat_data),
+    .i_sbeat_err     (sbeat_err),
+    .i_sbeat_last    (sbeat_last),
+    .o_done_valid    (seg_done),
+    .o_done_job      (seg_job),
+    .o_done_res      (seg_res),
+    .i_meta_we       (adm_take),
+    .i_meta_job      (free_job),
+    .i_meta_en       (adm_desc.meta_en),
+    .i_meta_addr     (adm_desc.meta_addr[AXI_AW-1:4]),
+    .i_sect_lk_valid (i_sect_lk_valid),
+    .i_sect_lk_job   (i_sect_lk_job),
+    .i_sect_lk_rel   (i_sect_lk_rel),
+    .o_sect_lk       (o_sect_lk),
+    .i_seg_lk_valid  (i_seg_lk_valid),
+    .i_seg_lk_job    (i_seg_lk_job),
+    .i_seg_lk_idx    (i_seg_lk_idx),
+    .o_seg_lk        (o_seg_lk)
+  );
+
+  // JOB TABLE AND DISPATCH
+  ilc_jobq_tab u_tab (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .o_free_ok      (free_ok),
+    .o_free_job     (free_job),
+    .i_alloc        (adm_take),
+    .i_alloc_disp   (adm_disp),
+    .i_alloc_chan   (adm_desc.chan),
+    .i_seg_done     (seg_done),
+    .i_seg_job      (seg_job),
+    .i_seg_res      (seg_res),
+    .i_aborting     (aborting),
+    .i_chan_reset   (i_chan_reset),
+    .o_kill_valid   (kill_valid),
+    .i_kill_ready   (kill_ready),
+    .o_kill_job     (kill_job),
+    .o_kill_status  (kill_status),
+    .i_fin          (fin),
+    .i_fin_job      (fin_job),
+    .i_release      (release_valid),
+    .i_release_job  (release_job),
+    .o_job_queue    (job_queue),
+    .o_job_count    (job_count),
+    .o_job_crhit    (job_crhit),
+    .o_job_alloc    (job_alloc),
+    .o_disp_valid   (o_disp_valid),
+    .i_disp_ready   (i_disp_ready),
+    .o_disp         (o_disp),
+    .i_die_idle     (i_die_idle)
+  );
+
+  // JOB STATUS
+  ilc_jobq_evt u_evt (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_wdone_valid  (i_wdone_valid),
+    .o_wdone_ready  (o_wdone_ready),
+    .i_wdone        (i_wdone),
+    .i_send_valid   (i_send_valid),
+    .o_send_ready   (o_send_ready),
+    .i_send         (i_send),
+    .i_jobend_valid (i_jobend_valid),
+    .o_jobend_ready (o_jobend_ready),
+    .i_jobend       (i_jobend),
+    .i_kill_valid   (kill_valid),
+    .o_kill_ready   (kill_ready),
+    .i_kill_job     (kill_job),
+    .i_kill_status  (kill_status),
+    .i_alloc        (adm_take),
+    .i_alloc_job    (free_job),
+    .i_job_queue    (job_queue),
+    .i_job_count    (job_count),
+    .i_job_crhit    (job_crhit),
+    .i_job_alloc    (job_alloc),
+    .i_aborting     (aborting),
+    .o_fin          (fin),
+    .o_fin_job      (fin_job),
+    .o_list_ne      (list_ne),
+    .o_list_head    (list_head),
+    .i_pop          (pop),
+    .i_pop_queue    (pop_queue),
+    .i_acc_re       (acc_re),
+    .i_acc_job      (acc_job),
+    .o_acc          (acc)
+  );
+
+  // COMPLETIONS
+  ilc_jobq_cpl u_cpl (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_start          (start),
+    .i_cq_base        (cq_base),
+    .i_cq_size        (cq_size),
+    .i_cq_head        (cq_head),
+    .o_cq_tail        (cq_tail),
+    .o_cpl_irq        (o_cpl_irq),
+    .o_cq_err         (cq_err),
+    .i_info_we        (adm_take),
+    .i_info_job       (free_job),
+    .i_info           ('{tag: adm_desc.tag, sq_index: adm_desc.sq_index, count: adm_desc.count}),
+    .i_list_ne        (list_ne),
+    .i_list_head      (list_head),
+    .o_pop            (pop),
+    .o_pop_queue      (pop_queue),
+    .o_acc_re         (acc_re),
+    .o_acc_job        (acc_job),
+    .i_acc            (acc),
+    .i_spec_req       (spec_req),
+    .i_spec           (spec),
+    .o_spec_take      (spec_take),
+    .o_release        (release_valid),
+    .o_release_job    (release_job),
+    .o_job_done       (job_done),
+    .o_spec_done      (spec_done),
+    .o_cpl_valid      (o_cpl_valid),
+    .i_cpl_ready      (i_cpl_ready),
+    .o_cpl            (o_cpl),
+    .i_cpl_done_valid (i_cpl_done_valid),
+    .i_cpl_done       (i_cpl_done)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_take_one: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(adm_take && spec_take[grant_queue]))
+    else $error("ilc_jobq: staged descriptor admitted and completed at once");
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_chk
+    a_jobs_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_done[q] |-> (jobs_r[q] != '0))
+      else $error("ilc_jobq: queue job count underflow");
+    a_specs_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      spec_done[q] |-> (specs_r[q] != '0))
+      else $error("ilc_jobq: staged completion count underflow");
+  end
+`endif
+
+endmodule

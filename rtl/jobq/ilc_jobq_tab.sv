@@ -1,0 +1,410 @@
+// Job table entries, per-die job lists, dispatch and cancellation of waiting jobs.
+module ilc_jobq_tab
+  import ilc_pkg::*;
+  import ilc_jobq_pkg::*;
+(
+  input  logic                                    i_clk,
+  input  logic                                    i_rst_n,
+
+  // ALLOCATION
+  output logic                                    o_free_ok,
+  output logic [JOB_W-1:0]                        o_free_job,
+  input  logic                                    i_alloc,
+  input  disp_t                                   i_alloc_disp,
+  input  logic [CHAN_W-1:0]                       i_alloc_chan,
+
+  // SEGMENT LISTS
+  input  logic                                    i_seg_done,
+  input  logic [JOB_W-1:0]                        i_seg_job,
+  input  seg_res_e                                i_seg_res,
+
+  // CANCEL CAUSES
+  input  logic [NUM_QUEUES-1:0]                   i_aborting,
+  input  logic [NUM_CHAN-1:0]                     i_chan_reset,
+
+  // KILL EVENTS
+  output logic                                    o_kill_valid,
+  input  logic                                    i_kill_ready,
+  output logic [JOB_W-1:0]                        o_kill_job,
+  output status_e                                 o_kill_status,
+
+  // JOB LIFE
+  input  logic                                    i_fin,
+  input  logic [JOB_W-1:0]                        i_fin_job,
+  input  logic                                    i_release,
+  input  logic [JOB_W-1:0]                        i_release_job,
+  output logic [NUM_JOBS-1:0][QUEUE_W-1:0]        o_job_queue,
+  output logic [NUM_JOBS-1:0][COUNT_W-1:0]        o_job_count,
+  output logic [NUM_JOBS-1:0]                     o_job_crhit,
+  output logic [NUM_JOBS-1:0]                     o_job_alloc,
+
+  // DISPATCH
+  output logic [NUM_CHAN-1:0]                     o_disp_valid,
+  input  logic [NUM_CHAN-1:0]                     i_disp_ready,
+  output disp_t                                   o_disp [NUM_CHAN],
+  input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0]  i_die_idle
+);
+
+  // JOB ENTRIES
+  logic [NUM_JOBS-1:0]                    alloc_r;
+  logic [NUM_JOBS-1:0][QUEUE_W-1:0]       queue_r;
+  logic [NUM_JOBS-1:0][GDIE_W-1:0]        gdie_r;
+  logic [NUM_JOBS-1:0][COUNT_W-1:0]       count_r;
+  logic [NUM_JOBS-1:0]                    wait_r;         // admitted, neither dispatched nor killed
+  logic [NUM_JOBS-1:0]                    segp_r;         // segment-list reads not all returned
+  logic [NUM_JOBS-1:0]                    listed_r;       // named by a die list
+  logic [NUM_JOBS-1:0]                    doomed_r;
+  logic [NUM_JOBS-1:0]                    killed_r;
+  seg_res_e                               segerr_r [NUM_JOBS];
+  logic [NUM_JOBS-1:0]                    fin_r;
+  logic [NUM_JOBS-1:0]                    done_r;         // completion has its response
+  logic [NUM_JOBS-1:0]                    crhit_r;
+  logic [NUM_JOBS-1:0]                    doom_now;
+  logic [NUM_JOBS-1:0]                    head_bad;
+  logic [NUM_JOBS-1:0]                    kill_cand;
+  logic [NUM_JOBS-1:0]                    free_now;
+  logic [NUM_JOBS-1:0]                    free_cand;
+  logic [NUM_JOBS-1:0]                    free_cand1;
+  logic [JOB_W-1:0]                       free_pick0;
+  logic [JOB_W-1:0]                       free_pick1;
+  logic                                   free_second;
+  logic [JOB_W-1:0]                       free_job_r;
+  logic                                   free_ok_r;
+
+  // DIE LISTS
+  logic [NUM_DIES-1:0][JOB_W-1:0]         head_r;
+  logic [NUM_DIES-1:0][JOB_W-1:0]         tail_r;
+  logic [NUM_DIES-1:0]                    ne_r;
+  logic [NUM_JOBS-1:0][JOB_W-1:0]         next_r;
+  logic                                   push;
+  logic [GDIE_W-1:0]                      push_die;
+  logic [NUM_CHAN-1:0]                    pop;
+  logic [NUM_CHAN-1:0][DIE_W-1:0]         pop_die;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]         pop_job;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]         pop_next;
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] dead_head;
+
+  // DISPATCH
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] cand;
+  logic [NUM_CHAN-1:0][DIE_W-1:0]         die_pick;
+  logic [NUM_CHAN-1:0][DIE_W-1:0]         die_ptr_r;
+  logic [NUM_CHAN-1:0]                    chan_want;
+  logic [CHAN_W-1:0]                      chan_pick;
+  logic [CHAN_W-1:0]                      chan_ptr_r;
+  logic                                   sel;
+  logic [JOB_W-1:0]                       sel_job;
+  logic                                   sel_r;
+  logic [CHAN_W-1:0]                      sel_chan_r;
+  logic [DIE_W-1:0]                       sel_die_r;
+  logic [JOB_W-1:0]                       sel_job_r;
+  disp_t                                  info_rdata;
+  logic [NUM_CHAN-1:0]                    pend_r;
+  logic [NUM_CHAN-1:0][DIE_W-1:0]         pend_die_r;
+  disp_t                                  disp_r [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                    disp_take;
+
+  // KILLS
+  logic                                   kill_valid_r;
+  logic [JOB_W-1:0]                       kill_job_r;
+  logic                                   kill_pick;
+
+  // CANCELLATION
+  // A job that waits for its list or its die is doomed by an abort of its
+  // queue or a reset of its channel, and stays doomed if the cause goes away.
+  always_comb begin
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      doom_now[j] = wait_r[j] && (i_aborting[queue_r[j]] || i_chan_reset[gdie_r[j][GDIE_W-1:DIE_W]]);
+      head_bad[j] = killed_r[j] || doomed_r[j] || doom_now[j];
+      kill_cand[j] = alloc_r[j] && !killed_r[j] &&
+                     (doomed_r[j] || doom_now[j] || (segerr_r[j] != SR_OK));
+      free_now[j] = alloc_r[j] && done_r[j] && !listed_r[j] && !segp_r[j];
+    end
+  end
+
+  assign kill_pick = (!kill_valid_r || i_kill_ready) && (|kill_cand);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_valid_r <= 1'b0;
+      kill_job_r <= '0;
+    end else begin
+      if (i_kill_ready) kill_valid_r <= 1'b0;
+      if (kill_pick) begin
+        kill_valid_r <= 1'b1;
+        kill_job_r <= first_one(kill_cand);
+      end
+    end
+  end
+
+  assign o_kill_valid = kill_valid_r;
+  assign o_kill_job = kill_job_r;
+
+  always_comb begin
+    case (segerr_r[kill_job_r])
+      SR_DESC: o_kill_status = ST_DESC_ERROR;
+      SR_AXI:  o_kill_status = ST_AXI_ERROR;
+      default: o_kill_status = i_aborting[queue_r[kill_job_r]] ? ST_ABORTED : ST_CHANNEL_RESET;
+    endcase
+  end
+
+  // ALLOCATION
+  // Two picks are made from the table, and the second is used when the
+  // first is the entry taken in this cycle. The take only steers a late mux.
+  always_comb begin
+    free_cand = ~alloc_r;
+    free_pick0 = first_one(free_cand);
+    free_cand1 = free_cand;
+    free_cand1[free_pick0] = 1'b0;
+    free_pick1 = first_one(free_cand1);
+    free_second = i_alloc && (free_pick0 == free_job_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_job_r <= '0;
+      free_ok_r <= 1'b0;
+    end else begin
+      free_job_r <= free_second ? free_pick1 : free_pick0;
+      free_ok_r <= free_second ? (|free_cand1) : (|free_cand);
+    end
+  end
+
+  assign o_free_ok = free_ok_r;
+  assign o_free_job = free_job_r;
+
+  // ENTRY FLAGS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r <= '0;
+      wait_r <= '0;
+      segp_r <= '0;
+      listed_r <= '0;
+      doomed_r <= '0;
+      killed_r <= '0;
+      fin_r <= '0;
+      done_r <= '0;
+      crhit_r <= '0;
+      for (int j = 0; j < NUM_JOBS; j++) segerr_r[j] <= SR_OK;
+    end else begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (doom_now[j]) doomed_r[j] <= 1'b1;
+        if (alloc_r[j] && !fin_r[j] && i_chan_reset[gdie_r[j][GDIE_W-1:DIE_W]]) crhit_r[j] <= 1'b1;
+        if (free_now[j]) alloc_r[j] <= 1'b0;
+      end
+      if (kill_pick) begin
+        killed_r[first_one(kill_cand)] <= 1'b1;
+        wait_r[first_one(kill_cand)] <= 1'b0;
+      end
+      if (i_seg_done) begin
+        segp_r[i_seg_job] <= 1'b0;
+        if (i_seg_res != SR_OK && !killed_r[i_seg_job]) segerr_r[i_seg_job] <= i_seg_res;
+      end
+      if (push) listed_r[i_seg_job] <= 1'b1;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (pop[c]) listed_r[pop_job[c]] <= 1'b0;
+        if (disp_take[c]) wait_r[pop_job[c]] <= 1'b0;
+      end
+      if (i_fin) fin_r[i_fin_job] <= 1'b1;
+      if (i_release) done_r[i_release_job] <= 1'b1;
+      if (i_alloc) begin
+        alloc_r[free_job_r] <= 1'b1;
+        wait_r[free_job_r] <= 1'b1;
+        segp_r[free_job_r] <= 1'b1;
+        listed_r[free_job_r] <= 1'b0;
+        doomed_r[free_job_r] <= 1'b0;
+        killed_r[free_job_r] <= 1'b0;
+        segerr_r[free_job_r] <= SR_OK;
+        fin_r[free_job_r] <= 1'b0;
+        done_r[free_job_r] <= 1'b0;
+        crhit_r[free_job_r] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) begin
+      queue_r[free_job_r] <= i_alloc_disp.queue;
+      gdie_r[free_job_r] <= {i_alloc_chan, i_alloc_disp.die};
+      count_r[free_job_r] <= i_alloc_disp.count;
+    end
+  end
+
+  assign o_job_queue = queue_r;
+  assign o_job_count = count_r;
+  assign o_job_crhit = crhit_r;
+  assign o_job_alloc = alloc_r;
+
+  // DISPATCH INFORMATION
+  ilc_ram_1r1w #(
+    .WIDTH ($bits(disp_t)),
+    .DEPTH (NUM_JOBS)
+  ) u_info_ram (
+    .i_clk   (i_clk),
+    .i_we    (i_alloc),
+    .i_waddr (free_job_r),
+    .i_wdata (i_alloc_disp),
+    .i_re    (sel),
+    .i_raddr (sel_job),
+    .o_rdata (info_rdata)
+  );
+
+  // DIE LIST HEADS
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int d = 0; d < DIES_PER_CHAN; d++) begin
+        dead_head[c][d] = ne_r[c*DIES_PER_CHAN+d] && killed_r[head_r[c*DIES_PER_CHAN+d]];
+        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d] && !head_bad[head_r[c*DIES_PER_CHAN+d]];
+      end
+    end
+  end
+
+  // LIST POPS
+  // A channel pops one head a cycle: its dispatched job, else a killed job.
+  // Killed heads leave even while the die is busy.
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      disp_take[c] = o_disp_valid[c] && i_disp_ready[c];
+      pop[c] = disp_take[c] || (|dead_head[c]);
+      pop_die[c] = pend_die_r[c];
+      if (!disp_take[c]) begin
+        for (int d = DIES_PER_CHAN - 1; d >= 0; d--) begin
+          if (dead_head[c][d]) pop_die[c] = DIE_W'(d);
+        end
+      end
+      pop_job[c] = head_r[{CHAN_W'(c), pop_die[c]}];
+      pop_next[c] = next_r[pop_job[c]];
+    end
+  end
+
+  assign push = i_seg_done && (i_seg_res == SR_OK) && !killed_r[i_seg_job] && !doomed_r[i_seg_job] &&
+                !doom_now[i_seg_job];
+  assign push_die = gdie_r[i_seg_job];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ne_r <= '0;
+    end else begin
+      for (int g = 0; g < NUM_DIES; g++) begin
+        logic pop_here;
+        logic push_here;
+        logic single;
+        pop_here = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN));
+        push_here = push && (push_die == GDIE_W'(g));
+        single = head_r[g] == tail_r[g];
+        if (pop_here && single && !push_here) ne_r[g] <= 1'b0;
+        if (push_here) ne_r[g] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < NUM_DIES; g++) begin
+      logic pop_here;
+      logic push_here;
+      logic single;
+      pop_here = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN));
+      push_here = push && (push_die == GDIE_W'(g));
+      single = head_r[g] == tail_r[g];
+      if (pop_here) begin
+        head_r[g] <= (single && push_here) ? i_seg_job : pop_next[g/DIES_PER_CHAN];
+      end else if (push_here && !ne_r[g]) begin
+        head_r[g] <= i_seg_job;
+      end
+      if (push_here) tail_r[g] <= i_seg_job;
+    end
+    if (push && ne_r[push_die] &&
+        !(pop[push_die[GDIE_W-1:DIE_W]] && pop_die[push_die[GDIE_W-1:DIE_W]] == push_die[DIE_W-1:0] &&
+          head_r[push_die] == tail_r[push_die])) begin
+      next_r[tail_r[push_die]] <= i_seg_job;
+    end
+  end
+
+  // DISPATCH SELECTION
+  // One channel a cycle reads the info RAM. The job is offered one cycle
+  // later, and only while its die is idle; otherwise it is selected again.
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      chan_want[c] = (|cand[c]) && !pend_r[c] && !(sel_r && sel_chan_r == CHAN_W'(c));
+      die_pick[c] = rr_pick(cand[c], die_ptr_r[c]);
+    end
+    chan_pick = rr_pick4(chan_want, chan_ptr_r);
+    sel = |chan_want;
+    sel_job = head_r[{chan_pick, die_pick[chan_pick]}];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_r <= 1'b0;
+      chan_ptr_r <= '0;
+      die_ptr_r <= '0;
+      pend_r <= '0;
+    end else begin
+      sel_r <= sel;
+      if (sel) begin
+        chan_ptr_r <= chan_pick + CHAN_W'(1);
+        die_ptr_r[chan_pick] <= die_pick[chan_pick] + DIE_W'(1);
+      end
+      pend_r <= '0;
+      if (sel_r) pend_r[sel_chan_r] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sel) begin
+      sel_chan_r <= chan_pick;
+      sel_die_r <= die_pick[chan_pick];
+      sel_job_r <= sel_job;
+    end
+    if (sel_r) begin
+      pend_die_r[sel_chan_r] <= sel_die_r;
+      disp_r[sel_chan_r] <= info_rdata;
+      disp_r[sel_chan_r].job <= sel_job_r;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      o_disp_valid[c] = pend_r[c] && i_die_idle[c][pend_die_r[c]] && !head_bad[disp_r[c].job];
+      o_disp[c] = disp_r[c];
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_alloc_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc |-> o_free_ok && !alloc_r[free_job_r])
+    else $error("ilc_jobq_tab: entry allocated twice");
+  a_seg_done_pending: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_seg_done |-> alloc_r[i_seg_job] && segp_r[i_seg_job])
+    else $error("ilc_jobq_tab: segment list done for an entry without reads");
+  a_fin_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fin |-> alloc_r[i_fin_job] && !fin_r[i_fin_job])
+    else $error("ilc_jobq_tab: job finished twice");
+  a_release_fin: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_release |-> alloc_r[i_release_job] && fin_r[i_release_job] && !done_r[i_release_job])
+    else $error("ilc_jobq_tab: completion response for an open job");
+  a_kill_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_kill_valid && !i_kill_ready |=> o_kill_valid && $stable(o_kill_job))
+    else $error("ilc_jobq_tab: kill event changed before it was taken");
+  a_push_free_entry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push |-> !listed_r[i_seg_job])
+    else $error("ilc_jobq_tab: job linked into a die list twice");
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk
+    a_disp_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disp_valid[c] |-> i_disp_ready[c])
+      else $error("ilc_jobq_tab: dispatch offered to a die that does not take it");
+    a_disp_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disp_valid[c] |-> ne_r[{CHAN_W'(c), pend_die_r[c]}] &&
+                          (head_r[{CHAN_W'(c), pend_die_r[c]}] == o_disp[c].job) &&
+                          wait_r[o_disp[c].job] && listed_r[o_disp[c].job])
+      else $error("ilc_jobq_tab: dispatched job is not the head of its die list");
+    a_disp_die: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disp_valid[c] |-> (o_disp[c].die == pend_die_r[c]))
+      else $error("ilc_jobq_tab: dispatched job names another die");
+  end
+  a_free_unlisted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (free_now & (listed_r | segp_r | ~fin_r)) == '0)
+    else $error("ilc_jobq_tab: entry released while still in use");
+`endif
+
+endmodule
