@@ -168,7 +168,8 @@ module ilc_jobq_fetch
     end
   end
 
-  assign o_m_arvalid = arvalid_r;
+  // Gated by the reset so the port is quiet from the first reset cycle.
+  assign o_m_arvalid = arvalid_r && i_rst_n;
   assign o_m_araddr = araddr_r;
   assign o_m_arlen = arlen_r;
 
@@ -247,7 +248,7 @@ module ilc_jobq_fetch
   end
 
   // R BEATS
-  assign o_m_rready = !bq_full;
+  assign o_m_rready = !bq_full && i_rst_n;
 
   ilc_fifo #(
     .WIDTH (BEAT_W),

@@ -1,0 +1,13 @@
+// Simulation model of the fakeram7_256x256 macro.
+module fakeram7_256x256 (
+  input  logic         clk,
+  input  logic         ce_in,
+  input  logic         we_in,
+  input  logic [7:0]   addr_in,
+  input  logic [255:0] wd_in,
+  output logic [255:0] rd_out
+);
+
+  ilc_fakeram_model #(.WIDTH(256), .DEPTH(256)) u_model (.*);
+
+endmodule

@@ -1,0 +1,2 @@
++define+ILC_MACROS
+-f rtl/ilc.f
