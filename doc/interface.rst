@@ -539,8 +539,10 @@ NAND operation, when:
 
 * ``COUNT`` is 0 or above 32, or ``FIRST`` + ``COUNT`` exceeds the sectors of
   a page for the mode;
-* ``SEGS`` is 0 or above 16, or ``SEG_ADDR`` is not 8-byte aligned;
-* ``META_EN`` is set and ``META_ADDR`` is not 16-byte aligned;
+* ``SEGS`` is 0 or above 16, or ``SEG_ADDR`` is not 8-byte aligned (not
+  checked for a metadata-only mode);
+* ``META_EN`` is set and ``META_ADDR`` is not 16-byte aligned, or the mode is
+  metadata-only and ``META_EN`` is clear;
 * a segment has length 0, or the segment lengths add up to less than
   ``COUNT`` x S.
 
@@ -666,8 +668,15 @@ that cannot be corrected is not written, and its ``FAIL`` bit is set. A scrub
 read decodes each sector without correcting and writes nothing to the host
 (not even metadata). It counts bit errors into ``BITS`` and ``MAX_BITS``. Its
 sectors that cannot be decoded are marked in ``FAIL`` and the job is
-``UNCORRECTABLE``. A metadata-only read fetches only the 18 metadata bytes of
-each sector, writes the corrected words to ``META_ADDR``, and runs no BCH.
+``UNCORRECTABLE``.
+
+A metadata-only read, for mount scans, fetches only the 18 metadata bytes of
+each sector and runs no BCH. For each sector the data-out program runs with
+the column at k L + S + P, and its ``DOUT`` step sends the 18 bytes of that
+sector alone. The corrected words are written to ``META_ADDR`` + 16 i, a
+double error sets the sector's ``META_DBL`` bit, and ``BITS`` stays zero. No
+segment list is read for such a job, and ``SEGS`` and ``SEG_ADDR`` are not
+checked, but ``META_EN`` must be set.
 
 Recovery and sharing rules
 --------------------------
@@ -764,7 +773,9 @@ instruction is 32 bits.
 releases the channel bus until the die is ready, so other dies' programs run
 meanwhile. ``DOUT`` sends one ``DOUT`` step of L bytes per sector, for the
 job's sectors from the current one, back to back, each only once a buffer
-slot has been reserved for it. ``END`` ends the program. An opcode above 6
+slot has been reserved for it. In a metadata-only read it sends the 18
+metadata bytes of the current sector only, and the data-out program runs again
+for the next sector. ``END`` ends the program. An opcode above 6
 acts as ``END``.
 
 The column is the byte address of the first sector to read, k L. The
