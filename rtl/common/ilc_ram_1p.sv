@@ -160,7 +160,13 @@ module ilc_ram_1p #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_addr_range: assert property (@(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH))
+  // The wrapper has no reset, so the first edge, which still sees the
+  // enables' power-up state, is not checked.
+  bit checks_on = 1'b0;
+
+  always @(posedge i_clk) checks_on <= 1'b1;
+
+  a_addr_range: assert property (@(posedge i_clk) disable iff (!checks_on) i_en |-> (int'(i_addr) < DEPTH))
     else $error("ilc_ram_1p: address out of range");
 `endif
 

@@ -171,9 +171,15 @@ module ilc_ram_1r1w #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_waddr_range: assert property (@(posedge i_clk) i_we |-> (int'(i_waddr) < DEPTH))
+  // The wrapper has no reset, so the first edge, which still sees the
+  // enables' power-up state, is not checked.
+  bit checks_on = 1'b0;
+
+  always @(posedge i_clk) checks_on <= 1'b1;
+
+  a_waddr_range: assert property (@(posedge i_clk) disable iff (!checks_on) i_we |-> (int'(i_waddr) < DEPTH))
     else $error("ilc_ram_1r1w: write address out of range");
-  a_raddr_range: assert property (@(posedge i_clk) i_re |-> (int'(i_raddr) < DEPTH))
+  a_raddr_range: assert property (@(posedge i_clk) disable iff (!checks_on) i_re |-> (int'(i_raddr) < DEPTH))
     else $error("ilc_ram_1r1w: read address out of range");
 `endif
 
