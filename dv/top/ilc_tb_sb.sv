@@ -1,0 +1,751 @@
+// Scoreboard: expected host bytes, metadata and completion entries of every job.
+package ilc_tb_sb_pkg;
+
+  import ilc_tb_dpi_pkg::*;
+  import ilc_tb_env_pkg::*;
+
+  class tb_job;
+    int id;
+    int queue;
+    int sq_index;
+    int unsigned desc[8];
+
+    // DESCRIPTOR FIELDS
+    int tag;
+    int chan;
+    int die;
+    int ptype;
+    int row;
+    int first;
+    int count;
+    int nsegs;
+    bit meta_en;
+    int unsigned seg_addr;
+    int unsigned meta_addr;
+    int unsigned seg_base[$];
+    int unsigned seg_len[$];
+
+    // Mode word in force when the job is admitted.
+    int mode;
+
+    // EXPECTATIONS
+    bit desc_error;
+    bit fetch_error;
+    bit seglist_error;
+    bit [31:0] write_error;      // sectors whose data or metadata write gets an error response
+    bit cpl_error;               // the completion write itself gets an error response
+    bit timeout_ok;              // unread sectors may end NAND_TIMEOUT
+    bit uncorrectable_ok;        // a sector may fail without the model agreeing (no decoder yet)
+    int alt_status[$];           // other statuses accepted, checked loosely
+
+    longint unsigned submit_cycle;
+    bit done;
+    int status_seen;
+    int fail_seen;
+
+    function int s_bytes();
+      return mode_s_bytes(mode);
+    endfunction
+
+    function int t();
+      return mode_t_value(mode);
+    endfunction
+
+    function int kind();
+      return mode_kind(mode);
+    endfunction
+
+    // Host address of job byte offset, or 0 when the segments are too short.
+    function int unsigned host_addr(int unsigned offset);
+      int unsigned o;
+      o = offset;
+      foreach (seg_base[i]) begin
+        if (o < seg_len[i]) return seg_base[i] + o;
+        o -= seg_len[i];
+      end
+      return 0;
+    endfunction
+
+    function void pack();
+      desc = '{default: 0};
+      desc[0] = (tag & 'hFFFF) | ((chan & 3) << 16) | ((die & 7) << 18) | ((ptype & 3) << 21);
+      desc[1] = row & 'hFF_FFFF;
+      desc[2] = (first & 'h1F) | ((count & 'h3F) << 8) | ((nsegs & 'h1F) << 16) |
+                (int'(meta_en) << 24);
+      desc[3] = seg_addr;
+      desc[4] = meta_addr;
+    endfunction
+  endclass
+
+  // One write burst from AW to B.
+  class wr_burst;
+    int unsigned addr;
+    int len;
+    int serial;
+    int owners[$];
+    bit error;
+  endclass
+
+  class scoreboard;
+    tb_job jobs[int];
+    tb_job open_q[8][$];
+    int next_id = 1;
+    int owner[int unsigned];
+
+    // QUEUE STATE
+    bit q_live[8];
+    int unsigned sq_base[8];
+    int sq_size[8];
+    int unsigned cq_base[8];
+    int cq_size[8];
+    int cq_next[8];
+    bit cq_phase[8];
+    int cq_head[8];
+    int cq_tail_count[8];
+    longint unsigned tail_changed[8];
+    int prev_tail_count[8];
+    bit halt_expected[8];
+
+    // CQ entries being written
+    bit [7:0] cpl_bytes[8][int][32];
+    bit [31:0] cpl_mask[8][int];
+
+    wr_burst outstanding[$];
+    int write_serial;
+
+    // INTERRUPT MODEL
+    bit [15:0] irq_status;
+    bit [15:0] irq_mask;
+    bit [15:0] irq_maybe;
+    longint unsigned irq_set_cycle[16];
+    longint unsigned irq_wrong_since;
+
+    // RESULTS
+    int completions;
+    int checked_sectors;
+    int delivered_sectors;
+    int total_errors;
+    int entries_by_status[16];
+    bit quiet_fail;              // count expected-data failures without $error (debug)
+
+    function void fail(string msg);
+      total_errors++;
+      tb_error($sformatf("scoreboard: %s", msg));
+    endfunction
+
+    // QUEUE CONFIGURATION
+    function void queue_enabled(int q, int unsigned sq_b, int sq_s, int unsigned cq_b, int cq_s);
+      q_live[q] = 1;
+      sq_base[q] = sq_b;
+      sq_size[q] = sq_s < 2 ? 2 : (sq_s > 1024 ? 1024 : sq_s);
+      cq_base[q] = cq_b;
+      cq_size[q] = cq_s < 2 ? 2 : (cq_s > 1024 ? 1024 : cq_s);
+      cq_next[q] = 0;
+      cq_phase[q] = 1;
+      cq_head[q] = 0;
+      cq_tail_count[q] = 0;
+      prev_tail_count[q] = 0;
+      tail_changed[q] = 0;
+      halt_expected[q] = 0;
+      cpl_mask[q].delete();
+    endfunction
+
+    function void cq_head_written(int q, int value);
+      if (value < cq_size[q]) cq_head[q] = value;
+    endfunction
+
+    // JOB REGISTRATION
+    function tb_job new_job();
+      tb_job j;
+      j = new;
+      j.id = next_id++;
+      return j;
+    endfunction
+
+    function void submitted(tb_job j);
+      j.submit_cycle = cycle;
+      jobs[j.id] = j;
+      open_q[j.queue].push_back(j);
+      if (j.desc_error || j.fetch_error || j.seglist_error) return;
+      if (j.kind() == 0) begin
+        for (int unsigned o = 0; o < j.count * j.s_bytes(); o++) claim(j.host_addr(o), j.id);
+      end
+      if (j.meta_en && j.kind() != 1) begin
+        for (int unsigned o = 0; o < 16 * j.count; o++) claim(j.meta_addr + o, j.id);
+      end
+    endfunction
+
+    function void claim(int unsigned addr, int id);
+      if (owner.exists(addr) && jobs.exists(owner[addr]) && owner[addr] != id)
+        fail($sformatf("test overlaps job %0d and job %0d at %08h", owner[addr], id, addr));
+      owner[addr] = id;
+      mem.arm(addr, 1);
+    endfunction
+
+    function void release_job(tb_job j);
+      if (j.kind() == 0 && !(j.desc_error || j.fetch_error || j.seglist_error)) begin
+        for (int unsigned o = 0; o < j.count * j.s_bytes(); o++) begin
+          int unsigned a;
+          a = j.host_addr(o);
+          if (owner.exists(a) && owner[a] == j.id) owner.delete(a);
+        end
+      end
+      if (j.meta_en) begin
+        for (int unsigned o = 0; o < 16 * j.count; o++) begin
+          if (owner.exists(j.meta_addr + o) && owner[j.meta_addr + o] == j.id)
+            owner.delete(j.meta_addr + o);
+        end
+      end
+      foreach (open_q[j.queue][i]) begin
+        if (open_q[j.queue][i] == j) begin
+          open_q[j.queue].delete(i);
+          break;
+        end
+      end
+      jobs.delete(j.id);
+    endfunction
+
+    function int open_jobs();
+      return jobs.num();
+    endfunction
+
+    function int open_jobs_of(int q);
+      return open_q[q].size();
+    endfunction
+
+    // Reset drops every job without a completion.
+    function void block_reset();
+      tb_job all[$];
+      foreach (jobs[id]) all.push_back(jobs[id]);
+      foreach (all[i]) release_job(all[i]);
+      owner.delete();
+      outstanding.delete();
+      for (int q = 0; q < 8; q++) begin
+        q_live[q] = 0;
+        cpl_mask[q].delete();
+      end
+      irq_status = 0;
+      irq_mask = 0;
+      irq_maybe = 0;
+    endfunction
+
+    // READ CHECKS
+    function bit read_allowed(int unsigned addr, int beats);
+      for (int b = 0; b < beats; b++) begin
+        int unsigned lo;
+        bit ok;
+        lo = (addr & ~32'hF) + 16 * b;
+        ok = 0;
+        for (int q = 0; q < 8; q++) begin
+          if (q_live[q] && lo + 15 >= sq_base[q] && lo < sq_base[q] + 32 * sq_size[q]) ok = 1;
+        end
+        foreach (jobs[id]) begin
+          int n;
+          n = jobs[id].nsegs > 16 || jobs[id].desc_error ? 17 : jobs[id].nsegs;
+          if (!jobs[id].fetch_error && lo + 15 >= jobs[id].seg_addr &&
+              lo < jobs[id].seg_addr + 8 * n) ok = 1;
+        end
+        if (!ok) return 0;
+      end
+      return 1;
+    endfunction
+
+    // WRITE MONITOR
+    function int cq_queue_of(int unsigned addr);
+      for (int q = 0; q < 8; q++) begin
+        if (q_live[q] && addr >= cq_base[q] && addr < cq_base[q] + 32 * cq_size[q]) return q;
+      end
+      return -1;
+    endfunction
+
+    function wr_burst on_aw(int unsigned addr, int len);
+      wr_burst b;
+      int q;
+      b = new;
+      b.addr = addr;
+      b.len = len;
+      b.serial = write_serial++;
+      outstanding.push_back(b);
+      q = cq_queue_of(addr);
+      if (q >= 0) begin
+        int index;
+        index = (addr - cq_base[q]) / 32;
+        if ((index + 1) % cq_size[q] == cq_head[q])
+          fail($sformatf("queue %0d completion at %0d while the ring is full (head %0d)", q, index,
+                         cq_head[q]));
+      end
+      return b;
+    endfunction
+
+    function void on_write_byte(wr_burst b, int unsigned addr, byte unsigned value);
+      int q;
+      q = cq_queue_of(addr);
+      if (q >= 0) begin
+        int index;
+        int k;
+        index = (addr - cq_base[q]) / 32;
+        k = (addr - cq_base[q]) % 32;
+        cpl_bytes[q][index][k] = value;
+        if (!cpl_mask[q].exists(index)) cpl_mask[q][index] = 0;
+        cpl_mask[q][index][k] = 1'b1;
+        mem.bus_write(addr, value);
+        if (k == 7) check_order(q, index);
+        return;
+      end
+      if (!owner.exists(addr)) begin
+        if (!b.error)
+          fail($sformatf("unexpected write of %02h at %08h (burst at %08h, %0d beats)", value, addr,
+                         b.addr, b.len + 1));
+        b.error = 1;
+        return;
+      end
+      if (b.owners.size() == 0 || b.owners[$] != owner[addr]) b.owners.push_back(owner[addr]);
+      mem.bus_write(addr, value);
+    endfunction
+
+    // Every data and metadata write of the job must have its response before the entry.
+    function void check_order(int q, int index);
+      int sq_index;
+      tb_job j;
+      sq_index = {cpl_bytes[q][index][5], cpl_bytes[q][index][4]} & 'h3FF;
+      j = find_job(q, {cpl_bytes[q][index][1], cpl_bytes[q][index][0]}, sq_index,
+                   cpl_bytes[q][index][2][3:0]);
+      if (j == null)
+        foreach (open_q[q][i]) if (open_q[q][i].tag == {cpl_bytes[q][index][1], cpl_bytes[q][index][0]}) j = open_q[q][i];
+      if (j == null) return;
+      foreach (outstanding[i]) begin
+        if (outstanding[i].addr >= cq_base[q] && outstanding[i].addr < cq_base[q] + 32 * cq_size[q])
+          continue;
+        foreach (outstanding[i].owners[k]) begin
+          if (outstanding[i].owners[k] == j.id)
+            fail($sformatf("queue %0d completion of tag %0h written before the response of its write at %08h",
+                           q, j.tag, outstanding[i].addr));
+        end
+      end
+    endfunction
+
+    function void on_b(wr_burst b, bit error);
+      int q;
+      foreach (outstanding[i]) begin
+        if (outstanding[i] == b) begin
+          outstanding.delete(i);
+          break;
+        end
+      end
+      q = cq_queue_of(b.addr);
+      if (q < 0) return;
+      for (int unsigned a = b.addr & ~32'h1F; a < (b.addr & ~32'hF) + 16 * (b.len + 1); a += 32) begin
+        int index;
+        index = (a - cq_base[q]) / 32;
+        if (cpl_mask[q].exists(index) && cpl_mask[q][index] == '1) begin
+          completion(q, index, error);
+          cpl_mask[q].delete(index);
+        end
+      end
+    endfunction
+
+    // Open job of an entry: by tag and index, or by index for a fetch error.
+    function tb_job find_job(int q, int tag, int sq_index, int status);
+      foreach (open_q[q][i]) begin
+        if (open_q[q][i].sq_index != sq_index) continue;
+        if (status == ST_FETCH_ERROR ? open_q[q][i].fetch_error : open_q[q][i].tag == tag)
+          return open_q[q][i];
+      end
+      return null;
+    endfunction
+
+    // COMPLETION CHECK
+    function void completion(int q, int index, bit error);
+      int unsigned got[8];
+      int sq_index;
+      int status;
+      tb_job j;
+      for (int w = 0; w < 8; w++)
+        got[w] = {cpl_bytes[q][index][4*w+3], cpl_bytes[q][index][4*w+2],
+                  cpl_bytes[q][index][4*w+1], cpl_bytes[q][index][4*w]};
+      sq_index = got[1] & 'h3FF;
+      status = (got[0] >> 16) & 'hF;
+      if ($test$plusargs("verbose"))
+        $display("%0d: completion q %0d at %0d%s: %08h %08h %08h %08h %08h %08h", cycle, q, index,
+                 error ? " (error response)" : "", got[0], got[1], got[2], got[3], got[4], got[5]);
+      if (index != cq_next[q])
+        fail($sformatf("queue %0d completion at index %0d, expected %0d", q, index, cq_next[q]));
+      j = find_job(q, got[0] & 'hFFFF, sq_index, status);
+      if (j == null && status != ST_FETCH_ERROR) begin
+        foreach (open_q[q][i]) if (open_q[q][i].tag == (got[0] & 'hFFFF)) j = open_q[q][i];
+        if (j != null)
+          fail($sformatf("queue %0d tag %0h: SQ_INDEX %0d, descriptor was at %0d", q, j.tag,
+                         sq_index, j.sq_index));
+      end
+      if (j == null) begin
+        fail($sformatf("queue %0d completion for sq index %0d with no open job (dw0 %08h)", q,
+                       sq_index, got[0]));
+        return;
+      end
+      if (error) begin
+        if (!j.cpl_error) fail($sformatf("queue %0d completion write error not injected", q));
+        halt_expected[q] = 1;
+        irq_set(8 + q);
+        j.status_seen = status;
+        j.done = 1;
+        release_job(j);
+        return;
+      end
+      if (j.cpl_error) fail($sformatf("queue %0d completion write got no error", q));
+      check_entry(j, got, cq_phase[q]);
+      cq_next[q] = (cq_next[q] + 1) % cq_size[q];
+      if (cq_next[q] == 0) cq_phase[q] = !cq_phase[q];
+      prev_tail_count[q] = cq_tail_count[q];
+      cq_tail_count[q]++;
+      tail_changed[q] = cycle;
+      irq_set(q);
+      if (status == ST_FETCH_ERROR) begin
+        halt_expected[q] = 1;
+        irq_set(8 + q);
+      end
+      completions++;
+      entries_by_status[status]++;
+      j.done = 1;
+      release_job(j);
+    endfunction
+
+    function void decode_raw(tb_job j, int sector, sector_read r, output int nbits,
+                             output byte unsigned data[]);
+      byte unsigned code[MAX_L];
+      byte unsigned d[1024];
+      int positions[72];
+      int s;
+      int p;
+      s = j.s_bytes();
+      p = parity_len(j.t());
+      for (int i = 0; i < s + p; i++) code[i] = i < s ? r.raw[i] : ~r.raw[i];
+      nbits = ilc_m_decode(j.t(), s, code, positions);
+      data = new[s];
+      if (nbits < 0) return;
+      for (int i = 0; i < s; i++) d[i] = code[i];
+      ilc_m_scramble(j.row, sector, s, d);
+      for (int i = 0; i < s; i++) data[i] = d[i];
+    endfunction
+
+    function void decode_meta(tb_job j, sector_read r, output longint unsigned w0,
+                              output longint unsigned w1, output bit dbl);
+      int base;
+      longint unsigned raw0;
+      longint unsigned raw1;
+      int r0;
+      int r1;
+      base = j.s_bytes() + parity_len(j.t());
+      raw0 = 0;
+      raw1 = 0;
+      for (int k = 0; k < 8; k++) begin
+        raw0 |= longint'(r.raw[base + k]) << (8 * k);
+        raw1 |= longint'(r.raw[base + 9 + k]) << (8 * k);
+      end
+      r0 = ilc_m_secded_decode(raw0, int'(~r.raw[base + 8]) & 'hFF, w0);
+      r1 = ilc_m_secded_decode(raw1, int'(~r.raw[base + 17]) & 'hFF, w1);
+      dbl = r0 == 2 || r1 == 2;
+    endfunction
+
+    function void check_entry(tb_job j, int unsigned got[8], bit phase);
+      int status;
+      bit [31:0] fail_bits;
+      bit [31:0] fail_free;       // bits where either value is accepted
+      bit [31:0] dbl_bits;
+      bit [31:0] dbl_free;
+      bit [31:0] delivered;
+      int bits;
+      int max_bits;
+      int count_field;
+      int got_status;
+      int exp_entry[8];
+      byte unsigned expect_data[][];
+      longint unsigned expect_meta[][2];
+      bit [31:0] meta_known;
+
+      status = ST_OK;
+      fail_bits = 0;
+      fail_free = 0;
+      dbl_bits = 0;
+      dbl_free = 0;
+      delivered = 0;
+      bits = 0;
+      max_bits = 0;
+      meta_known = 0;
+      count_field = (j.desc[2] >> 8) & 'h3F;
+      got_status = (got[0] >> 16) & 'hF;
+      j.status_seen = got_status;
+      j.fail_seen = got[2];
+      expect_data = new[32];
+      expect_meta = new[32];
+
+      if (j.fetch_error) begin
+        status = ST_FETCH_ERROR;
+        count_field = 0;
+      end else if (j.desc_error) begin
+        status = ST_DESC_ERROR;
+        if (j.count >= 1) fail_free = (64'd1 << (j.count > 32 ? 32 : j.count)) - 1;
+      end else if (j.seglist_error) begin
+        status = ST_AXI_ERROR;
+        fail_bits = (64'd1 << j.count) - 1;
+        if (store.page_read_since(j.chan, j.die, j.row, j.submit_cycle))
+          fail($sformatf("tag %0h: page read after a segment list error", j.tag));
+      end else begin
+        for (int i = 0; i < j.count; i++) begin
+          sector_read found[$];
+          sector_read data_read;
+          sector_read meta_read;
+          int k;
+          int s;
+          int p;
+          k = j.first + i;
+          s = j.s_bytes();
+          p = parity_len(j.t());
+          store.reads_of(j.chan, j.die, j.row, k, j.submit_cycle, found);
+          data_read = null;
+          meta_read = null;
+          foreach (found[f]) begin
+            if (data_read == null && found[f].first == 0 && found[f].last >= s + p - 1)
+              data_read = found[f];
+            if (meta_read == null && found[f].first <= s + p && found[f].last >= s + p + 17)
+              meta_read = found[f];
+          end
+          checked_sectors++;
+
+          // Metadata
+          if (meta_read != null) begin
+            bit dbl;
+            decode_meta(j, meta_read, expect_meta[i][0], expect_meta[i][1], dbl);
+            dbl_bits[i] = dbl;
+            meta_known[i] = 1;
+          end
+
+          if (j.write_error[i]) begin
+            fail_bits[i] = 1;
+            if (status < ST_AXI_ERROR) status = ST_AXI_ERROR;
+            dbl_free[i] = 1;
+            continue;
+          end
+
+          if (j.kind() == 2) begin
+            if (meta_read == null) begin
+              if (j.timeout_ok) begin
+                fail_bits[i] = 1;
+                if (status < ST_NAND_TIMEOUT) status = ST_NAND_TIMEOUT;
+              end else begin
+                fail($sformatf("tag %0h sector %0d: metadata never read", j.tag, k));
+              end
+            end else begin
+              delivered[i] = 1;
+            end
+            continue;
+          end
+
+          if (data_read == null) begin
+            if (j.timeout_ok) begin
+              fail_bits[i] = 1;
+              dbl_bits[i] = 0;
+              dbl_free[i] = 1;
+              if (status < ST_NAND_TIMEOUT) status = ST_NAND_TIMEOUT;
+            end else begin
+              fail($sformatf("tag %0h sector %0d: never read", j.tag, k));
+            end
+            continue;
+          end
+
+          begin
+            int n;
+            decode_raw(j, k, data_read, n, expect_data[i]);
+            if (n < 0) begin
+              fail_bits[i] = 1;
+              dbl_free[i] = 1;
+              if (status < ST_UNCORRECTABLE) status = ST_UNCORRECTABLE;
+            end else begin
+              nand_page pg;
+              delivered[i] = 1;
+              bits += n;
+              if (n > max_bits) max_bits = n;
+              pg = store.find(j.chan, j.die, j.row);
+              if (pg != null && pg.err_mode == 2 && (n != 0 || expect_data[i] != pg.host[k]))
+                fail($sformatf("model: clean page %0d.%0d.%06h sector %0d decodes to %0d bits",
+                               j.chan, j.die, j.row, k, n));
+              if (j.uncorrectable_ok && n > 0) fail_free[i] = 1;
+            end
+          end
+        end
+      end
+
+      // Accept the alternatives the test allowed.
+      if (got_status != status) begin
+        bit alt;
+        alt = 0;
+        foreach (j.alt_status[i]) if (j.alt_status[i] == got_status) alt = 1;
+        if (j.uncorrectable_ok && got_status == ST_UNCORRECTABLE && status == ST_OK) begin
+          alt = 1;
+          status = ST_UNCORRECTABLE;
+        end
+        if (alt) begin
+          check_memory(j, got[2], delivered & ~got[2], expect_data, expect_meta, meta_known, 1);
+          if ((got[0] & 'hFFFF) != j.tag || (got[1] & 'h3FF) != j.sq_index ||
+              ((got[0] >> 20) & 1) != phase)
+            fail($sformatf("queue %0d tag %0h: entry %08h %08h, tag, index or phase wrong",
+                           j.queue, j.tag, got[0], got[1]));
+          return;
+        end
+      end
+
+      if (((got[2] ^ fail_bits) & ~fail_free) == 0) fail_bits = got[2];
+      if (((got[3] ^ dbl_bits) & ~dbl_free) == 0) dbl_bits = got[3];
+      if (j.kind() == 1) delivered = 0;
+      ilc_m_completion(j.fetch_error ? 0 : j.tag, status, phase, j.sq_index,
+                       count_field, fail_bits, dbl_bits, bits, max_bits, 0, exp_entry);
+      for (int w = 0; w < 8; w++) begin
+        if (got[w] != exp_entry[w]) begin
+          fail($sformatf("queue %0d tag %0h index %0d: entry dword %0d is %08h, expected %08h (status %0d, expected %0d)",
+                         j.queue, j.tag, j.sq_index, w, got[w], exp_entry[w], got_status, status));
+          break;
+        end
+      end
+      if (status == ST_OK) delivered_sectors += j.count;
+      check_memory(j, fail_bits, delivered & ~fail_bits, expect_data, expect_meta, meta_known, 0);
+    endfunction
+
+    // Host bytes of delivered sectors hold the expected data and other bytes are untouched.
+    // Segments may overlap, so a later job offset wins at an address.
+    function void check_memory(tb_job j, bit [31:0] failed, bit [31:0] delivered,
+                               byte unsigned expect_data[][], longint unsigned expect_meta[][2],
+                               bit [31:0] meta_known, bit loose);
+      int s;
+      int errors;
+      byte unsigned want[int unsigned];
+      bit untouched[int unsigned];
+      bit skip[int unsigned];
+      if (j.desc_error || j.fetch_error || j.seglist_error) return;
+      s = j.s_bytes();
+      errors = 0;
+      if (j.kind() == 0) begin
+        for (int i = 0; i < j.count; i++) begin
+          for (int o = 0; o < s; o++) begin
+            int unsigned a;
+            a = j.host_addr(i * s + o);
+            if (j.write_error[i]) skip[a] = 1;
+            else if (delivered[i]) want[a] = expect_data[i][o];
+            else if (!want.exists(a)) untouched[a] = 1;
+          end
+        end
+        foreach (want[a]) begin
+          if (skip.exists(a) || errors >= 4) continue;
+          if (!mem.was_written(a)) begin
+            if (loose) continue;
+            fail($sformatf("tag %0h byte at %08h not written", j.tag, a));
+            errors++;
+          end else if (mem.read_byte(a) != want[a]) begin
+            fail($sformatf("tag %0h byte at %08h is %02h, expected %02h", j.tag, a,
+                           mem.read_byte(a), want[a]));
+            errors++;
+          end
+        end
+        foreach (untouched[a]) begin
+          if (skip.exists(a) || want.exists(a) || errors >= 4) continue;
+          if (mem.was_written(a)) begin
+            fail($sformatf("tag %0h byte at %08h of a failed sector was written", j.tag, a));
+            errors++;
+          end
+        end
+      end
+      for (int i = 0; i < j.count; i++) begin
+        if (j.write_error[i]) continue;
+        if (j.meta_en && j.kind() != 1) begin
+          for (int o = 0; o < 16; o++) begin
+            int unsigned a;
+            byte unsigned e;
+            a = j.meta_addr + 16 * i + o;
+            e = byte'(expect_meta[i][o / 8] >> (8 * (o % 8)));
+            if (delivered[i] && !loose && !mem.was_written(a)) begin
+              fail($sformatf("tag %0h sector %0d metadata byte %0d not written", j.tag,
+                             j.first + i, o));
+              break;
+            end
+            if (mem.was_written(a) && !meta_known[i]) begin
+              fail($sformatf("tag %0h sector %0d metadata written but never read", j.tag,
+                             j.first + i));
+              break;
+            end
+            if (mem.was_written(a) && mem.read_byte(a) != e) begin
+              fail($sformatf("tag %0h sector %0d metadata byte %0d is %02h, expected %02h",
+                             j.tag, j.first + i, o, mem.read_byte(a), e));
+              break;
+            end
+          end
+        end
+      end
+    endfunction
+
+    // INTERRUPT
+    function void irq_set(int b);
+      irq_status[b] = 1;
+      irq_set_cycle[b] = cycle;
+    endfunction
+
+    // Firmware cleared the bits in value with a W1C write.
+    function void irq_cleared(bit [15:0] value);
+      for (int b = 0; b < 16; b++) begin
+        if (value[b]) begin
+          if (irq_status[b] && cycle - irq_set_cycle[b] < 16) irq_maybe[b] = 1;
+          irq_status[b] = 0;
+        end
+      end
+    endfunction
+
+    // A read of IRQ_STATUS: bits set long ago must read 1, bits clear and not maybe must read 0.
+    function void irq_read(bit [15:0] value, longint unsigned issued);
+      for (int b = 0; b < 16; b++) begin
+        if (irq_status[b] && irq_set_cycle[b] + 16 < issued && !value[b])
+          fail($sformatf("IRQ_STATUS bit %0d reads 0", b));
+        if (!irq_status[b] && !irq_maybe[b] && value[b] && b < 8)
+          fail($sformatf("IRQ_STATUS bit %0d reads 1 with no event", b));
+        if (irq_maybe[b]) begin
+          irq_maybe[b] = 0;
+          irq_status[b] = value[b];
+          irq_set_cycle[b] = issued;
+        end
+        if (b >= 8 && value[b] && !irq_status[b]) begin
+          irq_status[b] = 1;
+          irq_set_cycle[b] = issued;
+        end
+      end
+    endfunction
+
+    // Called every cycle with o_irq. Rise and fall may lag the model by 32 cycles.
+    function void irq_tick(bit irq);
+      bit want;
+      if ((irq_maybe & irq_mask) != 0 || irq_mask[15:8] != 0) begin
+        irq_wrong_since = 0;
+        return;
+      end
+      want = (irq_status & irq_mask) != 0;
+      if (irq !== want) begin
+        if (irq_wrong_since == 0) irq_wrong_since = cycle;
+        else if (cycle - irq_wrong_since > 32) begin
+          fail($sformatf("o_irq is %b, expected %b (status %04h mask %04h)", irq, want,
+                         irq_status, irq_mask));
+          irq_wrong_since = 0;
+        end
+      end else begin
+        irq_wrong_since = 0;
+      end
+    endfunction
+
+    // CQ_TAIL read: the value must be the count at some point of the access.
+    function void cq_tail_read(int q, int value, longint unsigned issued);
+      int now_v;
+      int prev_v;
+      now_v = cq_tail_count[q] % cq_size[q];
+      prev_v = prev_tail_count[q] % cq_size[q];
+      if (value != now_v && !(value == prev_v && tail_changed[q] + 16 >= issued))
+        fail($sformatf("queue %0d CQ_TAIL reads %0d, expected %0d", q, value, now_v));
+    endfunction
+  endclass
+
+  scoreboard sb = new;
+
+endpackage

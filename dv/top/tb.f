@@ -1,0 +1,14 @@
+-f rtl/ilc.f
++define+ILC_TB_PASS_PROBE
+dv/top/ilc_tb_dpi_pkg.sv
+dv/top/ilc_tb_env_pkg.sv
+dv/top/ilc_tb_nand.sv
+dv/top/ilc_tb_sb.sv
+dv/top/ilc_tb_phy.sv
+dv/top/ilc_tb_axi_mem.sv
+dv/top/ilc_tb_if.sv
+dv/top/ilc_tb_axil.sv
+dv/top/ilc_tb_tests.sv
+dv/top/tb_top.sv
+dv/model/ilc_model.c
+dv/model/ilc_nand_model.c
