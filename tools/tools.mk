@@ -4,7 +4,7 @@
 SIM_CMD      := poppy sim
 SIM_SEED     := --seed
 SIM_TOP      := --top
-SIM_RANDINIT := --two-state=random:$(or $(SEED),1) --two-state-module
+SIM_RANDINIT := --two-state=random:{seed} --two-state-module {module}
 
 SYN_CMD      := gatesyn
 ELAB_CMD     := gatesyn lint --rules chip --no-latches
