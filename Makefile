@@ -9,7 +9,7 @@ BUILD    ?= build
 FILTER   ?=
 JOBS     ?= $(shell nproc)
 
-export SIM_CMD SIM_SEED SIM_TOP
+export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT
 
 .PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model-check mutants clean
 

@@ -49,7 +49,7 @@ First review
      - A channel reset leaves slots in mid-fill with no owner, and an abort waits for an event that a starved Chase sector never gets.
      - serious
      - One owner per slot, discard flags set for all matching slots in one cycle, list heads that pop discarded entries for free, per-job live counts, and ``CHASE_SHARE`` = 0 meaning off.
-     - ``unit.seq.chan_reset``, ``unit.rcv.*`` discards, ``unit.jobq.*`` abort and channel reset
+     - ``unit.seq.chanrst``, ``unit.rcv.*`` discards, ``unit.jobq.*`` abort and channel reset
    * - 7
      - A mailbox timeout or abort frees a slot while an accepted apply is still correcting it, so the next sector in that slot is corrupted and reported OK.
      - serious
@@ -94,12 +94,12 @@ First review
      - Two completions in flight on one queue took the same ring entry from the tail.
      - minor
      - Entries are allocated from an issue index, and the visible tail moves on the write response. All writes use one AXI ID.
-     - ``unit.jobq.*`` ring wrap, ``top.ring_wrap``
+     - ``unit.jobq.*`` ring wrap, ``top.rings``
    * - 16
      - A descriptor with count 0 or short segments never completes.
      - minor
      - Descriptors are checked at fetch and complete with ``DESC_ERROR``.
-     - ``unit.jobq.*``, ``top.desc_checks``
+     - ``unit.jobq.*``, ``top.desc_err``
    * - 17
      - A 16-byte completion cannot carry scrub counts and bitmaps.
      - minor
@@ -132,12 +132,12 @@ Second review
      - An aborted job's table entry is released while a die FIFO still names it, so a later job of another queue in that entry is dispatched twice.
      - serious
      - The ``ABORTED`` completion is written at once, but the entry stays allocated until it has left the die's list and its segment-list reads have returned. Channel reset does the same.
-     - ``unit.jobq.abort_reuse``
+     - ``unit.jobq.review`` and ``unit.jobq.review_cr``
    * - 4
      - ``SET_OFFSET`` runs only when the die's retry row differs, so two page types at the same row share one set of offsets.
      - serious
      - The sequencer records the offset bytes last sent to each die and runs the set-offset program whenever the row to be used has other bytes. A die reset clears the record to zero.
-     - ``unit.seq.offsets``; the retry case is planned with retry
+     - ``unit.seq.ofs``; the retry case is planned with retry
    * - 5
      - One queue's mailbox waits hold its die's recovery allowance and the soft slots, so other queues' reads on that die stall.
      - serious

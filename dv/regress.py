@@ -3,6 +3,7 @@
 
 A tests.txt line is: NAME FILELIST TOP SIMS SEEDS [PLUSARGS...]
 SIMS is p (the team's simulator), v (Verilator) or pv. SEEDS is a comma list.
+The word @randinit=MODULE starts MODULE from a random state, seeded per run.
 Tests named in dv/known_failures.txt are reported but do not fail the run.
 The simulator commands come from the environment (SIM_CMD and friends), which
 the Makefile takes from tools/.
@@ -83,7 +84,16 @@ def run_one(test, build_root, timeout):
         cmd += ["-f", os.path.join(ROOT, test["flist"]),
                 os.environ.get("SIM_TOP", "--top"), test["top"],
                 os.environ.get("SIM_SEED", "--seed"), str(seed)]
-        cmd += [f"+seed={seed}"] + test["args"]
+        cmd += [f"+seed={seed}"]
+        for arg in test["args"]:
+            if arg.startswith("@randinit="):
+                # Random initial state of the named module, seeded per run.
+                template = os.environ.get("SIM_RANDINIT", "")
+                if not template:
+                    return test, False, "no random-initial-state command in SIM_RANDINIT", 0.0
+                cmd += shlex.split(template.format(seed=seed, module=arg.split("=", 1)[1]))
+            else:
+                cmd.append(arg)
         text = ""
     else:
         build = os.path.join(build_root, "verilator", test["name"].split(".")[0] + "_" + test["top"])
@@ -91,7 +101,9 @@ def run_one(test, build_root, timeout):
         if exe is None:
             open(log, "w").write(text)
             return test, False, "build failed", time.time() - start
-        cmd = [exe, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}"] + test["args"]
+        # Verilator always starts from a random state here.
+        cmd = [exe, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}"]
+        cmd += [a for a in test["args"] if not a.startswith("@randinit=")]
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
         text += proc.stdout + proc.stderr

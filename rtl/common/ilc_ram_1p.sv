@@ -161,12 +161,8 @@ module ilc_ram_1p #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   // The wrapper has no reset, so the first edge, which still sees the
-  // enables' power-up state, is not checked.
-  bit checks_on = 1'b0;
-
-  always @(posedge i_clk) checks_on <= 1'b1;
-
-  a_addr_range: assert property (@(posedge i_clk) disable iff (!checks_on) i_en |-> (int'(i_addr) < DEPTH))
+  // enables' power-up state, is not checked: each check looks one edge ahead.
+  a_addr_range: assert property (@(posedge i_clk) 1'b1 |=> (i_en |-> (int'(i_addr) < DEPTH)))
     else $error("ilc_ram_1p: address out of range");
 `endif
 

@@ -172,14 +172,10 @@ module ilc_ram_1r1w #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   // The wrapper has no reset, so the first edge, which still sees the
-  // enables' power-up state, is not checked.
-  bit checks_on = 1'b0;
-
-  always @(posedge i_clk) checks_on <= 1'b1;
-
-  a_waddr_range: assert property (@(posedge i_clk) disable iff (!checks_on) i_we |-> (int'(i_waddr) < DEPTH))
+  // enables' power-up state, is not checked: each check looks one edge ahead.
+  a_waddr_range: assert property (@(posedge i_clk) 1'b1 |=> (i_we |-> (int'(i_waddr) < DEPTH)))
     else $error("ilc_ram_1r1w: write address out of range");
-  a_raddr_range: assert property (@(posedge i_clk) disable iff (!checks_on) i_re |-> (int'(i_raddr) < DEPTH))
+  a_raddr_range: assert property (@(posedge i_clk) 1'b1 |=> (i_re |-> (int'(i_raddr) < DEPTH)))
     else $error("ilc_ram_1r1w: read address out of range");
 `endif
 
