@@ -126,6 +126,7 @@ module ilc_seq
   logic [NDIE-1:0]        has_job;
   logic [NDIE-1:0]        die_idle;
   logic [NDIE-1:0]        quiet;
+  logic [NDIE-1:0]        meta_job;
 
   // RUNNING PROGRAM
   logic [DIE_W-1:0]       run_die_r;
@@ -134,6 +135,10 @@ module ilc_seq
   logic [ROW_W-1:0]       run_row_r;
   retry_row_t             run_ofs_r;
   logic [SECLEN_W-1:0]    run_len_r;
+  logic [SECLEN_W-1:0]    run_dout_len_r;
+  logic                   run_meta_r;
+  logic                   run_issued_r;
+  logic                   run_loop;
   logic                   eng_run;
   logic                   eng_end;
   logic                   eng_susp;
@@ -178,6 +183,8 @@ module ilc_seq
   logic [DIE_W-1:0]       mul0_die_r;
   logic [SECT_W-1:0]      mul0_first_r;
   logic [SECLEN_W-1:0]    mul0_len_r;
+  logic                   mul0_meta_r;
+  logic [SECLEN_W-1:0]    mul0_code_r;
   logic                   mul1_valid_r;
   logic [DIE_W-1:0]       mul1_die_r;
   logic [COL_W-1:0]       mul1_part_r [3];
@@ -192,6 +199,8 @@ module ilc_seq
   logic                   alloc_new;
   logic [DIE_W-1:0]       alloc_new_die;
   logic [NDIE-1:0]        park_req;
+  logic [NDIE-1:0]        dout_req;
+  logic [NDIE-1:0]        wait_req;
 
   // FREES
   logic [1:0]             cut_valid_r;
@@ -261,6 +270,7 @@ module ilc_seq
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
       aborting[d] = q_aborting_r[job_r[d].queue];
+      meta_job[d] = job_r[d].mode.kind == KIND_META;
       ready[d] = quiet[d] && rb_r[d];
       streaming[d] = (pend_valid_r && int'(pend_ctx_r.die) == d) || (strm_active && int'(strm_die) == d);
       has_job[d] = phase_r[d] inside {PH_LOAD, PH_READ, PH_DOUT, PH_PARK, PH_FIN}
@@ -291,7 +301,7 @@ module ilc_seq
     .i_col         (run_col_r),
     .i_row         (run_row_r),
     .i_ofs         (run_ofs_r),
-    .i_len         (run_len_r),
+    .i_len         (run_dout_len_r),
     .o_run         (eng_run),
     .o_end         (eng_end),
     .o_susp        (eng_susp),
@@ -300,6 +310,7 @@ module ilc_seq
     .o_dout_free   (eng_dout_free),
     .i_dout_issue  (dout_issue),
     .i_dout_skip   (dout_skip),
+    .i_dout_once   (run_meta_r),
     .i_stop        (stop_abort || stop_park),
     .o_step_valid  (o_step_valid),
     .i_step_ready  (i_step_ready),
@@ -327,7 +338,7 @@ module ilc_seq
       cand_resume[d] = phase_r[d] == PH_SUSP && ready[d];
       cand_reset[d] = phase_r[d] == PH_RST;
       cand_read[d] = phase_r[d] == PH_READ && !aborting[d];
-      cand_dout[d] = phase_r[d] == PH_DOUT && !aborting[d];
+      cand_dout[d] = phase_r[d] == PH_DOUT && !aborting[d] && (!meta_job[d] || hold_valid_r[d]);
     end
     if (|cand_resume) cand = cand_resume;
     else if (|cand_reset) cand = cand_reset;
@@ -374,13 +385,29 @@ module ilc_seq
       run_row_r <= job_r[start_die].row;
       run_ofs_r <= start_ofs;
       run_len_r <= len_r[start_die];
+      run_dout_len_r <= meta_job[start_die] ? SECLEN_W'(META_BYTES) : len_r[start_die];
+      run_meta_r <= meta_job[start_die];
     end else if (dout_issue) begin
       run_col_r <= col_step;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_issued_r <= 1'b0;
+    end else if (start) begin
+      run_issued_r <= 1'b0;
+    end else if (dout_issue) begin
+      run_issued_r <= 1'b1;
+    end
+  end
+
+  // A metadata-only job runs the data-out program once per sector.
+  assign run_loop = run_meta_r && run_issued_r && run_more;
+
   // START COLUMN
-  // k L for the job's first sector, by shifted partial products over two cycles.
+  // k L for the job's first sector, by shifted partial products over two
+  // cycles, plus S + P for a metadata-only job.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mul0_valid_r <= 1'b0;
@@ -396,32 +423,39 @@ module ilc_seq
       mul0_die_r <= i_disp.die;
       mul0_first_r <= i_disp.first;
       mul0_len_r <= flash_bytes(i_disp.mode);
+      mul0_meta_r <= i_disp.mode.kind == KIND_META;
+      mul0_code_r <= code_bytes(i_disp.mode);
     end
     mul1_die_r <= mul0_die_r;
     mul1_part_r[0] <= (mul0_first_r[0] ? COL_W'(mul0_len_r) : '0)
                       + (mul0_first_r[1] ? COL_W'(mul0_len_r) << 1 : '0);
     mul1_part_r[1] <= (mul0_first_r[2] ? COL_W'(mul0_len_r) << 2 : '0)
                       + (mul0_first_r[3] ? COL_W'(mul0_len_r) << 3 : '0);
-    mul1_part_r[2] <= mul0_first_r[4] ? COL_W'(mul0_len_r) << 4 : '0;
+    mul1_part_r[2] <= (mul0_first_r[4] ? COL_W'(mul0_len_r) << 4 : '0)
+                      + (mul0_meta_r ? COL_W'(mul0_code_r) : '0);
   end
 
   assign mul_col = mul1_part_r[0] + mul1_part_r[1] + mul1_part_r[2];
 
   // SLOT RESERVATION
   // The running data-out asks for its next sector's slot while the current
-  // one streams; parked dies ask again when their back-off runs out.
+  // one streams; parked dies ask again when their back-off runs out. A
+  // metadata-only job waiting for its next data-out asks before it runs.
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
       park_req[d] = phase_r[d] == PH_PARK && backoff_r[d] == '0 && !aborting[d] && !hold_valid_r[d];
+      dout_req[d] = phase_r[d] == PH_DOUT && meta_job[d] && !aborting[d] && !hold_valid_r[d]
+                    && !refused_r[d];
     end
+    wait_req = park_req | dout_req;
     alloc_new = 1'b0;
-    alloc_new_die = pick(park_req, '0);
+    alloc_new_die = pick(wait_req, '0);
     if (!alloc_busy_r && !i_chan_rst) begin
       if (eng_run && run_prog_r == PG_DOUT && phase_r[run_die_r] == PH_RUN && run_more
           && !hold_valid_r[run_die_r] && !refused_r[run_die_r] && !aborting[run_die_r]) begin
         alloc_new = 1'b1;
         alloc_new_die = run_die_r;
-      end else if (|park_req) begin
+      end else if (|wait_req) begin
         alloc_new = 1'b1;
       end
     end
@@ -555,9 +589,13 @@ module ilc_seq
         PG_SETOFS: phase_nxt[run_die_r] = PH_READ;
         PG_READ:   phase_nxt[run_die_r] = PH_DOUT;
         PG_DOUT: begin
-          phase_nxt[run_die_r] = PH_FIN;
-          end_status_nxt[run_die_r] = run_more ? ST_NAND_TIMEOUT : ST_OK;
-          end_from_nxt[run_die_r] = next_r[run_die_r];
+          if (run_loop) begin
+            phase_nxt[run_die_r] = PH_DOUT;
+          end else begin
+            phase_nxt[run_die_r] = PH_FIN;
+            end_status_nxt[run_die_r] = run_more ? ST_NAND_TIMEOUT : ST_OK;
+            end_from_nxt[run_die_r] = next_r[run_die_r];
+          end
         end
         default: ;
       endcase
@@ -582,10 +620,13 @@ module ilc_seq
     if (alloc_ack) begin
       if (i_alloc_ok) begin
         hold_valid_nxt[alloc_die_r] = 1'b1;
-        if (phase_r[alloc_die_r] == PH_PARK) phase_nxt[alloc_die_r] = PH_READ;
+        // A parked metadata-only job still has its page in the page register.
+        if (phase_r[alloc_die_r] == PH_PARK) begin
+          phase_nxt[alloc_die_r] = meta_job[alloc_die_r] ? PH_DOUT : PH_READ;
+        end
       end else if (phase_r[alloc_die_r] == PH_PARK) begin
         backoff_nxt[alloc_die_r] = BACKOFF_W'(BACKOFF);
-      end else if (phase_r[alloc_die_r] == PH_RUN) begin
+      end else if (phase_r[alloc_die_r] inside {PH_RUN, PH_DOUT}) begin
         refused_nxt[alloc_die_r] = 1'b1;
       end
     end
@@ -594,6 +635,12 @@ module ilc_seq
     // Waiting dies: back-off, abort, timeout, finish
     for (int d = 0; d < NDIE; d++) begin
       if (phase_r[d] == PH_PARK && backoff_r[d] != '0) backoff_nxt[d] = backoff_r[d] - BACKOFF_W'(1'b1);
+
+      if (phase_r[d] == PH_DOUT && meta_job[d] && refused_r[d] && !aborting[d]) begin
+        phase_nxt[d] = PH_PARK;
+        backoff_nxt[d] = BACKOFF_W'(BACKOFF);
+        refused_nxt[d] = 1'b0;
+      end
 
       if (phase_r[d] inside {PH_READ, PH_DOUT, PH_PARK} && aborting[d]
           && !(alloc_busy_r && int'(alloc_die_r) == d)) begin
@@ -815,14 +862,17 @@ module ilc_seq
     else $error("ilc_seq: data-out issued without a reserved slot");
   a_dout_len: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
                                o_step_valid && o_step.op == STEP_DOUT
-                               |-> o_step.arg == 16'(flash_bytes(pend_ctx_r.mode)))
+                               |-> o_step.arg == ((pend_ctx_r.mode.kind == KIND_META)
+                                                  ? 16'(META_BYTES) : 16'(flash_bytes(pend_ctx_r.mode))))
     else $error("ilc_seq: data-out length is not the sector length");
   a_disp_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                 disp_take |-> phase_r[i_disp.die] == PH_IDLE)
     else $error("ilc_seq: dispatch into a busy die");
   a_strm_sof_ctx: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
-                                   o_strm.valid && o_strm.sof |-> o_strm.offset == '0)
-    else $error("ilc_seq: sof beat not at offset zero");
+                                   o_strm.valid && o_strm.sof
+                                   |-> o_strm.offset == ((o_strm_ctx.mode.kind == KIND_META)
+                                                         ? code_bytes(o_strm_ctx.mode) : '0))
+    else $error("ilc_seq: sof beat not at the sector's first byte");
 `endif
 
 endmodule

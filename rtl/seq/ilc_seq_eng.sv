@@ -27,6 +27,7 @@ module ilc_seq_eng
   output logic                     o_dout_free,
   input  logic                     i_dout_issue,
   input  logic                     i_dout_skip,
+  input  logic                     i_dout_once,   // DOUT sends one sector, then moves on
   input  logic                     i_stop,
 
   // STEP PORT
@@ -40,15 +41,16 @@ module ilc_seq_eng
   // FETCH STATE
   logic               run_r;
   logic               ir_valid_r;
-  logic [UADDR_W-1:0] pc_r;
-  logic               ram_re;
-  logic [UADDR_W-1:0] ram_raddr;
+  logic [UADDR_W-1:0] pc_r;        // next word to fetch
   logic [31:0]        ram_rdata;
+  logic [UCODE_DEPTH-1:0] written_r;
+  logic               word_ok_r;
+  logic               fresh_r;     // ir comes from the store this cycle
+  logic [31:0]        ir_hold_r;
+  logic [31:0]        ram_word;
   /* verilator lint_off UNUSEDSIGNAL */
   uinstr_t            ir;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [UCODE_DEPTH-1:0] written_r;
-  logic               word_ok_r;
 
   // STEP REGISTER
   logic               out_valid_r;
@@ -75,8 +77,8 @@ module ilc_seq_eng
     .i_we    (i_ucode_we),
     .i_waddr (i_ucode_addr),
     .i_wdata (i_ucode_wdata),
-    .i_re    (ram_re),
-    .i_raddr (ram_raddr),
+    .i_re    (run_r),
+    .i_raddr (pc_r),
     .o_rdata (ram_rdata)
   );
 
@@ -91,10 +93,19 @@ module ilc_seq_eng
   end
 
   always_ff @(posedge i_clk) begin
-    if (ram_re) word_ok_r <= written_r[ram_raddr];
+    if (run_r) word_ok_r <= written_r[pc_r];
   end
 
-  assign ir = word_ok_r ? uinstr_t'(ram_rdata) : '0;
+  // INSTRUCTION REGISTER
+  // The store reads the word at pc_r in every running cycle, with a registered
+  // address and enable, so no decode or scheduling reaches the read mux. A
+  // word that is not consumed is kept in ir_hold_r while the store moves on.
+  assign ram_word = word_ok_r ? ram_rdata : '0;
+  assign ir = fresh_r ? uinstr_t'(ram_word) : uinstr_t'(ir_hold_r);
+
+  always_ff @(posedge i_clk) begin
+    ir_hold_r <= ir;
+  end
 
   // DECODE
   assign active = run_r && ir_valid_r && !i_flush;
@@ -109,13 +120,10 @@ module ilc_seq_eng
   assign o_susp_pc = pc_r;
   assign o_run = run_r;
 
-  assign consume = step_load || (o_dout_at && i_dout_skip);
+  assign consume = step_load || (o_dout_at && i_dout_skip)
+                   || (o_dout_free && i_dout_issue && i_dout_once);
   assign finish = o_end || o_susp || (o_dout_at && i_stop);
   assign fetch = run_r && !i_flush && !finish && (!ir_valid_r || consume);
-
-  // A start reads its first word at once, so decode begins the next cycle
-  assign ram_re = fetch || i_start;
-  assign ram_raddr = i_start ? i_start_pc : pc_r;
 
   // OPERANDS
   always_comb begin
@@ -161,6 +169,8 @@ module ilc_seq_eng
   end
 
   // PROGRAM STATE
+  // A start only loads the address, and the first word is fetched in the
+  // next cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       run_r <= 1'b0;
@@ -168,8 +178,8 @@ module ilc_seq_eng
       pc_r <= '0;
     end else if (i_start) begin
       run_r <= 1'b1;
-      ir_valid_r <= 1'b1;
-      pc_r <= i_start_pc + UADDR_W'(1'b1);
+      ir_valid_r <= 1'b0;
+      pc_r <= i_start_pc;
     end else if (finish) begin
       run_r <= 1'b0;
       ir_valid_r <= 1'b0;
@@ -178,6 +188,14 @@ module ilc_seq_eng
       pc_r <= pc_r + UADDR_W'(1'b1);
     end else if (consume) begin
       ir_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= 1'b0;
+    end else begin
+      fresh_r <= fetch;
     end
   end
 

@@ -35,6 +35,7 @@ module ilc_seq_strm
   // SECTOR STATE
   logic                act_r;
   logic                stale_r;
+  logic                first_r;      // next beat is the sector's first
   logic [SLOT_W-1:0]   slot_r;
   sect_ctx_t           ctx_r;
   logic [SECLEN_W-1:0] off_r;
@@ -79,23 +80,28 @@ module ilc_seq_strm
     if (!i_rst_n) begin
       act_r <= 1'b0;
       stale_r <= 1'b0;
+      first_r <= 1'b0;
     end else if (i_flush) begin
       act_r <= 1'b0;
       stale_r <= 1'b1;
+      first_r <= 1'b0;
     end else begin
       if (i_dout_take) act_r <= 1'b1;
       else if (beat && last) act_r <= 1'b0;
+      if (i_dout_take) first_r <= 1'b1;
+      else if (beat) first_r <= 1'b0;
       if (i_step_take) stale_r <= 1'b0;
     end
   end
 
+  // A metadata-only read starts at the first metadata byte.
   always_ff @(posedge i_clk) begin
     logic [SECLEN_W-1:0] meta_start;
     meta_start = data_bytes(i_ctx.mode.sect_1k) + SECLEN_W'(parity_bytes(i_ctx.mode.tsel));
     if (i_dout_take) begin
       slot_r <= i_slot;
       ctx_r <= i_ctx;
-      off_r <= '0;
+      off_r <= (i_ctx.mode.kind == KIND_META) ? meta_start : '0;
       par_start_r <= data_bytes(i_ctx.mode.sect_1k);
       meta_start_r <= meta_start;
       check0_r <= meta_start + CHECK0_OFS;
@@ -113,7 +119,7 @@ module ilc_seq_strm
     end else begin
       strm_r.valid <= beat;
       if (beat) begin
-        strm_r.sof <= off_r == '0;
+        strm_r.sof <= first_r;
         strm_r.eof <= last;
         strm_r.nbytes <= i_rd_nbytes;
         strm_r.meta_mask <= meta;
@@ -125,7 +131,7 @@ module ilc_seq_strm
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat && off_r == '0) strm_ctx_r <= ctx_r;
+    if (beat && first_r) strm_ctx_r <= ctx_r;
   end
 
   // A beat still in the output register is lost if the channel reset

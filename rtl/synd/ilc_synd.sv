@@ -128,7 +128,8 @@ module ilc_synd
       pos0_r <= i_strm.offset[1:0] + pad_bytes(i_strm_ctx.mode.tsel);
       meta_base_r <= i_strm.offset[META_IDX_W-1:0] - code_end[META_IDX_W-1:0];
       tsel_r <= i_strm_ctx.mode.tsel;
-      pass_ok_r <= (i_strm_ctx.mode.kind == KIND_NORMAL) && (i_strm_ctx.rkind != RK_SOFT);
+      pass_ok_r <= ((i_strm_ctx.mode.kind == KIND_NORMAL) && (i_strm_ctx.rkind != RK_SOFT))
+                   || (i_strm_ctx.mode.kind == KIND_META);
     end
   end
 

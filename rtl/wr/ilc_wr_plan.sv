@@ -74,7 +74,8 @@ module ilc_wr_plan
     PS_CALC   = 4'd8,
     PS_EMIT   = 4'd9,
     PS_META   = 4'd10,
-    PS_DISC   = 4'd11
+    PS_DISC   = 4'd11,
+    PS_MWAIT  = 4'd12   // metadata-only sector, store answer due
   } pstate_e;
 
   pstate_e                state_r;
@@ -100,6 +101,7 @@ module ilc_wr_plan
   logic                   recovered_r;
   logic [7:0]             bits_r;
   logic [JOB_W-1:0]       job_r;
+  logic                   meta_only_r;
   logic [SECT_W-1:0]      rel_r;
   logic                   sect_1k_r;
   logic [31:0]            seed_r;
@@ -218,7 +220,8 @@ module ilc_wr_plan
       PS_IDLE: if (take_sect) state_nxt = PS_CTX;
       PS_CTX: state_nxt = i_discard[slot_r] ? PS_DISC : PS_LK;
       PS_LK: state_nxt = PS_SECT;
-      PS_SECT: state_nxt = PS_SEGREQ;
+      PS_SECT: state_nxt = meta_only_r ? PS_MWAIT : PS_SEGREQ;
+      PS_MWAIT: state_nxt = PS_META;
       PS_SEGREQ: state_nxt = PS_SEG;
       PS_SEG: state_nxt = PS_LOAD;
       PS_LOAD: state_nxt = PS_LIM;
@@ -247,7 +250,9 @@ module ilc_wr_plan
       next_base_r <= '0;
     end else begin
       state_r <= state_nxt;
-      if (state_r == PS_LK) next_base_r <= next_base_r + (sect_1k_r ? G_W'(64) : G_W'(32));
+      if (state_r == PS_LK && !meta_only_r) begin
+        next_base_r <= next_base_r + (sect_1k_r ? G_W'(64) : G_W'(32));
+      end
     end
   end
 
@@ -269,6 +274,7 @@ module ilc_wr_plan
       job_r <= i_slot_ctx[slot_r].job;
       rel_r <= i_slot_ctx[slot_r].rel;
       sect_1k_r <= i_slot_ctx[slot_r].mode.sect_1k;
+      meta_only_r <= i_slot_ctx[slot_r].mode.kind == KIND_META;
       seed_r <= scr_seed(i_slot_ctx[slot_r].row, i_slot_ctx[slot_r].sector);
     end
 
@@ -279,12 +285,12 @@ module ilc_wr_plan
       dofs_r <= '0;
     end
 
-    if (state_r == PS_SEGREQ) meta_wa_r <= meta_addr_r;
+    if (state_r inside {PS_SEGREQ, PS_MWAIT}) meta_wa_r <= meta_addr_r;
 
     if (state_r == PS_SECT) begin
       seg_r <= i_sect_lk.seg;
       skip_r <= i_sect_lk.seg_skip;
-      meta_en_r <= i_sect_lk.meta_en;
+      meta_en_r <= i_sect_lk.meta_en || meta_only_r;
       meta_addr_r <= i_sect_lk.meta_addr;
     end
 
@@ -334,14 +340,15 @@ module ilc_wr_plan
   assign o_seg_lk_job = job_r;
   assign o_seg_lk_idx = seg_r;
 
-  assign o_rd_push = (state_r == PS_LK);
+  assign o_rd_push = (state_r == PS_LK) && !meta_only_r;
   assign o_rd_ent.slot = slot_r;
   assign o_rd_ent.sect_1k = sect_1k_r;
   assign o_rd_ent.seed = seed_r;
 
   // METADATA AND SECTOR RECORD
   // The store answers two cycles after the request, while the planner waits
-  // for the segment, so meta_en_r is already known.
+  // for the segment, so meta_en_r is already known. A metadata-only sector
+  // reads no slot word and no segment, and its one burst is the metadata.
   assign o_srec_push = i_mread_rvalid;
   assign o_srec_ent.slot = slot_r;
   assign o_srec_ent.job = job_r;
@@ -416,7 +423,7 @@ module ilc_wr_plan
   end
 
   a_mread_timing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mread_rvalid |-> (state_r == PS_SEGREQ))
+    i_mread_rvalid |-> (state_r inside {PS_SEGREQ, PS_MWAIT}))
     else $error("ilc_wr_plan: metadata answer outside its window");
   a_skip_in_seg: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == PS_LOAD) |-> (skip_r < seg_len_r))
@@ -427,6 +434,12 @@ module ilc_wr_plan
   a_burst_nonempty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == PS_EMIT) |-> (nb_r != '0))
     else $error("ilc_wr_plan: empty burst");
+  a_meta_only_en: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == PS_SECT && meta_only_r) |-> i_sect_lk.meta_en)
+    else $error("ilc_wr_plan: metadata-only sector of a job without META_EN");
+  a_meta_only_no_data: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {PS_SEGREQ, PS_EMIT}) |-> !meta_only_r)
+    else $error("ilc_wr_plan: data planned for a metadata-only sector");
   a_push_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!o_aw_push || (i_aw_room && i_wd_room)) && (!o_srec_push || i_srec_room)
     && (!o_meta_push || i_meta_room) && (!o_rd_push || i_rd_room))

@@ -100,6 +100,7 @@ module tb_seq;
   int    early_ready;
   int    watchdog;
   int    check_target;
+  int    meta_pct;
 
   // CHECK STATE
   int       errors;
@@ -392,6 +393,7 @@ module tb_seq;
           if (die_busy(d) || d_need_ffh[d]) fail($sformatf("die %0d: data-out while busy", d));
           if (!d_page_valid[d]) fail($sformatf("die %0d: data-out without a loaded page", d));
           if (step.arg == 0 || step.arg > 16'd1168) fail("data-out length out of range");
+          dout_check(d, int'(step.arg));
           phy_bytes = int'(step.arg);
           phy_beats = dout_beats(phy_bytes);
           phy_left = early_ready ? phy_beats - 1 : phy_beats;
@@ -421,11 +423,16 @@ module tb_seq;
     bit          trouble_seen;
     int          sof_after_abort;
     logic [31:0] ofs;
+    int          douts;
+    int          array_reads;
+    int          col_sets;
   } job_t;
 
   job_t        jobs [NUM_JOBS];
   int          jobs_made;
   int          jobs_ended;
+  int          meta_jobs_ended;
+  int          meta_sectors;
   int          status_count [16];
   bit          die_trouble [NDIE];    // slow or dead die: a NAND_TIMEOUT is allowed
   bit          die_dead_seen [NDIE];
@@ -450,6 +457,7 @@ module tb_seq;
     j.mode = '0;
     j.mode.sect_1k = ($urandom % 4) == 0;
     j.mode.tsel = tsel_e'($urandom % 6);
+    if (int'($urandom % 100) < meta_pct) j.mode.kind = KIND_META;
     spp = j.mode.sect_1k ? 16 : 32;
     cnt = count_min + int'($urandom % (count_max - count_min + 1));
     if (cnt > spp) cnt = spp;
@@ -502,7 +510,8 @@ module tb_seq;
       if (jobs[id].open) fail($sformatf("job %0d dispatched while open", id));
       if (!die_idle[pend.die]) fail("dispatch taken by a die that is not idle");
       jobs[id] = '{open: 1, d: pend, streamed: 0, next_rel: 0, alloc_rel: 0, chan_reset_seen: 0, abort_seen: 0,
-                   trouble_seen: die_trouble[pend.die], sof_after_abort: 0, ofs: retry[pend.ptype][0]};
+                   trouble_seen: die_trouble[pend.die], sof_after_abort: 0, ofs: retry[pend.ptype][0],
+                   douts: 0, array_reads: 0, col_sets: 0};
       pend_valid = 0;
       jobs_made++;
     end
@@ -533,6 +542,17 @@ module tb_seq;
           ST_NAND_TIMEOUT: if (!jobs[id].trouble_seen) fail($sformatf("job %0d: unexpected NAND_TIMEOUT", id));
           default: fail($sformatf("job %0d: status %0d with unread sectors", id, jobend.status));
         endcase
+      end
+      // A metadata-only job reads the array once and runs the data-out
+      // program once for each sector it streams.
+      if (jobs[id].d.mode.kind == KIND_META) begin
+        if (jobs[id].array_reads > 1)
+          fail($sformatf("job %0d: %0d array reads for a metadata-only job", id, jobs[id].array_reads));
+        if (!jobs[id].chan_reset_seen && !jobs[id].abort_seen && !jobs[id].trouble_seen
+            && jobs[id].col_sets != $countones(jobs[id].streamed))
+          fail($sformatf("job %0d: %0d data-out runs for %0d sectors", id, jobs[id].col_sets,
+                         $countones(jobs[id].streamed)));
+        meta_jobs_ended++;
       end
       status_count[jobend.status]++;
       jobs[id].open = 0;
@@ -649,7 +669,7 @@ module tb_seq;
       if (jobs[id].sof_after_abort > 2) fail($sformatf("job %0d: sectors keep streaming after its abort", id));
       slot_state[strm.slot] = SL_FILLING;
       strm_slot_cur = strm.slot;
-      strm_off = 0;
+      strm_off = (c.mode.kind == KIND_META) ? int'(code_bytes(c.mode)) : 0;
       sof_count++;
     end
     if (strm_slot_cur < 0 || strm.slot != SLOT_W'(strm_slot_cur)) begin
@@ -686,19 +706,51 @@ module tb_seq;
       jobs[id].next_rel++;
       strm_slot_cur = -1;
       sectors_streamed++;
+      if (c.mode.kind == KIND_META) meta_sectors++;
     end
   endfunction
 
   // STEP LOG
   // Set-offset runs only when the job's row-0 offsets differ from what the
   // die last received.
+  function automatic int die_job(int d);
+    int id;
+    id = -1;
+    for (int j = 0; j < NUM_JOBS; j++) if (jobs[j].open && int'(jobs[j].d.die) == d) id = j;
+    return id;
+  endfunction
+
   function automatic void step_log_cmd(int d, logic [7:0] cmd);
-    if (cmd == 8'h00) begin
-      int id;
-      id = -1;
-      for (int j = 0; j < NUM_JOBS; j++) if (jobs[j].open && int'(jobs[j].d.die) == d) id = j;
-      if (id < 0) fail($sformatf("die %0d: array read without a job", d));
+    int id;
+    id = die_job(d);
+    if (cmd == 8'h00 && id < 0) fail($sformatf("die %0d: array read without a job", d));
+    if (id >= 0 && cmd == 8'h30) jobs[id].array_reads++;
+    if (id >= 0 && cmd == 8'h05) jobs[id].col_sets++;
+  endfunction
+
+  // Data-out step k of a job reads sector FIRST + k: L bytes from k L, or for
+  // a metadata-only job its 18 metadata bytes from k L + S + P.
+  function automatic void dout_check(int d, int nbytes);
+    int id;
+    int len;
+    int col;
+    int want;
+    id = die_job(d);
+    if (id < 0) begin
+      fail($sformatf("die %0d: data-out without a job", d));
+      return;
     end
+    len = flash_len(jobs[id].d.mode);
+    col = (int'(jobs[id].d.first) + jobs[id].douts) * len;
+    want = len;
+    if (jobs[id].d.mode.kind == KIND_META) begin
+      col += int'(code_bytes(jobs[id].d.mode));
+      want = META_BYTES;
+    end
+    if (nbytes != want) fail($sformatf("job %0d: data-out of %0d bytes, expected %0d", id, nbytes, want));
+    if (d_col[d] != col) fail($sformatf("job %0d: data-out %0d at column %0d, expected %0d", id, jobs[id].douts,
+                                        d_col[d], col));
+    jobs[id].douts++;
   endfunction
 
   // ABORT AND RESET EVENTS
@@ -891,6 +943,12 @@ module tb_seq;
     if (status_count[ST_NAND_TIMEOUT] == 0) fail("no job timed out");
   endtask
 
+  task automatic scenario_meta();
+    run_jobs(num_jobs_main());
+    wait_drain(400000);
+    if (meta_jobs_ended == 0 || meta_sectors == 0) fail("no metadata-only job ran");
+  endtask
+
   task automatic scenario_chanrst();
     for (int k = 0; k < 8; k++) begin
       fork
@@ -939,6 +997,7 @@ module tb_seq;
     if (!$value$plusargs("early=%d", early_ready)) early_ready = $urandom % 2;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3_000_000;
     if (!$value$plusargs("target=%d", check_target)) check_target = test_name == "basic";
+    if (!$value$plusargs("meta_pct=%d", meta_pct)) meta_pct = 0;
 
     chan_rst = 0;
     chan_rst_nxt = 0;
@@ -995,6 +1054,7 @@ module tb_seq;
       "timeout": scenario_timeout();
       "chanrst": scenario_chanrst();
       "abort":   scenario_abort();
+      "meta":    scenario_meta();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1005,6 +1065,7 @@ module tb_seq;
     end
     $display("jobs %0d, sectors %0d, slots %0d, refusals %0d, sequencer frees %0d", jobs_ended,
              sectors_streamed, allocs, refusals, seq_frees);
+    if (meta_pct > 0) $display("metadata-only jobs %0d, sectors %0d", meta_jobs_ended, meta_sectors);
     $display("status counts: ok %0d timeout %0d reset %0d aborted %0d", status_count[ST_OK],
              status_count[ST_NAND_TIMEOUT], status_count[ST_CHANNEL_RESET], status_count[ST_ABORTED]);
     if (errors == 0) $display("TEST PASSED");

@@ -42,6 +42,7 @@ module tb;
   int sectors = 24;
   bit sync_mode = 1'b0;
   bit meta_stall = 1'b0;
+  bit meta_only = 1'b0;
   int errors = 0;
 
   // DUTS
@@ -176,8 +177,10 @@ module tb;
       ex.zero = 1'b1;
       ex.synd = '0;
     end
+    // A metadata-only sector has no codeword, so it always passes to the writer.
     ex.snap = !ex.zero;
-    ex.pass = ex.zero && plan.mode.kind == KIND_NORMAL && plan.rkind != RK_SOFT;
+    ex.pass = ex.zero && ((plan.mode.kind == KIND_NORMAL && plan.rkind != RK_SOFT)
+                          || plan.mode.kind == KIND_META);
 
     // Metadata words with zero, one or two flipped bits.
     ex.dbl = 1'b0;
@@ -220,6 +223,7 @@ module tb;
       3, 4, 5: p.mode.kind = KIND_META;
       default: p.mode.kind = KIND_NORMAL;
     endcase
+    if (meta_only) p.mode.kind = KIND_META;
     case ($urandom_range(9))
       0, 1, 2, 3, 4: p.rkind = RK_NORMAL;
       5, 6: p.rkind = RK_RETRY;
@@ -393,6 +397,7 @@ module tb;
     void'($value$plusargs("sectors=%d", sectors));
     sync_mode = $test$plusargs("sync");
     meta_stall = $test$plusargs("meta_stall");
+    meta_only = $test$plusargs("meta_only");
     void'($urandom(seed));
     plans = new[sectors];
     foreach (plans[n]) plans[n] = random_plan();

@@ -119,6 +119,7 @@ module tb;
   int  p_rdready = 80;
   int  p_wdone_ready = 80;
   int  p_err = 0;
+  int  p_meta = 0;  // jobs that are metadata-only
   int  b_lat_min = 1;
   int  b_lat_max = 12;
   int  hold_b = 0;  // hold responses until this many bursts are waiting
@@ -152,6 +153,7 @@ module tb;
   int          job_seg_len [NUM_JOBS][MAX_SEGS];
   bit          job_meta_en [NUM_JOBS];
   logic [31:0] job_meta_addr [NUM_JOBS];
+  bit          job_meta_only [NUM_JOBS];
   int          job_live [NUM_JOBS];
 
   function automatic int sect_bytes(int job);
@@ -176,6 +178,10 @@ module tb;
       end
       sect_lk.meta_en <= job_meta_en[j];
       sect_lk.meta_addr <= job_meta_addr[j] + 32'(16 * int'(sect_lk_rel));
+    end
+    if (seg_lk_valid && job_meta_only[seg_lk_job]) begin
+      $error("segment lookup for metadata-only job %0d", seg_lk_job);
+      errors++;
     end
     if (seg_lk_valid) begin
       seg_lk.addr <= job_seg_addr[seg_lk_job][seg_lk_idx];
@@ -211,6 +217,10 @@ module tb;
       rd_ready <= chance(p_rdready);
       if (rd_valid && rd_ready && rd_req.we) begin
         $error("writer wrote the buffer");
+        errors++;
+      end
+      if (rd_valid && rd_ready && slot_ctx[rd_req.slot].mode.kind == KIND_META) begin
+        $error("slot %0d of a metadata-only sector read", rd_req.slot);
         errors++;
       end
     end
@@ -539,6 +549,7 @@ module tb;
     end
     job_meta_en[job] = chance(50);
     job_meta_addr[job] = host_alloc(16 * 32, 16);
+    job_meta_only[job] = 1'b0;
     if (verbose) begin
       $display("job %0d: %0d x %0d bytes, meta %0b", job, count, sect_1k ? 1024 : 512, job_meta_en[job]);
       for (int i = 0; i < nseg; i++) begin
@@ -546,6 +557,15 @@ module tb;
       end
     end
   endtask
+
+  // A metadata-only job has no segment list, and its sectors write only
+  // their 16 metadata bytes.
+  function automatic void make_meta_only(int job);
+    job_meta_only[job] = 1'b1;
+    job_meta_en[job] = 1'b1;
+    job_nseg[job] = 0;
+    if (verbose) $display("job %0d: metadata only", job);
+  endfunction
 
   // Fills a slot with the scrambled sector and records the expected bytes.
   task automatic issue_sector(int job, int rel, bit use_rec, bit disc);
@@ -582,6 +602,7 @@ module tb;
     ctx.sector = SECT_W'(job_first[job] + rel);
     ctx.rel = SECT_W'(rel);
     ctx.mode.sect_1k = job_1k[job];
+    if (job_meta_only[job]) ctx.mode.kind = KIND_META;
     slot_ctx[slot] = ctx;
 
     lfsr = seed_of(job_row[job], 5'(job_first[job] + rel));
@@ -610,7 +631,7 @@ module tb;
     slot_key[slot] = key;
     sectors_issued++;
 
-    if (!disc) begin
+    if (!disc && !job_meta_only[job]) begin
       int off;
       int cum;
       off = rel * s_bytes;
@@ -623,6 +644,8 @@ module tb;
         end
         cum += job_seg_len[job][i];
       end
+    end
+    if (!disc) begin
       if (job_meta_en[job]) begin
         for (int k = 0; k < 16; k++) begin
           logic [127:0] m;
@@ -744,6 +767,7 @@ module tb;
       job = n % NUM_JOBS;
       wait_job_free(job);
       make_job(job, rand_range(1, 6), allow_1k && chance(40), rand_range(1, 16), chance(20));
+      if (chance(p_meta)) make_meta_only(job);
       fork
         begin
           automatic int jj = job;
@@ -799,6 +823,11 @@ module tb;
         p_wready = 60;
       end
       "errors": p_err = 30;
+      "meta": p_meta = 50;
+      "meta_errors": begin
+        p_meta = 50;
+        p_err = 30;
+      end
       "outstanding": begin
         hold_b = 16;
         b_lat_min = 1;
@@ -822,6 +851,8 @@ module tb;
     case (test)
       "example": test_example();
       "errors": test_random(40, 30, 10, 50, 1'b1);
+      "meta": test_random(60, 30, 10, 40, 1'b1);
+      "meta_errors": test_random(40, 30, 10, 50, 1'b1);
       "outstanding": test_random(30, 0, 0, 30, 1'b0);
       "stream": test_stream();
       default: test_random(60, 30, 10, 40, 1'b1);
