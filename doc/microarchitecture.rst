@@ -118,8 +118,8 @@ the double-error flag) through ``o_meta``, and for non-zero syndromes the
 snapshot (S1, S3, ..., S143 at 14 bits each, S(2i+1) in bits [14i+13:14i],
 syndromes above the mode's t zero) through ``o_snap``. Only after both are
 accepted does it pulse ``o_res`` with ``zero``, and for a clean sector of a
-normal read (read kind ``RK_NORMAL`` or ``RK_RETRY`` or ``RK_CENTRE``) it
-pulses ``o_pass`` in the same cycle. The ``o_pass`` pulse is the pass
+normal read (read kind ``RK_NORMAL`` or ``RK_RETRY`` or ``RK_CENTRE``) or any
+sector of a metadata-only read it pulses ``o_pass`` in the same cycle. The ``o_pass`` pulse is the pass
 decision. ``ilc_wr`` keeps a 64-entry pass FIFO per channel, which cannot
 overflow because a channel holds at most 60 slots.
 
