@@ -97,6 +97,7 @@ module ilc_jobq
   desc_t                                 desc [NUM_QUEUES];
   logic [NUM_QUEUES-1:0]                 take;
   logic                                  segq_full;
+  logic                                  skip_full;
   seg_job_t                              segq;
   logic                                  sbeat_valid;
   logic                                  sbeat_ready;
@@ -109,9 +110,12 @@ module ilc_jobq
   seg_res_e                              seg_res;
 
   // CHECKS AND ADMISSION
+  logic [NUM_QUEUES-1:0]                 meta_only;
   logic [NUM_QUEUES-1:0]                 bad_now;
-  logic [NUM_QUEUES-1:0]                 spec_req;
-  spec_cpl_t                             spec [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0]                 spec_now;
+  spec_cpl_t                             spec_cpl [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0]                 spec_req_r;
+  spec_cpl_t                             spec_r [NUM_QUEUES];
   logic [NUM_QUEUES-1:0]                 spec_take;
   logic [NUM_QUEUES-1:0]                 adm_req;
   logic [NUM_QUEUES-1:0]                 want_more;
@@ -120,7 +124,12 @@ module ilc_jobq
   logic [QUEUE_W-1:0]                    grant_queue;
   logic                                  adm_take;
   desc_t                                 adm_desc;
-  mode_t                                 adm_mode;
+  logic                                  adm_r;
+  logic [JOB_W-1:0]                      adm_job_r;
+  logic [QUEUE_W-1:0]                    adm_queue_r;
+  desc_t                                 adm_desc_r;
+  mode_t                                 adm_mode_r;
+  logic                                  adm_meta;
   disp_t                                 adm_disp;
 
   // TABLE AND EVENTS
@@ -230,32 +239,52 @@ module ilc_jobq
   assign o_cq_halt = cq_err;
 
   // DESCRIPTOR CHECKS
-  // The page-size rule reads the mode word in the same cycle as admission
-  // copies it, so a job never runs with a mode it was not checked against.
+  // The page-size and metadata-only rules read the mode word in the same
+  // cycle as admission copies it, so a job never runs with a mode it was not
+  // checked against.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic sect_1k;
       sect_1k = i_mode[q][desc[q].ptype].sect_1k;
+      meta_only[q] = (i_mode[q][desc[q].ptype].kind == KIND_META);
       bad_now[q] = (desc[q].count == '0) || (desc[q].count > COUNT_W'(MAX_SECTORS)) ||
                    (({1'b0, desc[q].first} + desc[q].count) > sectors_per_page(sect_1k)) ||
-                   (desc[q].segs == '0) || (desc[q].segs > SEGS_W'(MAX_SEGS)) ||
-                   (desc[q].seg_addr[2:0] != '0) ||
-                   (desc[q].meta_en && (desc[q].meta_addr[3:0] != '0));
-      spec_req[q] = staged[q] && (staged_err[q] || bad_now[q] || aborting[q]);
-      adm_req[q] = (staged[q] ? !(staged_err[q] || bad_now[q]) : (inflight[q] || want_more[q])) &&
+                   (!meta_only[q] && ((desc[q].segs == '0) || (desc[q].segs > SEGS_W'(MAX_SEGS)) ||
+                                      (desc[q].seg_addr[2:0] != '0))) ||
+                   (desc[q].meta_en && (desc[q].meta_addr[3:0] != '0)) ||
+                   (meta_only[q] && !desc[q].meta_en);
+      spec_now[q] = staged[q] && (staged_err[q] || bad_now[q] || aborting[q]);
+      spec_cpl[q].sq_index = desc[q].sq_index;
+      if (staged_err[q]) begin
+        spec_cpl[q].tag = '0;
+        spec_cpl[q].count = '0;
+        spec_cpl[q].status = ST_FETCH_ERROR;
+      end else begin
+        spec_cpl[q].tag = desc[q].tag;
+        spec_cpl[q].count = desc[q].count;
+        spec_cpl[q].status = bad_now[q] ? ST_DESC_ERROR : ST_ABORTED;
+      end
+    end
+  end
+
+  // Completions made from the staging slot are offered one cycle after the
+  // check, which keeps the check off the completion unit's RAM enables. A
+  // take drops the offer, because the slot then holds the next descriptor.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) spec_req_r <= '0;
+    else spec_req_r <= spec_now & ~take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) spec_r[q] <= spec_cpl[q];
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      adm_req[q] = (staged[q] ? !(staged_err[q] || bad_now[q] || spec_req_r[q]) : (inflight[q] || want_more[q])) &&
                    !aborting[q] && ((state_r[q] == QS_ACTIVE) || (state_r[q] == QS_HALTED)) &&
                    (jobs_r[q] < OPEN_W'(i_qcfg[q].out_limit));
       adm_cost[q] = staged[q] ? desc[q].count : '0;
-      spec[q].sq_index = desc[q].sq_index;
-      if (staged_err[q]) begin
-        spec[q].tag = '0;
-        spec[q].count = '0;
-        spec[q].status = ST_FETCH_ERROR;
-      end else begin
-        spec[q].tag = desc[q].tag;
-        spec[q].count = desc[q].count;
-        spec[q].status = bad_now[q] ? ST_DESC_ERROR : ST_ABORTED;
-      end
     end
   end
 
@@ -282,27 +311,43 @@ module ilc_jobq
     .i_grant_take  (adm_take)
   );
 
-  assign adm_take = grant_valid && staged[grant_queue] && free_ok && !segq_full;
+  assign adm_take = grant_valid && staged[grant_queue] && free_ok && !segq_full && !skip_full;
   assign adm_desc = desc[grant_queue];
-  assign adm_mode = mode_clean(i_mode[grant_queue][adm_desc.ptype]);
+
+  // The take moves the staging slot, the queue counts and the free entry in
+  // its own cycle. Table, RAM and list writes follow one cycle later from
+  // these registers, which keep the grant off their fan-out.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) adm_r <= 1'b0;
+    else adm_r <= adm_take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    adm_job_r <= free_job;
+    adm_queue_r <= grant_queue;
+    adm_desc_r <= adm_desc;
+    adm_mode_r <= mode_clean(i_mode[grant_queue][adm_desc.ptype]);
+  end
+
+  assign adm_meta = (adm_mode_r.kind == KIND_META);
 
   always_comb begin
     adm_disp = '{
-      job: free_job,
-      queue: grant_queue,
-      die: adm_desc.die,
-      ptype: adm_desc.ptype,
-      row: adm_desc.row,
-      first: adm_desc.first,
-      count: adm_desc.count,
-      mode: adm_mode
+      job: adm_job_r,
+      queue: adm_queue_r,
+      die: adm_desc_r.die,
+      ptype: adm_desc_r.ptype,
+      row: adm_desc_r.row,
+      first: adm_desc_r.first,
+      count: adm_desc_r.count,
+      mode: adm_mode_r
     };
     segq = '{
-      job: free_job,
-      seg_addr: adm_desc.seg_addr,
-      segs: adm_desc.segs,
-      count: adm_desc.count,
-      sect_1k: adm_mode.sect_1k
+      job: adm_job_r,
+      seg_addr: adm_desc_r.seg_addr,
+      segs: adm_desc_r.segs,
+      count: adm_desc_r.count,
+      sect_1k: adm_mode_r.sect_1k
     };
     take = spec_take;
     if (adm_take) take[grant_queue] = 1'b1;
@@ -325,7 +370,7 @@ module ilc_jobq
     .o_staged_err  (staged_err),
     .o_desc        (desc),
     .i_take        (take),
-    .i_segq_push   (adm_take),
+    .i_segq_push   (adm_r && !adm_meta),
     .i_segq        (segq),
     .o_segq_full   (segq_full),
     .o_sbeat_valid (sbeat_valid),
@@ -358,10 +403,12 @@ module ilc_jobq
     .o_done_valid    (seg_done),
     .o_done_job      (seg_job),
     .o_done_res      (seg_res),
-    .i_meta_we       (adm_take),
-    .i_meta_job      (free_job),
-    .i_meta_en       (adm_desc.meta_en),
-    .i_meta_addr     (adm_desc.meta_addr[AXI_AW-1:4]),
+    .i_meta_we       (adm_r),
+    .i_meta_job      (adm_job_r),
+    .i_meta_en       (adm_desc_r.meta_en),
+    .i_meta_addr     (adm_desc_r.meta_addr[AXI_AW-1:4]),
+    .i_meta_only     (adm_meta),
+    .o_skip_full     (skip_full),
     .i_sect_lk_valid (i_sect_lk_valid),
     .i_sect_lk_job   (i_sect_lk_job),
     .i_sect_lk_rel   (i_sect_lk_rel),
@@ -378,9 +425,10 @@ module ilc_jobq
     .i_rst_n        (i_rst_n),
     .o_free_ok      (free_ok),
     .o_free_job     (free_job),
-    .i_alloc        (adm_take),
+    .i_take         (adm_take),
+    .i_alloc        (adm_r),
     .i_alloc_disp   (adm_disp),
-    .i_alloc_chan   (adm_desc.chan),
+    .i_alloc_chan   (adm_desc_r.chan),
     .i_seg_done     (seg_done),
     .i_seg_job      (seg_job),
     .i_seg_res      (seg_res),
@@ -421,8 +469,8 @@ module ilc_jobq
     .o_kill_ready   (kill_ready),
     .i_kill_job     (kill_job),
     .i_kill_status  (kill_status),
-    .i_alloc        (adm_take),
-    .i_alloc_job    (free_job),
+    .i_alloc        (adm_r),
+    .i_alloc_job    (adm_job_r),
     .i_job_queue    (job_queue),
     .i_job_count    (job_count),
     .i_job_crhit    (job_crhit),
@@ -450,9 +498,9 @@ module ilc_jobq
     .o_cq_tail        (cq_tail),
     .o_cpl_irq        (o_cpl_irq),
     .o_cq_err         (cq_err),
-    .i_info_we        (adm_take),
-    .i_info_job       (free_job),
-    .i_info           ('{tag: adm_desc.tag, sq_index: adm_desc.sq_index, count: adm_desc.count}),
+    .i_info_we        (adm_r),
+    .i_info_job       (adm_job_r),
+    .i_info           ('{tag: adm_desc_r.tag, sq_index: adm_desc_r.sq_index, count: adm_desc_r.count}),
     .i_list_ne        (list_ne),
     .i_list_head      (list_head),
     .o_pop            (pop),
@@ -460,8 +508,8 @@ module ilc_jobq
     .o_acc_re         (acc_re),
     .o_acc_job        (acc_job),
     .i_acc            (acc),
-    .i_spec_req       (spec_req),
-    .i_spec           (spec),
+    .i_spec_req       (spec_req_r),
+    .i_spec           (spec_r),
     .o_spec_take      (spec_take),
     .o_release        (release_valid),
     .o_release_job    (release_job),

@@ -60,6 +60,10 @@ module ilc_jobq_evt
   // PIPELINE
   logic                              s1_r;
   job_ev_t                           s1_ev_r;
+  logic                              s1_fresh_r;
+  logic [COUNT_W-1:0]                s1_count_r;
+  logic [QUEUE_W-1:0]                s1_queue_r;
+  logic                              s1_crhit_r;
   logic [NUM_JOBS-1:0]               fresh_r;           // entry admitted, no event written yet
   logic                              fwd_hit_r;
   acc_t                              fwd_acc_r;
@@ -143,8 +147,16 @@ module ilc_jobq_evt
     end
   end
 
+  // The job's fields are read with the event, so the update stage starts
+  // from registers. A forward replaces a stale fresh bit.
   always_ff @(posedge i_clk) begin
-    if (grant) s1_ev_r <= ev;
+    if (grant) begin
+      s1_ev_r <= ev;
+      s1_fresh_r <= fresh_r[ev.job];
+      s1_count_r <= i_job_count[ev.job];
+      s1_queue_r <= i_job_queue[ev.job];
+      s1_crhit_r <= i_job_crhit[ev.job];
+    end
     fwd_acc_r <= acc_out;
   end
 
@@ -170,9 +182,9 @@ module ilc_jobq_evt
   always_comb begin
     if (fwd_hit_r) begin
       acc_in = fwd_acc_r;
-    end else if (fresh_r[s1_ev_r.job]) begin
+    end else if (s1_fresh_r) begin
       acc_in = '0;
-      acc_in.live = i_job_count[s1_ev_r.job];
+      acc_in.live = s1_count_r;
     end else begin
       acc_in = acc_rdata;
     end
@@ -197,15 +209,15 @@ module ilc_jobq_evt
       default: begin
         acc_out.live = '0;
         acc_out.ended = 1'b1;
-        acc_out.fail = acc_in.fail | sector_mask(i_job_count[s1_ev_r.job]);
+        acc_out.fail = acc_in.fail | sector_mask(s1_count_r);
       end
     endcase
 
     // The status freezes here. A later abort leaves a finished job alone.
     finish = s1_r && acc_out.ended && (acc_out.live == '0);
     if (finish) begin
-      if (i_aborting[i_job_queue[s1_ev_r.job]]) acc_out.status = status_max(acc_out.status, ST_ABORTED);
-      if (i_job_crhit[s1_ev_r.job]) acc_out.status = status_max(acc_out.status, ST_CHANNEL_RESET);
+      if (i_aborting[s1_queue_r]) acc_out.status = status_max(acc_out.status, ST_ABORTED);
+      if (s1_crhit_r) acc_out.status = status_max(acc_out.status, ST_CHANNEL_RESET);
     end
   end
 
@@ -223,7 +235,7 @@ module ilc_jobq_evt
   always_ff @(posedge i_clk) begin
     if (finish) begin
       fin_job_r <= s1_ev_r.job;
-      fin_queue_r <= i_job_queue[s1_ev_r.job];
+      fin_queue_r <= s1_queue_r;
     end
   end
 

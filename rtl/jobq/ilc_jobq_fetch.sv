@@ -59,9 +59,12 @@ module ilc_jobq_fetch
   logic [NUM_QUEUES-1:0]              block_r;           // daddr_r one cycle behind the head
   logic [NUM_QUEUES-1:0]              inflight_r;
   logic [NUM_QUEUES-1:0]              stale_r;           // fetch in flight belongs to an earlier start
-  logic [NUM_QUEUES-1:0][1:0]         stg_valid_r;       // two staged descriptors, slot 0 oldest
+  logic [NUM_QUEUES-1:0]              stg_head_r;        // slot of the oldest staged descriptor
+  logic [NUM_QUEUES-1:0][1:0]         stg_valid_r;
   logic [NUM_QUEUES-1:0][1:0]         stg_err_r;
   desc_t                              stg_r [NUM_QUEUES][2];
+  logic [NUM_QUEUES-1:0]              stg_full;
+  logic [NUM_QUEUES-1:0]              push_slot;
   desc_t                              asm_r;             // first beat of the descriptor in flight
   desc_t                              arrival;
   logic [NUM_QUEUES-1:0]              push;
@@ -98,6 +101,7 @@ module ilc_jobq_fetch
   // SEGMENT BURST PLAN
   logic                               sq_empty;
   logic                               sq_pop;
+  logic [$clog2(SEGQ_DEPTH+1)-1:0]    sq_count;
   seg_job_t                           sq_head;
   logic                               plan_r;
   seg_job_t                           plan_job_r;
@@ -116,7 +120,7 @@ module ilc_jobq_fetch
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       want[q] = i_fetch_en[q] && !i_start[q] && !block_r[q] && (head_r[q] != i_sq_tail[q]) &&
-                !stg_valid_r[q][1] && !inflight_r[q];
+                !stg_full[q] && !inflight_r[q];
     end
     dq_pick = rr_pick(want, dq_ptr_r);
   end
@@ -208,13 +212,17 @@ module ilc_jobq_fetch
     .i_rst_n (i_rst_n),
     .i_push  (i_segq_push),
     .i_data  (i_segq),
-    .o_full  (o_segq_full),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_full  (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .i_pop   (sq_pop),
     .o_data  (sq_head),
     .o_empty (sq_empty),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count ()
+    .o_count (sq_count)
   );
+
+  // Admission pushes one cycle after its take, so the push on the way counts.
+  assign o_segq_full = (32'(sq_count) + 32'(i_segq_push)) >= SEGQ_DEPTH;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -292,11 +300,14 @@ module ilc_jobq_fetch
   end
 
   // A second staging slot keeps a queue's admission request up after a
-  // take, so WDRR can serve it again before the next fetch returns.
+  // take, so WDRR can serve it again before the next fetch returns. A take
+  // only moves the head, and an arrival goes to the slot that is free after it.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       push[q] = desc_beat && beat_last && (trk_head.queue == QUEUE_W'(q)) && !stale_r[q] && !i_drop[q] &&
                 !i_start[q];
+      stg_full[q] = &stg_valid_r[q];
+      push_slot[q] = (stg_valid_r[q][stg_head_r[q]] && !stg_full[q]) ? !stg_head_r[q] : stg_head_r[q];
     end
     arrival = asm_r;
     arrival.meta_addr = beat_data[0+:AXI_AW];
@@ -308,6 +319,7 @@ module ilc_jobq_fetch
       block_r <= '0;
       inflight_r <= '0;
       stale_r <= '0;
+      stg_head_r <= '0;
       stg_valid_r <= '0;
       stg_err_r <= '0;
       o_fetch_err <= '0;
@@ -320,15 +332,13 @@ module ilc_jobq_fetch
         stale_r[trk_head.queue] <= 1'b0;
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        logic slot0_busy;
-        slot0_busy = i_take[q] ? stg_valid_r[q][1] : stg_valid_r[q][0];
         if (i_take[q]) begin
-          stg_valid_r[q] <= {1'b0, stg_valid_r[q][1]};
-          stg_err_r[q] <= {1'b0, stg_err_r[q][1]};
+          stg_valid_r[q][stg_head_r[q]] <= 1'b0;
+          stg_head_r[q] <= !stg_head_r[q];
         end
         if (push[q]) begin
-          stg_valid_r[q][slot0_busy] <= 1'b1;
-          stg_err_r[q][slot0_busy] <= derr_r || beat_err;
+          stg_valid_r[q][push_slot[q]] <= 1'b1;
+          stg_err_r[q][push_slot[q]] <= derr_r || beat_err;
           if (derr_r || beat_err) o_fetch_err[q] <= 1'b1;
           else head_r[q] <= ring_next(head_r[q], i_sq_size[q]);
         end
@@ -359,10 +369,7 @@ module ilc_jobq_fetch
       asm_r.meta_addr <= '0;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic slot0_busy;
-      slot0_busy = i_take[q] ? stg_valid_r[q][1] : stg_valid_r[q][0];
-      if (i_take[q]) stg_r[q][0] <= stg_r[q][1];
-      if (push[q]) stg_r[q][slot0_busy] <= arrival;
+      if (push[q]) stg_r[q][push_slot[q]] <= arrival;
     end
   end
 
@@ -377,9 +384,9 @@ module ilc_jobq_fetch
   assign o_inflight = inflight_r;
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      o_staged[q] = stg_valid_r[q][0];
-      o_staged_err[q] = stg_err_r[q][0];
-      o_desc[q] = stg_r[q][0];
+      o_staged[q] = stg_valid_r[q][stg_head_r[q]];
+      o_staged_err[q] = stg_err_r[q][stg_head_r[q]];
+      o_desc[q] = stg_r[q][stg_head_r[q]];
     end
   end
 
@@ -393,8 +400,11 @@ module ilc_jobq_fetch
     else $error("ilc_jobq_fetch: read data without a burst in flight");
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_chk
     a_stage_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push[q] && !i_take[q] |-> !stg_valid_r[q][1])
+      push[q] && !i_take[q] |-> !stg_full[q])
       else $error("ilc_jobq_fetch: descriptor arrived with both staging slots full");
+    a_stage_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !stg_valid_r[q][stg_head_r[q]] |-> (stg_valid_r[q] == '0))
+      else $error("ilc_jobq_fetch: descriptor staged behind an empty head slot");
   end
   a_desc_two_beats: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     desc_beat |-> (beat_last == dbeat_r))

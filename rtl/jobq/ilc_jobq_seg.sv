@@ -26,6 +26,8 @@ module ilc_jobq_seg
   input  logic [JOB_W-1:0]     i_meta_job,
   input  logic                 i_meta_en,
   input  logic [AXI_AW-1:4]    i_meta_addr,
+  input  logic                 i_meta_only,
+  output logic                 o_skip_full,
 
   // WRITER LOOKUPS
   input  logic                 i_sect_lk_valid,
@@ -39,30 +41,44 @@ module ilc_jobq_seg
 );
 
   localparam int HALF_W = AXI_DW / 2;
+  localparam int REM_W = SEGLEN_W + 1;
+  localparam int SKIP_DEPTH = 2;
+  localparam int SKIP_CNT_W = $clog2(SKIP_DEPTH + 1);
 
-  // WALKER STATE
+  // LIST STATE
   logic                        act_r;
   logic [JOB_W-1:0]            job_r;
   logic [SEGS_W-1:0]           segs_r;
   logic [COUNT_W-1:0]          count_r;
   logic                        sect_1k_r;
-  logic [SEGS_W-1:0]           next_seg_r;           // list entry to load next
-  logic [SEG_W-1:0]            cur_seg_r;            // segment being walked
-  logic [SEGLEN_W-1:0]         len_r;
-  logic [SKIP_W-1:0]           off_r;                // next sector start, from the walked segment's base
-  logic [COUNT_W-1:0]          sect_r;               // next sector to place
+  logic [SEGS_W-1:0]           next_seg_r;           // list entry to take next
   logic [TOTAL_W-1:0]          total_r;
   logic                        zero_len_r;
   logic                        read_err_r;
   logic                        all_in_r;
   logic                        half_r;
 
+  // ENTRY BUFFER
+  logic                        ent_valid_r;
+  logic [SEG_W-1:0]            ent_seg_r;
+  logic [SEGLEN_W-1:0]         ent_len_r;
+
+  // WALKER STATE
+  logic [SEG_W-1:0]            cur_seg_r;            // segment being walked
+  logic [REM_W-1:0]            rem_r;                // segment end minus off_r, signed
+  logic [SKIP_W-1:0]           off_r;                // next sector start, from the walked segment's base
+  logic [COUNT_W-1:0]          sect_r;               // next sector to place
+  logic [COUNT_W-1:0]          left_r;               // sectors still to place
+  logic                        more_r;               // left_r is not zero
+  logic                        in_seg_r;             // next sector starts in the walked segment
+
   logic                        place;
   logic                        start_job;
   logic                        in_beat;
   logic                        real_entry;
   logic                        take_half;
-  logic                        load;
+  logic                        take;
+  logic                        ent_pop;
   logic                        beat_done;
   logic                        walk_done;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -72,15 +88,23 @@ module ilc_jobq_seg
   logic [SEGLEN_W-1:0]         entry_len;
   logic [SKIP_W-1:0]           sect_bytes;
   logic [TOTAL_W-1:0]          job_bytes;
+  logic [REM_W-1:0]            rem_load;
+
+  // METADATA-ONLY JOBS
+  logic                        skip_push;
+  logic                        skip_pop;
+  logic                        skip_empty;
+  logic [JOB_W-1:0]            skip_job;
+  logic [SKIP_CNT_W-1:0]       skip_count;
 
   // TABLE PORTS
-  logic                        seg_we;
-  logic [SEG_IDX_W-1:0]        seg_waddr;
-  seg_word_t                   seg_wdata;
+  logic                        seg_we_r;
+  logic [SEG_IDX_W-1:0]        seg_waddr_r;
+  seg_word_t                   seg_wdata_r;
   seg_word_t                   seg_rdata;
-  logic                        sect_we;
-  logic [SECT_IDX_W-1:0]       sect_waddr;
-  sect_word_t                  sect_wdata;
+  logic                        sect_we_r;
+  logic [SECT_IDX_W-1:0]       sect_waddr_r;
+  sect_word_t                  sect_wdata_r;
   sect_word_t                  sect_rdata;
   meta_word_t                  meta_wdata;
   meta_word_t                  meta_rdata;
@@ -94,34 +118,44 @@ module ilc_jobq_seg
   assign sect_bytes = sect_1k_r ? SKIP_W'(1024) : SKIP_W'(512);
   assign job_bytes = sect_1k_r ? TOTAL_W'({count_r, 10'd0}) : TOTAL_W'({count_r, 9'd0});
 
-  // A loaded segment is walked one sector start a cycle. The next entry is
-  // loaded only once no further sector starts in the current one.
-  assign place = act_r && (sect_r < count_r) && (SEGLEN_W'(off_r) < len_r);
+  // HANDSHAKES
+  // Entries go through a one-entry buffer, so the beat handshake and the
+  // sector walk depend only on registers. The walker places one sector start
+  // a cycle and takes the buffered entry once no further start falls in the
+  // walked segment.
+  assign place = act_r && more_r && in_seg_r;
   assign start_job = !act_r && i_sbeat_valid;
   assign in_beat = act_r && !all_in_r && i_sbeat_valid;
   assign real_entry = (next_seg_r < segs_r) && !read_err_r && !i_sbeat_err;
-  assign take_half = in_beat && (!real_entry || !place);
-  assign load = take_half && real_entry;
+  assign ent_pop = ent_valid_r && !place;
+  assign take_half = in_beat && (!real_entry || !ent_valid_r || !place);
+  assign take = take_half && real_entry;
   assign beat_done = take_half && (half_r || i_sbeat_err);
-  assign walk_done = act_r && all_in_r && (!place || read_err_r);
+  assign walk_done = act_r && all_in_r && (read_err_r || (!ent_valid_r && !place));
   assign o_sbeat_ready = beat_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       act_r <= 1'b0;
       all_in_r <= 1'b0;
-      o_done_valid <= 1'b0;
+      ent_valid_r <= 1'b0;
     end else begin
-      o_done_valid <= walk_done;
       if (start_job) begin
         act_r <= 1'b1;
         all_in_r <= 1'b0;
+        ent_valid_r <= 1'b0;
       end
       if (beat_done && i_sbeat_last && i_sbeat_tag.last) all_in_r <= 1'b1;
-      if (walk_done) act_r <= 1'b0;
+      if (ent_pop) ent_valid_r <= 1'b0;
+      if (take) ent_valid_r <= 1'b1;
+      if (walk_done) begin
+        act_r <= 1'b0;
+        ent_valid_r <= 1'b0;
+      end
     end
   end
 
+  // LIST ENTRIES
   always_ff @(posedge i_clk) begin
     if (start_job) begin
       job_r <= i_sbeat_tag.job;
@@ -129,27 +163,17 @@ module ilc_jobq_seg
       count_r <= i_sbeat_tag.count;
       sect_1k_r <= i_sbeat_tag.sect_1k;
       next_seg_r <= '0;
-      cur_seg_r <= '0;
-      len_r <= '0;
-      off_r <= '0;
-      sect_r <= '0;
       total_r <= '0;
       zero_len_r <= 1'b0;
       read_err_r <= 1'b0;
       half_r <= i_sbeat_tag.skip_lo;
     end else begin
-      if (place) begin
-        sect_r <= sect_r + COUNT_W'(1);
-        off_r <= off_r + sect_bytes;
-      end
-      if (load) begin
+      if (take) begin
         next_seg_r <= next_seg_r + SEGS_W'(1);
-        cur_seg_r <= SEG_W'(next_seg_r);
-        len_r <= entry_len;
         total_r <= total_r + TOTAL_W'(entry_len);
         if (entry_len == '0) zero_len_r <= 1'b1;
-        // Only read while sectors are left, when off_r >= len_r holds.
-        if (sect_r < count_r) off_r <= off_r - len_r[SKIP_W-1:0];
+        ent_seg_r <= next_seg_r[SEG_W-1:0];
+        ent_len_r <= entry_len;
       end
       if (beat_done) begin
         half_r <= 1'b0;
@@ -160,28 +184,111 @@ module ilc_jobq_seg
     end
   end
 
+  // SECTOR WALK
+  // The offset past the walked segment's end is -rem_r, below one sector.
+  assign rem_load = rem_r + REM_W'(ent_len_r);
+
+  always_ff @(posedge i_clk) begin
+    if (start_job) begin
+      cur_seg_r <= '0;
+      rem_r <= '0;
+      off_r <= '0;
+      sect_r <= '0;
+      left_r <= i_sbeat_tag.count;
+      more_r <= (i_sbeat_tag.count != '0);
+      in_seg_r <= 1'b0;
+    end else if (place) begin
+      sect_r <= sect_r + COUNT_W'(1);
+      left_r <= left_r - COUNT_W'(1);
+      more_r <= (left_r != COUNT_W'(1));
+      off_r <= off_r + sect_bytes;
+      rem_r <= rem_r - REM_W'(sect_bytes);
+      in_seg_r <= (rem_r > REM_W'(sect_bytes));
+    end else if (ent_pop) begin
+      cur_seg_r <= ent_seg_r;
+      if (more_r) begin
+        rem_r <= rem_load;
+        off_r <= SKIP_W'(REM_W'(0) - rem_r);
+        in_seg_r <= !rem_load[REM_W-1] && (rem_load != '0);
+      end
+    end
+  end
+
+  // RESULTS
+  // Metadata-only jobs read no list and report a clean one in order behind
+  // the walk.
+  assign skip_push = i_meta_we && i_meta_only;
+  assign skip_pop = !walk_done && !skip_empty;
+  assign o_skip_full = (32'(skip_count) + 32'(skip_push)) >= SKIP_DEPTH;
+
+  ilc_fifo #(
+    .WIDTH (JOB_W),
+    .DEPTH (SKIP_DEPTH)
+  ) u_skipq (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_push  (skip_push),
+    .i_data  (i_meta_job),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_full  (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .i_pop   (skip_pop),
+    .o_data  (skip_job),
+    .o_empty (skip_empty),
+    .o_count (skip_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_done_valid <= 1'b0;
+    else o_done_valid <= walk_done || !skip_empty;
+  end
+
   always_ff @(posedge i_clk) begin
     if (walk_done) begin
       o_done_job <= job_r;
       if (read_err_r) o_done_res <= SR_AXI;
       else if (zero_len_r || (total_r < job_bytes)) o_done_res <= SR_DESC;
       else o_done_res <= SR_OK;
+    end else if (!skip_empty) begin
+      o_done_job <= skip_job;
+      o_done_res <= SR_OK;
+    end
+  end
+
+  // TABLE WRITES
+  // Both table writes are registered, which keeps the list beats and the
+  // walk off the wide RAM data fan-out. Lookups come only after the job's
+  // result, two cycles behind its last write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_we_r <= 1'b0;
+      sect_we_r <= 1'b0;
+    end else begin
+      seg_we_r <= take;
+      sect_we_r <= place;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      seg_waddr_r <= {job_r, next_seg_r[SEG_W-1:0]};
+      seg_wdata_r <= '{addr: entry_addr, len: entry_len, last: (next_seg_r == segs_r - SEGS_W'(1))};
+    end
+    if (place) begin
+      sect_waddr_r <= {job_r, sect_r[SECT_W-1:0]};
+      sect_wdata_r <= '{seg: cur_seg_r, skip: off_r};
     end
   end
 
   // SEGMENT TABLE
-  assign seg_we = load;
-  assign seg_waddr = {job_r, next_seg_r[SEG_W-1:0]};
-  assign seg_wdata = '{addr: entry_addr, len: entry_len, last: (next_seg_r == segs_r - SEGS_W'(1))};
-
   ilc_ram_1r1w #(
     .WIDTH ($bits(seg_word_t)),
     .DEPTH (NUM_JOBS * MAX_SEGS)
   ) u_seg_ram (
     .i_clk   (i_clk),
-    .i_we    (seg_we),
-    .i_waddr (seg_waddr),
-    .i_wdata (seg_wdata),
+    .i_we    (seg_we_r),
+    .i_waddr (seg_waddr_r),
+    .i_wdata (seg_wdata_r),
     .i_re    (i_seg_lk_valid),
     .i_raddr ({i_seg_lk_job, i_seg_lk_idx}),
     .o_rdata (seg_rdata)
@@ -190,18 +297,14 @@ module ilc_jobq_seg
   assign o_seg_lk = '{addr: seg_rdata.addr, len: seg_rdata.len, last: seg_rdata.last};
 
   // SECTOR TABLE
-  assign sect_we = place;
-  assign sect_waddr = {job_r, sect_r[SECT_W-1:0]};
-  assign sect_wdata = '{seg: cur_seg_r, skip: off_r};
-
   ilc_ram_1r1w #(
     .WIDTH ($bits(sect_word_t)),
     .DEPTH (NUM_JOBS * MAX_SECTORS)
   ) u_sect_ram (
     .i_clk   (i_clk),
-    .i_we    (sect_we),
-    .i_waddr (sect_waddr),
-    .i_wdata (sect_wdata),
+    .i_we    (sect_we_r),
+    .i_waddr (sect_waddr_r),
+    .i_wdata (sect_wdata_r),
     .i_re    (i_sect_lk_valid),
     .i_raddr ({i_sect_lk_job, i_sect_lk_rel}),
     .o_rdata (sect_rdata)
@@ -252,6 +355,9 @@ module ilc_jobq_seg
   a_sectors_placed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_done && !read_err_r && !zero_len_r && (total_r >= job_bytes) |-> (sect_r == count_r))
     else $error("ilc_jobq_seg: list long enough but a sector was not placed");
+  a_place_in_segment: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    place |-> !rem_r[REM_W-1] && (rem_r != '0))
+    else $error("ilc_jobq_seg: sector placed past the end of its segment");
   a_entries_in: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_done && !read_err_r |-> (next_seg_r == segs_r))
     else $error("ilc_jobq_seg: list ended with entries missing");

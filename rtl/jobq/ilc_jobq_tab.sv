@@ -9,6 +9,7 @@ module ilc_jobq_tab
   // ALLOCATION
   output logic                                    o_free_ok,
   output logic [JOB_W-1:0]                        o_free_job,
+  input  logic                                    i_take,
   input  logic                                    i_alloc,
   input  disp_t                                   i_alloc_disp,
   input  logic [CHAN_W-1:0]                       i_alloc_chan,
@@ -61,12 +62,17 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0]                    crhit_r;
   logic [NUM_JOBS-1:0]                    doom_now;
   logic [NUM_JOBS-1:0]                    head_bad;
+  logic [NUM_QUEUES-1:0]                  aborting_r;
+  logic [NUM_CHAN-1:0]                    chan_reset_r;
+  logic [NUM_JOBS-1:0]                    sel_bad;        // head_bad with the causes of the last cycle
   logic [NUM_JOBS-1:0]                    kill_cand;
   logic [NUM_JOBS-1:0]                    free_now;
+  logic [NUM_JOBS-1:0]                    alloc_pend;
+  logic [NUM_JOBS-1:0]                    taken_onehot_r;   // free_job_r of the last cycle, decoded
   logic [NUM_JOBS-1:0]                    free_cand;
-  logic [NUM_JOBS-1:0]                    free_cand1;
   logic [JOB_W-1:0]                       free_pick0;
   logic [JOB_W-1:0]                       free_pick1;
+  logic                                   free_two;
   logic                                   free_second;
   logic [JOB_W-1:0]                       free_job_r;
   logic                                   free_ok_r;
@@ -108,6 +114,24 @@ module ilc_jobq_tab
   logic [JOB_W-1:0]                       kill_job_r;
   logic                                   kill_pick;
 
+  // Second lowest set bit, found beside the lowest rather than after it.
+  function automatic logic [JOB_W:0] second_one(logic [NUM_JOBS-1:0] v);
+    logic [JOB_W-1:0] idx;
+    logic             seen;
+    logic             found;
+    idx = '0;
+    seen = 1'b0;
+    found = 1'b0;
+    for (int i = 0; i < NUM_JOBS; i++) begin
+      if (v[i] && seen && !found) begin
+        idx = JOB_W'(i);
+        found = 1'b1;
+      end
+      seen = seen || v[i];
+    end
+    return {found, idx};
+  endfunction
+
   // CANCELLATION
   // A job that waits for its list or its die is doomed by an abort of its
   // queue or a reset of its channel, and stays doomed if the cause goes away.
@@ -118,6 +142,20 @@ module ilc_jobq_tab
       kill_cand[j] = alloc_r[j] && !killed_r[j] &&
                      (doomed_r[j] || doom_now[j] || (segerr_r[j] != SR_OK));
       free_now[j] = alloc_r[j] && done_r[j] && !listed_r[j] && !segp_r[j];
+      sel_bad[j] = killed_r[j] || doomed_r[j] ||
+                   (wait_r[j] && (aborting_r[queue_r[j]] || chan_reset_r[gdie_r[j][GDIE_W-1:DIE_W]]));
+    end
+  end
+
+  // Selection sees aborts and channel resets one cycle late, which keeps the
+  // queue state off the dispatch pick. The offer itself checks them at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aborting_r <= '0;
+      chan_reset_r <= '0;
+    end else begin
+      aborting_r <= i_aborting;
+      chan_reset_r <= i_chan_reset;
     end
   end
 
@@ -148,15 +186,16 @@ module ilc_jobq_tab
   end
 
   // ALLOCATION
-  // Two picks are made from the table, and the second is used when the
-  // first is the entry taken in this cycle. The take only steers a late mux.
+  // The entry is taken in one cycle and written in the next, so the entry
+  // being written is not free either. Two picks are made from the table, and
+  // the second is used when the first is the entry taken in this cycle. The
+  // take only steers a late mux.
   always_comb begin
-    free_cand = ~alloc_r;
+    alloc_pend = i_alloc ? taken_onehot_r : '0;
+    free_cand = ~alloc_r & ~alloc_pend;
     free_pick0 = first_one(free_cand);
-    free_cand1 = free_cand;
-    free_cand1[free_pick0] = 1'b0;
-    free_pick1 = first_one(free_cand1);
-    free_second = i_alloc && (free_pick0 == free_job_r);
+    {free_two, free_pick1} = second_one(free_cand);
+    free_second = i_take && (free_pick0 == free_job_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -165,8 +204,12 @@ module ilc_jobq_tab
       free_ok_r <= 1'b0;
     end else begin
       free_job_r <= free_second ? free_pick1 : free_pick0;
-      free_ok_r <= free_second ? (|free_cand1) : (|free_cand);
+      free_ok_r <= free_second ? free_two : (|free_cand);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < NUM_JOBS; j++) taken_onehot_r[j] <= (free_job_r == JOB_W'(j));
   end
 
   assign o_free_ok = free_ok_r;
@@ -207,25 +250,25 @@ module ilc_jobq_tab
       if (i_fin) fin_r[i_fin_job] <= 1'b1;
       if (i_release) done_r[i_release_job] <= 1'b1;
       if (i_alloc) begin
-        alloc_r[free_job_r] <= 1'b1;
-        wait_r[free_job_r] <= 1'b1;
-        segp_r[free_job_r] <= 1'b1;
-        listed_r[free_job_r] <= 1'b0;
-        doomed_r[free_job_r] <= 1'b0;
-        killed_r[free_job_r] <= 1'b0;
-        segerr_r[free_job_r] <= SR_OK;
-        fin_r[free_job_r] <= 1'b0;
-        done_r[free_job_r] <= 1'b0;
-        crhit_r[free_job_r] <= 1'b0;
+        alloc_r[i_alloc_disp.job] <= 1'b1;
+        wait_r[i_alloc_disp.job] <= 1'b1;
+        segp_r[i_alloc_disp.job] <= 1'b1;
+        listed_r[i_alloc_disp.job] <= 1'b0;
+        doomed_r[i_alloc_disp.job] <= 1'b0;
+        killed_r[i_alloc_disp.job] <= 1'b0;
+        segerr_r[i_alloc_disp.job] <= SR_OK;
+        fin_r[i_alloc_disp.job] <= 1'b0;
+        done_r[i_alloc_disp.job] <= 1'b0;
+        crhit_r[i_alloc_disp.job] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      queue_r[free_job_r] <= i_alloc_disp.queue;
-      gdie_r[free_job_r] <= {i_alloc_chan, i_alloc_disp.die};
-      count_r[free_job_r] <= i_alloc_disp.count;
+      queue_r[i_alloc_disp.job] <= i_alloc_disp.queue;
+      gdie_r[i_alloc_disp.job] <= {i_alloc_chan, i_alloc_disp.die};
+      count_r[i_alloc_disp.job] <= i_alloc_disp.count;
     end
   end
 
@@ -241,7 +284,7 @@ module ilc_jobq_tab
   ) u_info_ram (
     .i_clk   (i_clk),
     .i_we    (i_alloc),
-    .i_waddr (free_job_r),
+    .i_waddr (i_alloc_disp.job),
     .i_wdata (i_alloc_disp),
     .i_re    (sel),
     .i_raddr (sel_job),
@@ -253,7 +296,7 @@ module ilc_jobq_tab
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
         dead_head[c][d] = ne_r[c*DIES_PER_CHAN+d] && killed_r[head_r[c*DIES_PER_CHAN+d]];
-        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d] && !head_bad[head_r[c*DIES_PER_CHAN+d]];
+        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d] && !sel_bad[head_r[c*DIES_PER_CHAN+d]];
       end
     end
   end
@@ -371,8 +414,14 @@ module ilc_jobq_tab
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_take_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take |-> o_free_ok && !alloc_r[free_job_r] && !alloc_pend[free_job_r])
+    else $error("ilc_jobq_tab: entry taken twice");
+  a_alloc_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc |-> $past(i_take) && (i_alloc_disp.job == $past(free_job_r)))
+    else $error("ilc_jobq_tab: entry written without its take");
   a_alloc_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc |-> o_free_ok && !alloc_r[free_job_r])
+    i_alloc |-> !alloc_r[i_alloc_disp.job])
     else $error("ilc_jobq_tab: entry allocated twice");
   a_seg_done_pending: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_seg_done |-> alloc_r[i_seg_job] && segp_r[i_seg_job])

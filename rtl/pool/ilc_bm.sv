@@ -92,6 +92,7 @@ module ilc_bm
 
   gf_t                      synd_r [NUM_SYND];     // odd syndromes, S(2i+1) at i
   gf_t                      window_r [NCOEF];      // S(2r+1-j) at j
+  gf_t                      mul_b_r [NCOEF];       // Lambda bank operand: window in BM_DISC, gamma in BM_UPD
   gf_t                      lambda_r [NCOEF];
   gf_t                      bpoly_r [NCOEF];
   gf_t                      gamma_r;
@@ -114,10 +115,13 @@ module ilc_bm
 
   // SHARED MULTIPLIERS
   // The Lambda bank serves the discrepancy in BM_DISC and gamma*Lambda in BM_UPD.
+  // Its operand is chosen a cycle ahead into mul_b_r, so the discrepancy
+  // starts from registers and not from a state decode and a gamma net that
+  // fan out to every multiplier.
   always_comb begin
     prod_sum = '0;
     for (int j = 0; j < NCOEF; j++) begin
-      prod[j] = clmul(lambda_r[j], (state_r == BM_UPD) ? gamma_r : window_r[j]);
+      prod[j] = clmul(lambda_r[j], mul_b_r[j]);
       prod_sum = prod_sum ^ prod[j];
     end
   end
@@ -203,6 +207,7 @@ module ilc_bm
       end
       for (int j = 0; j < NCOEF; j++) begin
         window_r[j] <= (j == 0) ? i_synd[GF_M-1:0] : '0;
+        mul_b_r[j] <= (j == 0) ? i_synd[GF_M-1:0] : '0;
         lambda_r[j] <= (j == 0) ? gf_t'(1) : '0;
         bpoly_r[j] <= (j == 0) ? gf_t'(1) : '0;
       end
@@ -216,14 +221,18 @@ module ilc_bm
       delta_r <= reduce(prod_sum);
       next_odd_r <= odd_synd;
       next_even_r <= even_synd;
+      for (int j = 0; j < NCOEF; j++) mul_b_r[j] <= gamma_r;
     end
 
     if (state_r == BM_UPD) begin
       lambda_r <= lambda_nxt;
       window_r[0] <= next_odd_r;
       window_r[1] <= next_even_r;
+      mul_b_r[0] <= next_odd_r;
+      mul_b_r[1] <= next_even_r;
       for (int j = 2; j < NCOEF; j++) begin
         window_r[j] <= window_r[j-2];
+        mul_b_r[j] <= window_r[j-2];
       end
       if (grow) begin
         bpoly_r[0] <= '0;

@@ -105,6 +105,7 @@ module ilc_pool
   logic [6:0]              bm_degree [NUM_BM];
 
   // Foreground intake
+  logic [NUM_QUEUES-1:0]   dec_req_r;
   logic                    arb_valid;
   logic [QUEUE_W-1:0]      arb_idx;
   logic                    fg_take;
@@ -218,13 +219,22 @@ module ilc_pool
 
   // FOREGROUND GRANT
   // A waiting background request with credit has the engines first, so it is not starved.
+  // The arbiter sees the requests one cycle late, which keeps its deficit
+  // update off the request wires, and a grant also needs the request still
+  // up. A list emptied by a grant cannot be granted again before its late
+  // copy drops, because the syndrome fetch holds the next grant longer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) dec_req_r <= '0;
+    else dec_req_r <= i_dec_req;
+  end
+
   ilc_wdrr #(
     .N      (NUM_QUEUES),
     .COST_W (1)
   ) u_arb (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_req         (i_dec_req),
+    .i_req         (dec_req_r),
     .i_cost        ({NUM_QUEUES{1'b1}}),
     .i_weight      (i_weights),
     .o_grant_valid (arb_valid),
@@ -235,7 +245,7 @@ module ilc_pool
   always_comb begin
     fg_eng = 1'b0;
     fg_take = 1'b0;
-    if (arb_valid && !fetch_req_r && !fetch_wait_r && i_rst_n) begin
+    if (arb_valid && i_dec_req[arb_idx] && !fetch_req_r && !fetch_wait_r && i_rst_n) begin
       for (int e = NUM_BM - 1; e >= 0; e--) begin
         if (eng_free[e] && !(bg_take && bg_eng == 1'(e))) begin
           fg_eng = 1'(e);

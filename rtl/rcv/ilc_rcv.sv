@@ -67,6 +67,9 @@ module ilc_rcv
   logic [NUM_LISTS-1:0] list_pop;
   logic [NUM_LISTS-1:0] list_nonempty;
   logic [SLOT_W-1:0]    list_head [NUM_LISTS];
+  logic [NUM_SLOTS-1:0] list_head_onehot [NUM_LISTS];
+  logic [NUM_SLOTS-1:0] grant_onehot;
+  logic [NUM_SLOTS-1:0] drop_onehot;
   logic                 rec_pop;
 
   // PICK STAGE
@@ -160,7 +163,7 @@ module ilc_rcv
                && !hazard(i_dec_res.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
 
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      drop_ok[q] = list_nonempty[q] && discard_r[list_head[q]]
+      drop_ok[q] = list_nonempty[q] && ((discard_r & list_head_onehot[q]) != '0)
                    && !(i_dec_grant && i_dec_grant_q == QUEUE_W'(q))
                    && !hazard(list_head[q], p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
     end
@@ -313,14 +316,15 @@ module ilc_rcv
   ilc_rcv_list #(
     .NUM_LISTS (NUM_LISTS)
   ) u_list (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (p3_push_r),
-    .i_push_list  (p3_list_r),
-    .i_push_slot  (p3_slot_r),
-    .i_pop        (list_pop),
-    .o_nonempty   (list_nonempty),
-    .o_head       (list_head)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_push_valid  (p3_push_r),
+    .i_push_list   (p3_list_r),
+    .i_push_slot   (p3_slot_r),
+    .i_pop         (list_pop),
+    .o_nonempty    (list_nonempty),
+    .o_head        (list_head),
+    .o_head_onehot (list_head_onehot)
   );
 
   always_comb begin
@@ -365,6 +369,16 @@ module ilc_rcv
   assign o_rcvmark_slot = '0;
 
   // SLOT STATE AND DISCARD FLAGS
+  // Heads are matched to slots through their decoded form.
+  always_comb begin
+    grant_onehot = '0;
+    drop_onehot = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (i_dec_grant && i_dec_grant_q == QUEUE_W'(q)) grant_onehot = grant_onehot | list_head_onehot[q];
+      if (pick_drop && drop_q == QUEUE_W'(q)) drop_onehot = drop_onehot | list_head_onehot[q];
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       logic arrive;
@@ -377,11 +391,9 @@ module ilc_rcv
           state_nxt[s] = arr_pass[c] ? RS_WRITER : RS_WAIT;
         end
       end
-      if (i_dec_grant && list_head[LIST_W'(i_dec_grant_q)] == SLOT_W'(s)) begin
-        state_nxt[s] = RS_DECODE;
-      end
-      if (pick_drop && list_head[LIST_W'(drop_q)] == SLOT_W'(s)) state_nxt[s] = RS_WAIT;
-      if (rec_pop && list_head[LIST_WR] == SLOT_W'(s)) state_nxt[s] = RS_WRITER;
+      if (grant_onehot[s]) state_nxt[s] = RS_DECODE;
+      if (drop_onehot[s]) state_nxt[s] = RS_WAIT;
+      if (rec_pop && list_head_onehot[LIST_WR][s]) state_nxt[s] = RS_WRITER;
       if (p3_valid_r && p3_slot_r == SLOT_W'(s)) state_nxt[s] = p3_state_r;
       if (i_wr_free_valid && i_wr_free_slot == SLOT_W'(s)) state_nxt[s] = RS_FREE;
 

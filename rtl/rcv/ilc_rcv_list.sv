@@ -18,15 +18,21 @@ module ilc_rcv_list
 
   // HEADS
   output logic [NUM_LISTS-1:0]  o_nonempty,
-  output logic [SLOT_W-1:0]     o_head [NUM_LISTS]
+  output logic [SLOT_W-1:0]     o_head [NUM_LISTS],
+  output logic [NUM_SLOTS-1:0]  o_head_onehot [NUM_LISTS]
 );
 
   logic [SLOT_W-1:0]    head_r [NUM_LISTS];
+  logic [NUM_SLOTS-1:0] head_onehot_r [NUM_LISTS];     // head_r decoded
   logic [SLOT_W-1:0]    tail_r [NUM_LISTS];
   logic [NUM_LISTS-1:0] nonempty_r;
   logic [SLOT_W-1:0]    next_r [NUM_SLOTS];
 
   logic [SLOT_W-1:0]    head_nxt [NUM_LISTS];
+  logic [NUM_SLOTS-1:0] head_onehot_nxt [NUM_LISTS];
+  logic [SLOT_W-1:0]    head_next [NUM_LISTS];
+  logic [NUM_SLOTS-1:0] head_next_onehot [NUM_LISTS];
+  logic [NUM_SLOTS-1:0] push_onehot;
   logic [SLOT_W-1:0]    tail_nxt [NUM_LISTS];
   logic [NUM_LISTS-1:0] nonempty_nxt;
   logic                 link_we;
@@ -34,12 +40,29 @@ module ilc_rcv_list
 
   assign o_nonempty = nonempty_r;
   assign o_head = head_r;
+  assign o_head_onehot = head_onehot_r;
+
+  // LINK OF EACH HEAD
+  // Read through the decoded head, which keeps the seven head bits off a
+  // 96-way select per list.
+  // Both possible new heads are decoded before the pop decides between them.
+  always_comb begin
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      head_next[l] = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        head_next[l] = head_next[l] | ({SLOT_W{head_onehot_r[l][s]}} & next_r[s]);
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) head_next_onehot[l][s] = (head_next[l] == SLOT_W'(s));
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) push_onehot[s] = (i_push_slot == SLOT_W'(s));
+  end
 
   // HEAD AND TAIL UPDATE
   // A push onto a list whose only entry pops in the same cycle becomes the
   // new head, and the stale link of the popped entry is never written.
   always_comb begin
     head_nxt = head_r;
+    head_onehot_nxt = head_onehot_r;
     tail_nxt = tail_r;
     nonempty_nxt = nonempty_r;
     link_we = 1'b0;
@@ -51,12 +74,14 @@ module ilc_rcv_list
         if (head_r[l] == tail_r[l]) begin
           nonempty_nxt[l] = 1'b0;
         end else begin
-          head_nxt[l] = next_r[head_r[l]];
+          head_nxt[l] = head_next[l];
+          head_onehot_nxt[l] = head_next_onehot[l];
         end
       end
       if (i_push_valid && i_push_list == LIST_W'(l)) begin
         if (empty_after_pop) begin
           head_nxt[l] = i_push_slot;
+          head_onehot_nxt[l] = push_onehot;
         end else begin
           link_we = 1'b1;
           link_slot = tail_r[l];
@@ -72,11 +97,13 @@ module ilc_rcv_list
       nonempty_r <= '0;
       for (int l = 0; l < NUM_LISTS; l++) begin
         head_r[l] <= '0;
+        head_onehot_r[l] <= NUM_SLOTS'(1);
         tail_r[l] <= '0;
       end
     end else begin
       nonempty_r <= nonempty_nxt;
       head_r <= head_nxt;
+      head_onehot_r <= head_onehot_nxt;
       tail_r <= tail_nxt;
     end
   end
@@ -93,6 +120,12 @@ module ilc_rcv_list
     a_pop_nonempty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pop[l] |-> nonempty_r[l])
       else $error("ilc_rcv_list: pop of empty list %0d", l);
+  end
+
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_chk_onehot
+    a_head_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_onehot_r[l] == (NUM_SLOTS'(1) << head_r[l]))
+      else $error("ilc_rcv_list: decoded head of list %0d disagrees", l);
   end
 
   a_push_list: assert property (@(posedge i_clk) disable iff (!i_rst_n)

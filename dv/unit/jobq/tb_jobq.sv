@@ -31,6 +31,9 @@ module tb;
   localparam int K_SHORT = 9;
   localparam int K_SEGERR = 10;
   localparam int K_FETCHERR = 11;
+  localparam int K_METAOFF = 12;                     // META_EN clear, an error only for metadata-only modes
+
+  localparam bit [31:0] META_LIST_BASE = 32'h7000_0000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -218,6 +221,7 @@ module tb;
     bit          fetch_err;
     bit          desc_err;
     bit          seg_err;
+    bit          meta_only;                         // mode KIND is metadata only: no list
     bit          dispatched;
     int          job;
     int          live;
@@ -303,18 +307,19 @@ module tb;
     d.row = 24'(next_row);
     next_row++;
     d.sbytes = mode_raw[q][d.ptype][0] ? 1024 : 512;
+    d.meta_only = (mode_raw[q][d.ptype][5:4] == 2'd2);
     spp = mode_raw[q][d.ptype][0] ? 16 : 32;
     d.count = (count_pref > 0) ? ((count_pref > spp) ? spp : count_pref) : rnd(1, spp);
     d.first = rnd(0, spp - d.count);
     d.segs = rnd(1, 16);
-    d.meta_en = rnd(0, 1);
+    d.meta_en = d.meta_only ? 1'b1 : 1'(rnd(0, 1));
     d.meta_addr = {12'h200, 16'(rnd(0, 65535)), 4'd0};
     if (!d.meta_en && rnd(0, 1)) d.meta_addr[3:0] = 4'(rnd(1, 15));
 
     // Segment list placement, sometimes straddling a 4 KiB boundary.
     near_page = (rnd(0, 3) == 0);
     if (near_page) list_ptr = {list_ptr[31:12] + 20'd1, 12'd0} - 32'(8 * rnd(1, 15));
-    d.seg_addr = list_ptr;
+    d.seg_addr = d.meta_only ? (META_LIST_BASE | {4'd0, list_ptr[27:0]}) : list_ptr;
     list_ptr = list_ptr + 32'(8 * 17 + 8 * rnd(0, 3));
 
     // Lengths that cover the job, split at random.
@@ -349,6 +354,7 @@ module tb;
         d.meta_addr[3:0] = 4'(rnd(1, 15));
       end
       K_ZEROLEN: d.seg_len[rnd(0, d.segs - 1)] = 0;
+      K_METAOFF: d.meta_en = 1'b0;
       K_SHORT: begin
         // One byte short of the job.
         total = 0;
@@ -368,16 +374,18 @@ module tb;
       bit zero;
       s = 0;
       zero = 1'b0;
+      // A metadata-only job reads no list: SEGS and SEG_ADDR are not checked,
+      // but META_EN must be set.
       d.desc_err = (d.count == 0) || (d.count > 32) || (d.first + d.count > spp) ||
-                   (d.segs == 0) || (d.segs > 16) || (d.seg_addr[2:0] != 0) ||
-                   (d.meta_en && d.meta_addr[3:0] != 0);
-      if (!d.desc_err && kind == K_SEGERR) begin
+                   (!d.meta_only && ((d.segs == 0) || (d.segs > 16) || (d.seg_addr[2:0] != 0))) ||
+                   (d.meta_en && d.meta_addr[3:0] != 0) || (d.meta_only && !d.meta_en);
+      if (!d.desc_err && !d.meta_only && kind == K_SEGERR) begin
         bit [31:0] a;
         a = {d.seg_addr[31:4], 4'd0} + 32'(16 * rnd(0, (int'(d.seg_addr[3]) + d.segs - 1) / 2));
         u_mem.add_error(a, a + 16);
         d.seg_err = 1'b1;
       end
-      if (!d.desc_err && !d.seg_err) begin
+      if (!d.desc_err && !d.seg_err && !d.meta_only) begin
         for (int k = 0; k < d.segs; k++) begin
           s += d.seg_len[k];
           if (d.seg_len[k] == 0) zero = 1'b1;
@@ -686,7 +694,7 @@ module tb;
         @(posedge clk);
         seg_lk_valid <= 1'b0;
         #1;
-        if (int'(sect_lk.seg) != k || int'(sect_lk.seg_skip) != start - base ||
+        if ((!jd[id].meta_only && (int'(sect_lk.seg) != k || int'(sect_lk.seg_skip) != start - base)) ||
             sect_lk.meta_en != jd[id].meta_en ||
             (jd[id].meta_en && sect_lk.meta_addr != jd[id].meta_addr + 32'(16 * e.rel)))
           fail_msg($sformatf("sector lookup tag %0d rel %0d: seg %0d skip %0d meta %h, expected %0d %0d %h",
@@ -694,8 +702,8 @@ module tb;
                              k, start - base, jd[id].meta_addr + 32'(16 * e.rel)));
         @(posedge clk);
         #1;
-        if (seg_lk.addr != jd[id].seg_ad[k] || int'(seg_lk.len) != jd[id].seg_len[k] ||
-            seg_lk.last != (k == jd[id].segs - 1))
+        if (!jd[id].meta_only && (seg_lk.addr != jd[id].seg_ad[k] || int'(seg_lk.len) != jd[id].seg_len[k] ||
+                                  seg_lk.last != (k == jd[id].segs - 1)))
           fail_msg($sformatf("segment lookup tag %0d seg %0d differs", jd[id].tag, k));
         e.t_release = cyc + rnd(0, 30);
         pool.push_back(e);
@@ -983,6 +991,14 @@ module tb;
           fail_msg($sformatf("q%0d has %0d jobs out, limit %0d", q, m_open[q], qcfg[q].out_limit));
       end
     end
+  end
+
+  // LIST READ MONITOR
+  // Lists of metadata-only jobs are placed in their own region, which must
+  // never be read.
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready && araddr[31:28] == META_LIST_BASE[31:28])
+      fail_msg($sformatf("segment list of a metadata-only job read at %h", araddr));
   end
 
   // CHECK HELPERS

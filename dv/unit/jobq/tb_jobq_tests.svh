@@ -413,6 +413,55 @@ task automatic t_review(bit by_reset);
   check_idle();
 endtask
 
+// METADATA-ONLY READS
+// Page types 0 and 2 of queue 0 are metadata only. Their descriptors break
+// every list rule and are still valid, META_EN clear and a misaligned
+// META_ADDR are errors, and the sector lookups give each sector's own
+// metadata address. Queue 1 runs normal jobs beside them.
+task automatic t_meta();
+  int id;
+  for (int p = 0; p < NUM_PTYPES; p++) begin
+    mode_raw[0][p][5:4] = (p % 2 == 0) ? 2'd2 : 2'd0;
+    mode_tab[0][p] = mode_t'(mode_raw[0][p]);
+    mode_raw[1][p][5:4] = 2'd0;
+    mode_tab[1][p] = mode_t'(mode_raw[1][p]);
+  end
+  setup_queue(0, 32, 32, 1, 16);
+  setup_queue(1, 16, 16, 1, 8);
+  enable_queue(0);
+  enable_queue(1);
+  fork
+    begin
+      for (int r = 0; r < 4; r++) begin
+        for (int k = K_VALID; k <= K_METAOFF; k++) begin
+          if (k == K_FETCHERR) continue;
+          submit(0, k, -1, -1, 0, id);
+        end
+        submit(0, K_VALID, -1, -1, 32, id);
+      end
+    end
+    submit_n(1, 20);
+  join
+  wait_done(8'h03);
+  begin
+    int n_meta;
+    int n_meta_ok;
+    n_meta = 0;
+    n_meta_ok = 0;
+    foreach (jd[i]) begin
+      if (jd[i].meta_only) begin
+        n_meta++;
+        if (!jd[i].desc_err) n_meta_ok++;
+      end
+      if (jd[i].desc_err && jd[i].dispatched) fail_msg($sformatf("bad descriptor tag %0d ran", jd[i].tag));
+    end
+    if (n_meta_ok < 8) fail_msg($sformatf("only %0d of %0d metadata-only descriptors were valid", n_meta_ok, n_meta));
+  end
+  check_rings(0);
+  check_rings(1);
+  check_idle();
+endtask
+
 // RANDOM TRAFFIC
 task automatic random_queue(int q, int n);
   int id;
@@ -472,6 +521,7 @@ task automatic run_test(string name);
     "chanreset":   t_chanreset();
     "review":      t_review(1'b0);
     "review_cr":   t_review(1'b1);
+    "meta":        t_meta();
     "random":      t_random();
     default:       fail_msg($sformatf("unknown test %s", name));
   endcase
