@@ -855,7 +855,7 @@ package ilc_tb_test_pkg;
       wait_done(1_000_000);
     endtask
 
-    task automatic run_test(string name);
+    virtual task automatic run_test(string name);
       case (name)
         "clean1": t_clean1();
         "clean4_modes": t_clean4_modes();

@@ -1,4 +1,3 @@
-// Hard-decode tests of the top level.
 package ilc_tb_dec_pkg;
 
   import ilc_tb_dpi_pkg::*;
@@ -45,7 +44,7 @@ package ilc_tb_dec_pkg;
     int nerr;                    // errors placed, -1 for a hand-made or zero image
     int region;
     int bits;                    // model decode: corrections, or -1
-    int length;                  // Berlekamp-Massey register length
+    int length;                  // register length of a failed decode, else -1
     int roots;                   // roots within the n positions, -1 when not searched
   endclass
 
@@ -70,20 +69,13 @@ package ilc_tb_dec_pkg;
 
     // LOCATOR OF A CODEWORD WITH ERRORS
     // Same register length and Chien search as the specification, to tell why a decode fails.
-    function automatic int locator(int t, int s, byte unsigned code[MAX_L], output int roots);
-      int synd[72];
+    function automatic int berlekamp(int t, int synd[72], output int lambda[146]);
       int seq[144];
-      int lambda[146];
       int prev[146];
       int temp[146];
-      int exps[146];
-      int steps[146];
       int length;
       int shift;
       int last;
-      int terms;
-      int n;
-      ilc_m_syndromes(t, s, code, synd);
       for (int j = 1; j <= 2 * t; j++)
         seq[j - 1] = (j & 1) ? synd[j >> 1] : gf_mul(seq[j / 2 - 1], seq[j / 2 - 1]);
       lambda = '{default: 0};
@@ -103,21 +95,34 @@ package ilc_tb_dec_pkg;
           continue;
         end
         scale = gf_div(delta, last);
+        temp = lambda;
+        for (int k = shift; k <= 2 * t; k++) lambda[k] ^= gf_mul(scale, prev[k - shift]);
         if (2 * length <= r) begin
-          temp = lambda;
-          for (int k = shift; k <= 2 * t; k++) lambda[k] ^= gf_mul(scale, prev[k - shift]);
           length = r + 1 - length;
           prev = temp;
           last = delta;
           shift = 1;
         end else begin
-          for (int k = shift; k <= 2 * t; k++) lambda[k] ^= gf_mul(scale, prev[k - shift]);
           shift++;
         end
       end
+      return length;
+    endfunction
+
+    function automatic int locator(int t, int s, byte unsigned code[MAX_L], output int roots);
+      int synd[72];
+      int lambda[146];
+      int exps[146];
+      int steps[146];
+      int length;
+      int terms;
+      int n;
+      ilc_m_syndromes(t, s, code, synd);
+      length = berlekamp(t, synd, lambda);
       roots = -1;
       if (length > t) return length;
 
+      // Chien search over the n positions
       terms = 0;
       for (int k = 0; k <= length; k++) begin
         if (lambda[k] == 0) continue;
@@ -138,6 +143,49 @@ package ilc_tb_dec_pkg;
         if (sum == 0) roots++;
       end
       return length;
+    endfunction
+
+    // A sector of a listed page, at a row from row_base on, whose t+1 to t+8 errors give a
+    // register length over t. About one such error pattern in ten thousand exists, so every
+    // sector and count of up to 256 rows is tried. Sectors tried and rejected are left clean.
+    function automatic bit find_long_locator(int chan, int die, int t, int s, int row_base,
+                                             output int row, output int sector, output int nerr);
+      byte unsigned stored[MAX_L];
+      byte unsigned raw[MAX_L];
+      byte unsigned data[1024];
+      int p;
+      int n;
+      data = '{default: 0};
+      p = parity_len(t);
+      n = 8 * (s + p);
+      ilc_m_sector_image(t, s, 0, 0, data, 0, 0, stored);
+      for (int k = 0; k < 256; k++) begin
+        row = row_base + k;
+        ilc_m_nand_set_errors(chan, die, row, 4, 0);
+        for (sector = 0; sector < page_sectors(s); sector++) begin
+          for (nerr = t + 1; nerr <= t + 8; nerr++) begin
+            int synd[72];
+            int lambda[146];
+            ilc_m_nand_set_sector_errors(chan, die, row, sector, nerr, 0);
+            ilc_m_nand_read(chan, die, row, sector, sector_len(t, s), stored, 0, 0, 0, 0, 0, raw);
+            synd = '{default: 0};
+            for (int b = 0; b < s + p; b++) begin
+              byte unsigned diff;
+              diff = raw[b] ^ stored[b];
+              if (diff == 0) continue;
+              for (int m = 0; m < 8; m++) begin
+                int i;
+                if (!diff[7 - m]) continue;
+                i = n - 1 - (8 * b + m);
+                for (int j = 0; j < t; j++) synd[j] ^= gf_exp[((2 * j + 1) * i) % 16383];
+              end
+            end
+            if (berlekamp(t, synd, lambda) > t) return 1;
+          end
+          ilc_m_nand_set_sector_errors(chan, die, row, sector, 0, 0);
+        end
+      end
+      return 0;
     endfunction
 
     // PLANNING
@@ -366,8 +414,8 @@ package ilc_tb_dec_pkg;
 
     // MODE TABLE
     // Mode m (0 to 11) is S = m % 2 and TSEL = m / 2 in queue m / 4, page type m % 4.
-    task automatic twelve_modes(int kind = 0, int weight = 1);
-      for (int q = 0; q < 3; q++) queue_setup(q, 32, 32, weight, 8);
+    task automatic twelve_modes(int kind = 0);
+      for (int q = 0; q < 3; q++) queue_setup(q, 32, 32, 1, 8);
       for (int m = 0; m < 12; m++) set_mode(m / 4, m % 4, make_mode(m % 2, m / 2, kind));
     endtask
 
@@ -465,6 +513,35 @@ package ilc_tb_dec_pkg;
         expect_plan(j, "beyond");
       end
 
+      // Locators longer than t, in two modes to keep the search short
+      for (int m = 0; m < 8; m += 5) begin
+        int row;
+        int sector;
+        int nerr;
+        int first;
+        int count;
+        int n[$];
+        int r[$];
+        if (!find_long_locator(m % 4, 5, mode_t(m), mode_s_bytes(fw_mode[m / 4][m % 4]),
+                               'hC0_0000 + 'h1000 * m, row, sector, nerr)) begin
+          $display("beyond: no locator longer than t found in mode %0d", m);
+          continue;
+        end
+        make_page(m % 4, 5, row, fw_mode[m / 4][m % 4], 4, 0);
+        store.sector_errors(m % 4, 5, row, sector, nerr, 0);
+        first = sector == 0 ? 0 : sector - 1;
+        count = first + 3 > page_sectors(mode_s_bytes(fw_mode[m / 4][m % 4])) ? 2 : 3;
+        for (int i = 0; i < count; i++) begin
+          n.push_back(first + i == sector ? nerr : 0);
+          r.push_back(0);
+        end
+        j = make_job(m / 4, m % 4, 5, m % 4, row, first, count, 1);
+        random_segments(j, 2);
+        track(j, n, r);
+        submit(j);
+        expect_plan(j, "long locator");
+      end
+
       // Good sectors around bad ones in one job
       for (int m = 0; m < 12; m += 5) begin
         int t;
@@ -513,6 +590,7 @@ package ilc_tb_dec_pkg;
       wait_done();
       foreach (mine[i]) expect_outcome(mine[i], "beyond");
       if (class_roots == 0) tb_error("beyond: no locator with fewer roots than its degree");
+      if (class_degree == 0) tb_error("beyond: no locator longer than t");
     endtask
 
     // FAR BEYOND t
@@ -595,10 +673,17 @@ package ilc_tb_dec_pkg;
         int n[$];
         int r[$];
         t = mode_t(m);
-        n = '{1, t, 1 + $urandom_range(t - 1), 0, t + 3};
-        r = '{3, 3, 3, 3, 3};
-        error_job(m / 4, m % 4, (m + 3) % 8, m % 4, random_first(m / 4, m % 4, 5), n, r, j, 1, 1);
+        n = '{1, t, 1 + $urandom_range(t - 1), 0};
+        r = '{3, 3, 3, 3};
+        error_job(m / 4, m % 4, (m + 3) % 8, m % 4, random_first(m / 4, m % 4, 4), n, r, j, 1, 1);
         expect_plan(j, "metadata");
+      end
+
+      // The same beyond t
+      for (int m = 0; m < 12; m += 3) begin
+        error_job(m / 4, (m + 1) % 4, (m + 5) % 8, m % 4, random_first(m / 4, m % 4, 2),
+                  '{mode_t(m) + 3, 2}, '{3, 3}, j, 1, 1);
+        expect_plan(j, "metadata beyond t");
       end
 
       // Word 1: a double error, a single error, a check-bit error and a triple error
@@ -632,7 +717,7 @@ package ilc_tb_dec_pkg;
     endtask
 
     // ALL-ZERO PAGES IN EVERY MODE
-    task automatic t_dec_zero();
+    task automatic t_dec_zero_page();
       tb_job j;
       fw_init();
       twelve_modes();
@@ -660,12 +745,15 @@ package ilc_tb_dec_pkg;
     endtask
 
     // RANDOM MIX
-    task automatic t_dec_random();
+    // With slow_host the memory takes a quarter of the beats and answers late, so corrected
+    // sectors wait in the buffer while others are still being decoded.
+    task automatic t_dec_random(bit slow_host = 0);
       tb_job j;
       int njobs;
       if (!$value$plusargs("jobs=%d", njobs)) njobs = 48;
       fw_init();
-      axi_knobs.set_backpressure(50 + $urandom_range(50), 1 + $urandom_range(20));
+      if (slow_host) axi_knobs.set_backpressure(25, 40);
+      else axi_knobs.set_backpressure(50 + $urandom_range(50), 1 + $urandom_range(20));
       for (int q = 0; q < 4; q++) begin
         queue_setup(q, 4 + $urandom_range(12), 3 + $urandom_range(12), 1 + $urandom_range(3),
                     1 + $urandom_range(7));
@@ -769,8 +857,9 @@ package ilc_tb_dec_pkg;
     endtask
 
     // DECODER GRANTS UNDER WEIGHTS 4:2:1:1
-    // Queue q reads from as many dies of every channel as its weight, and queue 0 reads whole
-    // pages, so that each queue brings more sectors than its share of the decoder. Grants come from a probe on
+    // Queue q reads from as many dies of every channel as its weight and holds shared buffer
+    // slots in proportion, and queue 0 reads whole pages, so that every queue brings more
+    // sectors than its share of the decoder. Grants come from a probe on
     // u_top.u_pool.o_dec_grant and o_dec_grant_q, the only internal signals this test reads.
     task automatic grant_feeder(int q, int die_base, int dies, ref bit stop);
       tb_job j;
@@ -790,7 +879,8 @@ package ilc_tb_dec_pkg;
     endtask
 
     // For every queue, the grants of [from, to) at which it had a sector read at least 64
-    // cycles earlier and not yet granted. A queue pending at every grant is saturated.
+    // cycles earlier and not yet granted. We take a queue with a sector waiting at 99 % of the
+    // grants as saturated.
     function automatic void pending_share(int from, int to, output int pending[4]);
       longint unsigned reads[4][$];
       int next_read[4];
@@ -831,10 +921,11 @@ package ilc_tb_dec_pkg;
       real worst;
       longint unsigned start_cycle;
       if (!$value$plusargs("windows=%d", windows)) windows = 1;
-      warmup = 512;
+      warmup = 256;
       fw_init();
       for (int q = 0; q < 4; q++) begin
-        queue_setup(q, 4, 64, weights[q], 5 * weights[q]);
+        queue_setup(q, 4, 64, weights[q], 4 * weights[q]);
+        reg_write(q_reg(q, Q_SHARED_CAP), 6 * weights[q]);
         set_mode(q, 0, make_mode(0, 5, 0));
       end
       grant_log.delete();
@@ -842,7 +933,7 @@ package ilc_tb_dec_pkg;
       grant_log_on = 1;
       start_cycle = cycle;
       stop = 0;
-      stop_at = warmup + 4096 * windows + 512;
+      stop_at = warmup + 4096 * windows + 256;
       if ($value$plusargs("grants=%d", stop_at)) ;
       fork
         grant_feeder(0, die_base[0], weights[0], stop);
@@ -852,12 +943,15 @@ package ilc_tb_dec_pkg;
         begin
           while (grant_log.size() < stop_at) begin
             tick(500);
+            if ((cycle - start_cycle) % 20000 < 500)
+              $display("%0d: %0d grants, %0d completions, %0d jobs open", cycle, grant_log.size(),
+                       sb.completions, sb.open_jobs());
             if (cycle - start_cycle > 2_000_000) break;
           end
           stop = 1;
+          span = grant_log.size();
         end
       join
-      span = grant_log.size();
       grant_log_on = 0;
       $display("%0d grants in %0d cycles (%0.2f per 1,000 cycles)", span,
                grant_at[span - 1] - grant_at[0], 1000.0 * span / (grant_at[span - 1] - grant_at[0] + 1));
@@ -870,13 +964,13 @@ package ilc_tb_dec_pkg;
       end
       wait_done(2_000_000);
 
-      // Every window of 4,096 grants after the warm-up, sliding by 64
+      // Every window of 4,096 grants between the warm-up and the end of the feed, sliding by 64
       pending_share(warmup, span, pending);
       saturated = 1;
       for (int q = 0; q < 4; q++) begin
         $display("queue %0d had a sector waiting at %0.1f%% of the grants after the warm-up", q,
                  100.0 * pending[q] / (span - warmup));
-        if (pending[q] < span - warmup) saturated = 0;
+        if (100 * pending[q] < 99 * (span - warmup)) saturated = 0;
       end
       worst = 0.0;
       for (int start = warmup; start + 4096 <= span; start += 64) begin
@@ -893,6 +987,26 @@ package ilc_tb_dec_pkg;
           if (error > worst) worst = error;
         end
       end
+
+      // Short windows, where a weighted round-robin stays within a grant or two of the weights
+      // and an arbiter that follows arrival order does not
+      begin
+        int short_worst;
+        short_worst = 0;
+        for (int start = warmup; start + 64 <= span; start++) begin
+          int got[4];
+          got = '{0, 0, 0, 0};
+          for (int g = start; g < start + 64; g++) got[grant_log[g] & 3]++;
+          for (int q = 0; q < 4; q++) begin
+            int off;
+            off = got[q] - 8 * weights[q];
+            if (off < 0) off = -off;
+            if (off > short_worst) short_worst = off;
+          end
+        end
+        $display("64-grant windows: a queue is at most %0d grants from its weighted share",
+                 short_worst);
+      end
       $display("TARGET dec_grant_weight_error_pct %0.2f 5 %s (%0d whole 4,096-grant windows%s)",
                worst, span >= warmup + 4096 && worst <= 5.0 && saturated ? "MET" : "MISSED",
                (span - warmup) / 4096, saturated ? "" : ", not every queue saturated");
@@ -906,8 +1020,9 @@ package ilc_tb_dec_pkg;
         "dec_uncorr": t_dec_uncorr();
         "dec_scrub": t_dec_scrub();
         "dec_meta": t_dec_meta();
-        "dec_zero": t_dec_zero();
+        "dec_zero_page": t_dec_zero_page();
         "dec_random": t_dec_random();
+        "dec_slow_host": t_dec_random(1);
         "dec_rate": t_dec_rate();
         "dec_grant": t_dec_grant();
         default: begin

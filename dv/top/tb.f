@@ -1,5 +1,6 @@
 -f rtl/ilc.f
 +define+ILC_TB_PASS_PROBE
++define+ILC_TB_GRANT_PROBE
 dv/top/ilc_tb_dpi_pkg.sv
 dv/top/ilc_tb_env_pkg.sv
 dv/top/ilc_tb_nand.sv
@@ -9,6 +10,8 @@ dv/top/ilc_tb_axi_mem.sv
 dv/top/ilc_tb_if.sv
 dv/top/ilc_tb_axil.sv
 dv/top/ilc_tb_tests.sv
+dv/top/ilc_tb_tests_dec.sv
+dv/top/ilc_tb_tests_ctl.sv
 dv/top/tb_top.sv
 dv/model/ilc_model.c
 dv/model/ilc_nand_model.c

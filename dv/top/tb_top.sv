@@ -251,7 +251,18 @@ module tb;
     void'($urandom(seed));
     ilc_m_nand_init(seed);
     make_dies();
-    env = new(u_ctl);
+    // Decode and control tests live in subclasses; the prefix picks one.
+    if (test_name.substr(0, 3) == "dec_") begin
+      ilc_tb_dec_pkg::tb_tests_dec dec_env;
+      dec_env = new(u_ctl);
+      env = dec_env;
+    end else if (test_name.substr(0, 3) == "ctl_") begin
+      ilc_tb_ctl_pkg::tb_tests_ctl ctl_env;
+      ctl_env = new(u_ctl);
+      env = ctl_env;
+    end else begin
+      env = new(u_ctl);
+    end
     env.csr.idle();
     u_ctl.rst_n = 1'b0;
     $display("test %s seed %0d", test_name, seed);
