@@ -44,7 +44,7 @@ First review
      - The invariant allows t flips from the raw read, but every Chase result flips more, because Chase runs only after hard decode fails.
      - serious
      - The specification reads it as at most t decoder flips of the word given, at most L test flips at the selected positions, and more only from the mailbox. The README lists it as an open question.
-     - flip-count assertion in ``ilc_chien``; the scoreboard check is planned with Chase
+     - flip-count assertion in ``ilc_chien`` and the flip count in the top-level decode scoreboard (``top.dec_*``); the Chase part is planned with Chase
    * - 6
      - A channel reset leaves slots in mid-fill with no owner, and an abort waits for an event that a starved Chase sector never gets.
      - serious
@@ -104,7 +104,7 @@ First review
      - A 16-byte completion cannot carry scrub counts and bitmaps.
      - minor
      - 32-byte completions.
-     - ``top.*`` completion checks; scrub counts with the decoder pool
+     - completion checks in every ``top.*`` test, scrub counts in ``top.dec_scrub``
 
 Second review
 -------------
@@ -122,7 +122,7 @@ Second review
      - A page that reads as all zeros has zero syndromes and zero metadata checks, because both codes are linear, so it would be delivered as a clean sector carrying the bare scrambler sequence.
      - serious
      - Parity and check bytes are stored inverted and inverted back by the sequencer before the stream fans out. An all-zero read then has non-zero syndromes and failing checks.
-     - ``top.zero_page``, ``unit.seq.*`` inversion
+     - ``top.zero_page``, ``top.dec_zero_page``, ``unit.seq.*`` inversion
    * - 2
      - After a die timeout the die is given the next job while still busy. It ignores the new read, finishes the old page, and the next job receives that page as good data.
      - serious
