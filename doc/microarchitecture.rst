@@ -172,4 +172,6 @@ Abort and channel reset
 job of such a queue at its next sector boundary. ``ilc_rcv`` sets the discard
 flag of every slot of an aborting queue or a channel in reset, in the cycle
 it sees the condition, and clears it when the slot is freed. Sector ends of
-discarded slots are counted like any other.
+discarded slots are counted like any other. They carry ``ST_ABORTED``, and
+``ilc_jobq`` counts one as ``ST_CHANNEL_RESET`` when the job's queue is not
+aborting.

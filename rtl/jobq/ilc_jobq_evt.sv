@@ -69,6 +69,7 @@ module ilc_jobq_evt
   acc_t                              fwd_acc_r;
   acc_t                              acc_rdata;
   acc_t                              acc_in;
+  status_e                           ev_status;
   acc_t                              acc_out;
   logic                              finish;
   logic                              fin_r;
@@ -189,12 +190,18 @@ module ilc_jobq_evt
       acc_in = acc_rdata;
     end
 
+    // A dropped sector is reported as aborted by the writer and the recovery
+    // controller alike. Outside an abort of its queue the drop came from a
+    // channel reset.
+    ev_status = s1_ev_r.status;
+    if (ev_status == ST_ABORTED && !i_aborting[s1_queue_r]) ev_status = ST_CHANNEL_RESET;
+
     acc_out = acc_in;
-    acc_out.status = status_max(acc_in.status, s1_ev_r.status);
+    acc_out.status = status_max(acc_in.status, ev_status);
     case (s1_ev_r.kind)
       EV_SECT: begin
         acc_out.live = acc_in.live - LIVE_W'(1);
-        if (s1_ev_r.status != ST_OK) acc_out.fail[s1_ev_r.rel] = 1'b1;
+        if (ev_status != ST_OK) acc_out.fail[s1_ev_r.rel] = 1'b1;
         if (s1_ev_r.meta_dbl) acc_out.meta_dbl[s1_ev_r.rel] = 1'b1;
         if (s1_ev_r.recovered) acc_out.recovered[s1_ev_r.rel] = 1'b1;
         acc_out.bits = ({1'b0, acc_in.bits} + 17'(s1_ev_r.bits) > 17'hFFFF) ? 16'hFFFF :
