@@ -311,7 +311,6 @@ package ilc_tb_ctl_pkg;
       tb_job open_at_abort[$];
       longint unsigned at;
       int need;
-      bit [31:0] written_before[int];
       fw_init();
       queue_setup(0, 32, 64, 1, 6);
       queue_setup(1, 32, 64, 1, 8);
@@ -632,12 +631,12 @@ package ilc_tb_ctl_pkg;
 
     task automatic run_test(string name);
       case (name)
-        "abort_mid": t_abort_mid();
-        "abort_wait": t_abort_wait();
-        "chan_reset_dout": chan_reset_run("dout");
-        "chan_reset_axi": chan_reset_run("axi");
-        "chan_reset_queued": chan_reset_run("queued");
-        "chan_reset_csr": t_chan_reset_csr();
+        "ctl_abort_mid": t_abort_mid();
+        "ctl_abort_wait": t_abort_wait();
+        "ctl_chan_reset_dout": chan_reset_run("dout");
+        "ctl_chan_reset_axi": chan_reset_run("axi");
+        "ctl_chan_reset_queued": chan_reset_run("queued");
+        "ctl_chan_reset_csr": t_chan_reset_csr();
         default: super.run_test(name);
       endcase
     endtask
