@@ -49,7 +49,7 @@ First review
      - A channel reset leaves slots in mid-fill with no owner, and an abort waits for an event that a starved Chase sector never gets.
      - serious
      - One owner per slot, discard flags set for all matching slots in one cycle, list heads that pop discarded entries for free, per-job live counts, and ``CHASE_SHARE`` = 0 meaning off.
-     - ``unit.seq.chanrst``, ``unit.rcv.*`` discards, ``unit.jobq.*`` abort and channel reset
+     - ``top.ctl_abort_*`` and ``top.ctl_chan_reset_*`` (reset during data-out, with writes outstanding, with jobs queued), ``unit.seq.chanrst``, ``unit.rcv.*`` discards, ``unit.jobq.*`` abort and channel reset; reset in the decoder, in Chase and in the mailbox are planned with those steps
    * - 7
      - A mailbox timeout or abort frees a slot while an accepted apply is still correcting it, so the next sector in that slot is corrupted and reported OK.
      - serious
