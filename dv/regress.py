@@ -80,7 +80,7 @@ def run_one(test, build_root, timeout):
     log = os.path.join(log_dir, f"{name}.{sim}.{seed}.log")
     start = time.time()
     if sim == "p":
-        cmd = shlex.split(os.environ.get("SIM_CMD", "false"))
+        cmd = shlex.split(os.environ["SIM_CMD"])
         cmd += ["-f", os.path.join(ROOT, test["flist"]),
                 os.environ.get("SIM_TOP", "--top"), test["top"],
                 os.environ.get("SIM_SEED", "--seed"), str(seed)]
@@ -126,6 +126,9 @@ def main():
     opts = ap.parse_args()
 
     tests = [t for t in load_tests(opts.filter) if t["sim"] in opts.sims]
+    if any(t["sim"] == "p" for t in tests) and not os.environ.get("SIM_CMD"):
+        print("SIM_CMD is not set: run through make, which takes it from tools/")
+        return 2
     if not tests:
         print("no test matched")
         return 1

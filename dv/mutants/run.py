@@ -56,6 +56,8 @@ def run_mutant(row, build, timeout):
                            "--jobs", "2", "--timeout", str(timeout), "--build", os.path.join(work, "build")],
                           cwd=work, capture_output=True, text=True)
     out = proc.stdout
+    if proc.returncode not in (0, 1):
+        return row, "not decided", out[-500:] + proc.stderr[-500:]
     fails = [l for l in out.splitlines() if l.startswith("FAIL ")]
     real = [l for l in fails if "wall-clock time-out" not in l and "build failed" not in l]
     if real:
@@ -71,6 +73,7 @@ def main():
     ap.add_argument("--timeout", type=int, default=600)
     ap.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     ap.add_argument("--all", action="store_true", help="run every row, not only the CI units")
+    ap.add_argument("--id", action="append", default=[], help="run only these rows")
     opts = ap.parse_args()
 
     table = os.path.join(HERE, "table.tsv")
@@ -80,7 +83,12 @@ def main():
     rows = list(csv.DictReader(open(table), delimiter="\t"))
     units = read_list("ci_units.txt")
     waived = read_list("waivers.txt")
-    chosen = [r for r in rows if opts.all or r["unit"] in units]
+    if "SIM_CMD" not in os.environ:
+        print("SIM_CMD is not set: run through make, which takes it from tools/")
+        return 2
+    chosen = [r for r in rows if opts.all or opts.id or r["unit"] in units]
+    if opts.id:
+        chosen = [r for r in chosen if r["id"] in opts.id]
     if not chosen:
         print("no mutant row belongs to a unit listed in ci_units.txt")
         return 1
