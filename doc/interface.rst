@@ -695,7 +695,8 @@ later steps as well.
   unit per grant. While foreground work waits, background work (Chase
   candidates) uses at most ``CHASE_SHARE``/16 of the Chien engines' cycles,
   charged for a whole scan when the scan starts. A scan that has started always
-  runs to its end.
+  runs to its end. A background decode granted while no foreground work
+  waited starts its scan without waiting for share credit.
 * Slots in recovery (past hard decode) are counted per die and queue. When a
   queue's count on a die reaches ``DIE_RCV_CAP``, that queue's jobs on the die
   get no new slot and park, and other queues' jobs on the die go ahead.

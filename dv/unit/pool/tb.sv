@@ -365,6 +365,7 @@ module tb;
   bit [1:0]             bg_scanning;
   longint               bg_busy_cycles;
   longint               bg_window_cycles;
+  int                   list_starts [$];   // cycles of background scan starts
   bit                   measure;
 
   always @(posedge clk) begin
@@ -397,6 +398,7 @@ module tb;
     always @(posedge clk) begin
       if (u_dut.g_ch[c].u_chien.i_start && u_dut.g_ch[c].u_chien.o_ready) begin
         bg_scanning[c] <= (u_dut.g_ch[c].u_chien.i_op == CH_LIST);
+        if (u_dut.g_ch[c].u_chien.i_op == CH_LIST) list_starts.push_back(cycles);
       end
     end
   end
@@ -593,6 +595,38 @@ module tb;
         if (used < 0.6) fail_msg("background alone did not get the engines");
         bg_on = 1'b0;
         wait_drain(20_000);
+        if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
+      end
+      // Background alone, then foreground arriving behind a waiting locator
+      "handover": begin
+        int fg_start;
+        int delay;
+        active_q = 8'b0000_1111;
+        fail_pct = 0;
+        ready_pct = 100;
+        depth = 6;
+        rand_modes = 1'b0;
+        fixed_mode.sect_1k = 1'b1;
+        fixed_mode.tsel = TSEL_72;
+        bg_on = 1'b1;
+        repeat (3000) @(posedge clk);
+        list_starts.delete();
+        produce = 1'b1;
+        while (granted == 0) @(posedge clk);
+        fg_start = cycles;
+        repeat (4 * scan_len(bg_mode)) @(posedge clk);
+        delay = (list_starts.size() > 0) ? list_starts[0] - fg_start : -1;
+        $display("handover: first background scan %0d cycles after the first foreground grant", delay);
+
+        // The locator waiting at the switch was granted with no foreground
+        // waiting, so the share does not apply to it and its scan takes the
+        // next free Chien engine, which frees within one scan.
+        if (delay < 0 || delay > scan_len(bg_mode) + 16) begin
+          fail_msg("background locator granted while idle was held back by the share");
+        end
+        produce = 1'b0;
+        bg_on = 1'b0;
+        wait_drain(200_000);
         if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
       end
       // Chase off: no background grant, with and without foreground load
