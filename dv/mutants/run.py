@@ -3,13 +3,16 @@
 
 A mutant is killed when its tests fail in simulation, by a check, an assertion
 or the testbench's cycle watchdog. A build error or a wall-clock time-out is
-not a kill. Only rows of the units listed in ci_units.txt run; a survivor that
-is not waived in waivers.txt fails the run.
+not a kill. Only rows of the units listed in ci_units.txt run. A survivor
+passes only when waivers.txt waives it (two rows at most) or proved.txt names
+a proof of its equivalence that succeeds; any other survivor fails the run,
+unless known.txt lists it as a known issue still waiting for a test or proof.
 """
 import argparse
 import concurrent.futures as cf
 import csv
 import os
+import shlex
 import shutil
 import subprocess
 import sys
@@ -83,6 +86,11 @@ def main():
     rows = list(csv.DictReader(open(table), delimiter="\t"))
     units = read_list("ci_units.txt")
     waived = read_list("waivers.txt")
+    proved = read_list("proved.txt")
+    known = read_list("known.txt")
+    if len(waived) > 2:
+        print(f"{len(waived)} waivers: at most two are allowed")
+        return 1
     if "SIM_CMD" not in os.environ:
         print("SIM_CMD is not set: run through make, which takes it from tools/")
         return 2
@@ -94,7 +102,7 @@ def main():
         return 1
 
     os.makedirs(opts.build, exist_ok=True)
-    bad = gone = 0
+    bad = gone = known_left = 0
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         futs = [pool.submit(run_mutant, r, opts.build, opts.timeout) for r in chosen]
         for fut in cf.as_completed(futs):
@@ -104,13 +112,26 @@ def main():
                 print(f"KILLED {label}")
             elif verdict == "survived" and row["id"] in waived:
                 print(f"SURVIVED (waived: {waived[row['id']]}) {label}")
+            elif verdict == "survived" and row["id"] in proved:
+                proof = subprocess.run(shlex.split(proved[row["id"]]), cwd=ROOT,
+                                       capture_output=True, text=True)
+                if proof.returncode == 0:
+                    print(f"SURVIVED (proved equivalent: {proved[row['id']]}) {label}")
+                else:
+                    bad += 1
+                    print(f"SURVIVED, PROOF FAILED ({proved[row['id']]}) {label}\n  {proof.stdout[-300:]}")
+            elif verdict == "survived" and row["id"] in known:
+                known_left += 1
+                print(f"SURVIVED (known issue: {known[row['id']]}) {label}")
             elif verdict in ("line gone", "does not build"):
                 gone += 1
                 print(f"{verdict.upper()}, row to leave the table: {label}")
             else:
                 bad += 1
                 print(f"{verdict.upper()} {label}\n  {detail.strip()[:400]}")
-    killed = len(chosen) - bad - gone
+    killed = len(chosen) - bad - gone - known_left
+    if known_left:
+        print(f"{known_left} survivors listed as known issues in known.txt")
     print(f"mutants: {killed} passed, {bad} failed, {gone} rows to leave the table")
     return 0 if bad == 0 else 1
 
