@@ -132,7 +132,9 @@ def main():
     killed = len(chosen) - bad - gone - known_left
     if known_left:
         print(f"{known_left} survivors listed as known issues in known.txt")
-    print(f"mutants: {killed} passed, {bad} failed, {gone} rows to leave the table")
+    if gone:
+        print(f"{gone} rows to leave the table")
+    print(f"mutants: {killed} passed, {bad} failed")
     return 0 if bad == 0 else 1
 
 
