@@ -678,18 +678,85 @@ double error sets the sector's ``META_DBL`` bit, and ``BITS`` stays zero. No
 segment list is read for such a job, and ``SEGS`` and ``SEG_ADDR`` are not
 checked, but ``META_EN`` must be set.
 
-Recovery and sharing rules
---------------------------
+Recovery
+--------
 
-A sector goes through these steps in order and skips the steps its mode
-disables: fast path (zero syndromes), hard decode, retry through the table
-(rows 1 to ``RETRIES``), soft reads and Chase, mailbox, uncorrectable. The
-block as built runs the fast path and hard decode. The rules below bind the
-later steps as well.
+A sector of a normal read goes through these steps in order and skips the
+steps its mode disables: fast path (zero syndromes), hard decode, retry
+through the table, soft reads, Chase, mailbox, uncorrectable. Scrub and
+metadata-only reads never enter recovery. A sector keeps its buffer slot
+from its first read until it is written or ends.
+
+Retry
+~~~~~
+
+When hard decode fails and ``RETRIES`` = R is above zero, the sector is read
+again at retry rows 1, 2, ..., R of its job's page type, one read per row.
+Each retry read is a full read of that one sector into the same slot: the
+sequencer runs the set-offset program when the die's offset record differs
+from the row, then the array-read program for the sector's page, then the
+data-out program for that sector alone. The read goes through the fast path
+and hard decode like a first read. The first row whose read is clean or
+decodes delivers the sector. The die returns to its row-0 offsets through the
+set-offset program before its next normal read.
+
+Soft reads
+~~~~~~~~~~
+
+When every retry row has failed (or R is zero) and ``SOFT_BASE`` is not zero,
+the sector takes a soft slot and is read N times (N = 3, or 5 with
+``SOFT5``), at rows ``SOFT_BASE`` + i for i = 0 to N - 1, modulo 16. The last
+read is the centre read. For every codeword bit (data and parity, metadata
+excluded) the soft store counts the reads in which the bit was 1, after
+parity is inverted back. Count c gives the reliability r = |2c - N|, which is
+odd. The centre read alone fills the slot, the syndrome store and the
+metadata, and goes through the fast path and hard decode. If that succeeds
+the sector is delivered.
+
+During the centre read the least reliable positions are chosen: the six
+positions of smallest r, and among equal r the one earlier in flash order
+(the higher codeword bit index) first. Chase uses the first L of them.
+
+Chase
+~~~~~
+
+When the centre read fails hard decode, ``CHASE_L`` = L is above zero and
+``CHASE_SHARE`` is above zero, Chase runs on the centre read's syndromes.
+Pattern k, for k = 1 to 2^L - 1, flips least reliable position b for every
+set bit b of g = k XOR (k >> 1). Each pattern's syndromes are those of the
+centre read plus the parity-check columns of its flipped positions. A
+pattern succeeds when its locator degree is at most t and its Chien search
+finds exactly that many roots. Its distance is the sum of r over the
+positions that differ between the centre read and the pattern's corrected
+word, that is the flipped positions and the roots, with a position in both
+counted in neither. The successful pattern with the smallest distance wins,
+and a tie goes to the smaller k. The winner's positions are flipped in the
+slot and the syndromes are recomputed. The sector is delivered only if all of
+S_1 to S_(2t-1) are zero. Otherwise, or when no pattern succeeds, the sector
+goes on to the mailbox or ends ``UNCORRECTABLE``. Chase never writes the
+syndrome store. It works on one sector at a time and takes sectors from the
+queues round-robin.
+
+Outcome of a recovered sector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A sector delivered after a retry read, a soft read or Chase has its
+``RECOVERED`` bit set. A sector that was not delivered has its ``FAIL`` bit
+set and its ``RECOVERED`` bit clear. The metadata, the ``META_DBL`` bit and
+the host data come from the read that was delivered (the retry read or the
+centre read). The sector's count in ``BITS`` is the number of bits flipped in
+that read: the roots of its hard decode, or for Chase the positions of the
+winner.
+
+Sharing rules
+~~~~~~~~~~~~~
 
 * A decode lane flips at most t bits of the word it was given. Chase adds at
   most L flips at the positions its lane selected. Only the mailbox may flip
   more. A sector reported delivered always has all-zero recomputed syndromes.
+  This is how the block reads the requirement that a delivered sector flips
+  at most t bits from its raw read, because Chase runs only after hard decode
+  has failed.
 * Decoder grants for foreground work (hard decodes and mailbox locator runs)
   are weighted round-robin over queues with the ``WEIGHT`` registers, one
   unit per grant. While foreground work waits, background work (Chase
@@ -697,14 +764,27 @@ later steps as well.
   charged for a whole scan when the scan starts. A scan that has started always
   runs to its end. A background decode granted while no foreground work
   waited starts its scan without waiting for share credit.
-* Slots in recovery (past hard decode) are counted per die and queue. When a
-  queue's count on a die reaches ``DIE_RCV_CAP``, that queue's jobs on the die
-  get no new slot and park, and other queues' jobs on the die go ahead.
-* A soft slot is released when Chase ends or before the sector waits for a
-  mailbox slot. A sector that later gets a mailbox slot repeats its soft reads
-  to fill the mailbox's reliability map.
+* A sector is in recovery from the failure of its first hard decode until
+  its slot is freed. Sectors in recovery are counted per die and queue. When a
+  queue's count on a die reaches ``DIE_RCV_CAP`` (not zero), that queue's
+  jobs on the die get no new slot and park, and other queues' jobs on the die
+  go ahead.
+* Re-reads (retry and soft reads) have priority on their die over new and
+  parked jobs. A job streaming on that die is parked at its next sector
+  boundary and later resumes with an array read at row 0.
+* There are eight soft slots. Soft slot c is reserved for channel c, and the
+  other four are shared. A sector takes its channel's reserved soft slot when
+  it is free, otherwise a shared one while its queue holds fewer shared soft
+  slots than ``SOFT_CAP``. Queues waiting for soft slots are served
+  round-robin, each in its own order. A soft slot is released when the
+  centre read decodes, when Chase ends, when the sector ends, or before the
+  sector waits for a mailbox slot. A sector that later gets a mailbox slot
+  repeats its soft reads to fill the mailbox's reliability map.
 * Mailbox waits and retry state of one queue never hold back another queue's
   completions.
+* An abort or a channel reset ends a sector in any recovery state exactly
+  once, without a host write, and frees its slot and soft slot. It never
+  touches another queue's sectors.
 
 PHY port
 --------

@@ -22,6 +22,12 @@ package ilc_pkg;
   localparam int SLOT_BYTES = 1152;
   localparam int SLOT_WORDS = 72;
   localparam int NUM_SOFT_SLOTS = 8;
+  localparam int SOFT_RSV = NUM_CHAN;            // soft slot c is reserved for channel c
+  localparam int SOFT_POS = 80;                  // positions of one soft word
+  localparam int SOFT_WORDS = 115;               // words of one soft slot
+  localparam int SOFT_WORD_BITS = 3 * SOFT_POS;
+  localparam int L_MAX = 6;
+  localparam int CHASE_PATTERNS = 1 << L_MAX;
 
   localparam int GF_M = 14;
   localparam int T_MAX = 72;
@@ -57,6 +63,10 @@ package ilc_pkg;
   localparam int RSIZE_W = 11;
   localparam int SEGLEN_W = 24;
   localparam int SECLEN_W = 11;
+  localparam int SOFT_W = $clog2(NUM_SOFT_SLOTS);
+  localparam int SOFT_ADDR_W = $clog2(SOFT_WORDS);
+  localparam int POS_W = GF_M;
+  localparam int TAG_W = $clog2(CHASE_PATTERNS);
 
   // STATUS CODES
   // Higher code wins when a job collects several.
@@ -257,6 +267,7 @@ package ilc_pkg;
   // Result of the fast-path check of one sector.
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    rkind_e            rkind;
     logic              zero;
     logic              meta_dbl;
   } synd_res_t;
@@ -340,6 +351,49 @@ package ilc_pkg;
   } chien_op_e;
 
   localparam int LAMBDA_BITS = (T_MAX + 1) * GF_M;
+
+  // RECOVERY
+  // Re-read of one sector into its own slot, from ilc_rcv to the sequencer of
+  // ctx.chan. A retry read is one read at retry row rowsel. A soft read is
+  // N reads at rows soft_base + i, the last one the centre read.
+  typedef struct packed {
+    logic [SLOT_W-1:0]   slot;
+    sect_ctx_t           ctx;
+    logic                soft_read;             // soft set, else one retry read
+    logic [ROWSEL_W-1:0] rowsel;
+    logic [SOFT_W-1:0]   soft_slot;
+  } reread_t;
+
+  // Soft-read tag of the stream, held from sof to eof of a soft or centre read.
+  typedef struct packed {
+    logic              valid;
+    logic [SOFT_W-1:0] soft_slot;
+    logic [2:0]        idx;                    // read index, 0 first
+    logic              centre;                 // last read of the set
+  } soft_tag_t;
+
+  // Soft store word port: one 80-position word of one soft slot.
+  typedef struct packed {
+    logic [SOFT_W-1:0]         soft_slot;
+    logic [SOFT_ADDR_W-1:0]    word;
+    logic                      we;
+    logic [SOFT_WORD_BITS-1:0] wdata;
+  } soft_req_t;
+
+  // Least reliable positions of one soft slot, entry 0 least reliable.
+  // Positions are codeword bit indexes (x^pos).
+  typedef struct packed {
+    logic                         valid;
+    logic [L_MAX-1:0][POS_W-1:0]  pos;
+    logic [L_MAX-1:0][2:0]        rel;
+  } lrb_t;
+
+  // End of Chase for one slot.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              ok;
+    logic [7:0]        bits;
+  } chase_res_t;
 
   // FUNCTIONS
   function automatic int t_of(tsel_e tsel);
