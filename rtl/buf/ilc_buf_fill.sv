@@ -17,7 +17,7 @@ module ilc_buf_fill
 
   localparam int LANES = 4;
   localparam int WORD_BYTES = AXI_DW / 8;
-  localparam int POS_W = $clog2(WORD_BYTES);
+  localparam int BYTE_POS_W = $clog2(WORD_BYTES);
   localparam int PACK_POS = WORD_BYTES + LANES - 1;  // word positions one beat can reach
   localparam int IDX_W = $clog2(SLOTS_PER_BANK);
 
@@ -32,13 +32,13 @@ module ilc_buf_fill
   logic [LANES-1:0]            code_lane;
   logic [LANES-1:0]            meta_lane;
   logic [LANES-1:0][7:0]       beat_byte;
-  logic [POS_W-1:0]            pos0;
+  logic [BYTE_POS_W-1:0]            pos0;
   logic [WORD_W-1:0]           word0;
 
   assign beat = i_strm.valid;
   assign beat_byte = i_strm.data;
-  assign pos0 = i_strm.offset[POS_W-1:0];
-  assign word0 = i_strm.offset[POS_W+:WORD_W];
+  assign pos0 = i_strm.offset[BYTE_POS_W-1:0];
+  assign word0 = i_strm.offset[BYTE_POS_W+:WORD_W];
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
@@ -69,7 +69,7 @@ module ilc_buf_fill
     put_byte = '0;
     for (int i = 0; i < LANES; i++) begin
       for (int p = 0; p < WORD_BYTES; p++) begin
-        if (code_lane[i] && pos0 == POS_W'(p)) begin
+        if (code_lane[i] && pos0 == BYTE_POS_W'(p)) begin
           put[p+i] = 1'b1;
           put_byte[p+i] = beat_byte[i];
         end

@@ -33,6 +33,7 @@ module ilc_synd
   // Sector facts carried from eof to the zero test.
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    rkind_e            rkind;
     tsel_e             tsel;
     logic              coded;  // at least one code word went to the core
     logic              pass_ok;
@@ -41,6 +42,7 @@ module ilc_synd
   // One finished sector waiting for its outputs to be taken.
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    rkind_e            rkind;
     meta_t             meta;
     logic              zero;
     logic              pass;
@@ -111,6 +113,7 @@ module ilc_synd
   logic [1:0]                      pos0_r;
   logic [META_IDX_W-1:0]           meta_base_r;
   tsel_e                           tsel_r;
+  rkind_e                          rkind_r;
   logic                            pass_ok_r;
   logic [SECLEN_W-1:0]             code_end;
 
@@ -122,13 +125,15 @@ module ilc_synd
       pos0_r <= '0;
       meta_base_r <= '0;
       tsel_r <= TSEL_8;
+      rkind_r <= RK_NORMAL;
       pass_ok_r <= 1'b0;
     end else begin
       strm_r <= i_strm;
       pos0_r <= i_strm.offset[1:0] + pad_bytes(i_strm_ctx.mode.tsel);
       meta_base_r <= i_strm.offset[META_IDX_W-1:0] - code_end[META_IDX_W-1:0];
       tsel_r <= i_strm_ctx.mode.tsel;
-      pass_ok_r <= ((i_strm_ctx.mode.kind == KIND_NORMAL) && (i_strm_ctx.rkind != RK_SOFT))
+      rkind_r <= i_strm_ctx.rkind;
+      pass_ok_r <= ((i_strm_ctx.mode.kind == KIND_NORMAL) && (i_strm_ctx.rkind == RK_NORMAL))
                    || (i_strm_ctx.mode.kind == KIND_META);
     end
   end
@@ -275,6 +280,7 @@ module ilc_synd
   always_ff @(posedge i_clk) begin
     if (beat && strm_r.eof) begin
       info_a_r.slot <= strm_r.slot;
+      info_a_r.rkind <= rkind_r;
       info_a_r.tsel <= tsel_r;
       info_a_r.coded <= emit || !first_word;
       info_a_r.pass_ok <= pass_ok_r;
@@ -304,11 +310,18 @@ module ilc_synd
 
   always_comb begin
     tail_in.slot = info_b_r.slot;
+    tail_in.rkind = info_b_r.rkind;
     tail_in.meta = meta_b_r;
     tail_in.zero = synd_zero;
     tail_in.pass = synd_zero && info_b_r.pass_ok;
     tail_in.snap = !synd_zero;
   end
+
+  // Reads of a soft set before its centre read only feed the soft lane, so
+  // they leave no result, snapshot or metadata.
+  logic end_keep;
+
+  assign end_keep = end_b_r && (info_b_r.rkind != RK_SOFT);
 
   // SNAPSHOT
   // Syndromes above the sector's t are zeroed.
@@ -318,7 +331,7 @@ module ilc_synd
   logic                 snap_load;
   logic                 snap_take;
 
-  assign snap_load = end_b_r && !synd_zero;
+  assign snap_load = end_keep && !synd_zero;
   assign snap_take = snap_full_r && i_snap_ready;
 
   always_ff @(posedge i_clk) begin
@@ -359,7 +372,7 @@ module ilc_synd
   ) u_tail (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
-    .i_push  (end_b_r),
+    .i_push  (end_keep),
     .i_data  (tail_in),
     .o_full  (tail_full),
     .i_pop   (tail_pop),
@@ -395,6 +408,7 @@ module ilc_synd
   logic              res_valid_r;
   logic              pass_valid_r;
   logic [SLOT_W-1:0] res_slot_r;
+  rkind_e            res_rkind_r;
   logic              res_zero_r;
   logic              res_dbl_r;
 
@@ -411,6 +425,7 @@ module ilc_synd
   always_ff @(posedge i_clk) begin
     if (tail_pop) begin
       res_slot_r <= tail_head.slot;
+      res_rkind_r <= tail_head.rkind;
       res_zero_r <= tail_head.zero;
       res_dbl_r <= tail_head.meta.dbl;
     end
@@ -418,6 +433,7 @@ module ilc_synd
 
   assign o_res_valid = res_valid_r;
   assign o_res.slot = res_slot_r;
+  assign o_res.rkind = res_rkind_r;
   assign o_res.zero = res_zero_r;
   assign o_res.meta_dbl = res_dbl_r;
   assign o_pass_valid = pass_valid_r;
