@@ -38,6 +38,12 @@ Units
    * - ``ilc_rcv``
      - 1
      - per-slot recovery state, discard flags, waiting lists
+   * - ``ilc_soft``
+     - 1
+     - four soft lanes: read counts into the soft store, least reliable positions
+   * - ``ilc_chase``
+     - 1
+     - Chase-II test patterns, candidate syndromes, distance and winner
    * - ``ilc_pool``
      - 1
      - decoder arbitration, with two ``ilc_bm`` and two ``ilc_chien`` inside
@@ -146,6 +152,63 @@ comes back once as a ``dec_res_t`` on a valid/ready port, also for a
 discarded slot, which ``ilc_rcv`` then frees. A normal read is corrected in
 place, and ``ok`` means every recomputed syndrome is zero. A scrub read is
 searched only, and ``bits`` is the root count.
+
+Recovery lists
+~~~~~~~~~~~~~~
+
+``ilc_rcv`` keeps these lists in one next-pointer array: decode wait per
+queue, the writer list, re-read wait per die, soft-slot wait per queue and
+Chase wait per queue. A sector that fails hard decode is marked once to the
+buffer (``rcvmark``), which counts marked slots per die and queue until the
+slot is freed.
+
+Re-reads (``ilc_rcv`` to ``ilc_seq``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_rr_pend[c][d]`` is high while die d's re-read list has an entry. The
+sequencer answers with ``o_rr_open[c][d]``, from flops, for dies that can
+start a re-read now. ``ilc_rcv`` offers one open die's head as a
+``reread_t`` on ``rr_valid`` and ``rr``, and the offer may change in any
+cycle. ``o_rr_take`` takes it, and ``ilc_rcv`` pops the head in that cycle.
+The slot then belongs to the sequencer until the read's syndrome result
+(``RK_RETRY`` or ``RK_CENTRE``) or a drop (``rr_drop``, valid/ready, with the
+slot and ``ST_CHANNEL_RESET``, ``ST_ABORTED`` or ``ST_NAND_TIMEOUT``). A
+soft re-read streams its N reads with a ``soft_tag_t`` beside the stream, and
+only the centre read leaves a syndrome result.
+
+Soft slots and the soft store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ilc_rcv`` raises ``ss_req[q]`` while queue q's soft-wait list has a head
+and gives the head's channel. ``ilc_buf`` grants one soft slot a cycle with
+a pulse, and ``ilc_rcv`` pops the head in that cycle. Releases come back
+from ``ilc_rcv`` as pulses. The soft store has one port per soft lane and a
+read port for Chase, both answering reads two cycles after the request is
+taken. Word w of a soft slot holds codeword bytes 10w to 10w + 9, position
+k of the word (stream bit 80w + k) in bits [3k+2:3k]. ``ilc_soft`` holds
+the six least reliable positions of each soft slot as ``lrb_t``, valid from
+at most 16 cycles after the centre read's last beat until the slot's next
+soft set starts.
+
+Chase
+~~~~~
+
+``ilc_rcv`` raises ``chase_req[q]`` with the head's slot and soft slot, and
+``ilc_chase`` takes one sector at a time with a grant pulse. It reads the
+centre syndromes through a second read port of the syndrome store, sends its
+candidates to the pool's background port with a 6-bit tag, and applies the
+winner through the pool's apply port. Its end comes back to ``ilc_rcv`` as
+a ``chase_res_t`` on a valid/ready port.
+
+Background decodes and apply (``ilc_pool``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A background request carries the candidate syndromes, the slot and a tag.
+Every grant ends in one ``bg_res`` pulse with its tag, after every root of
+that tag has been pulsed on the root stream of the Chien engine that
+searched it. Results can come back in any order. The apply port takes a
+slot and a list of positions, flips them in the slot and recomputes the
+syndromes, and answers ``ok`` when they are all zero.
 
 Writer
 ~~~~~~
