@@ -55,6 +55,11 @@ def known_failures():
     return names
 
 
+def build_key(flist, top):
+    """Name of the Verilator build of one testbench: its file list and top."""
+    return re.sub(r"[^A-Za-z0-9]+", "_", os.path.splitext(flist)[0]) + "_" + top
+
+
 def build_verilator(flist, top, build):
     out = os.path.join(build, "simv")
     stamp = os.path.join(build, "built")
@@ -96,7 +101,7 @@ def run_one(test, build_root, timeout):
                 cmd.append(arg)
         text = ""
     else:
-        build = os.path.join(build_root, "verilator", test["name"].split(".")[0] + "_" + test["top"])
+        build = os.path.join(build_root, "verilator", build_key(test["flist"], test["top"]))
         exe, text = build_verilator(test["flist"], test["top"], build)
         if exe is None:
             open(log, "w").write(text)
@@ -138,7 +143,7 @@ def main():
     builds = {}
     for t in tests:
         if t["sim"] == "v":
-            builds.setdefault((t["name"].split(".")[0] + "_" + t["top"], t["flist"], t["top"]), None)
+            builds.setdefault((build_key(t["flist"], t["top"]), t["flist"], t["top"]), None)
     with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 4)) as pool:
         futs = {pool.submit(build_verilator, fl, top, os.path.join(opts.build, "verilator", key)): key
                 for key, fl, top in builds}
