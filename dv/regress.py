@@ -62,9 +62,6 @@ def build_key(flist, top):
 
 def build_verilator(flist, top, build):
     out = os.path.join(build, "simv")
-    stamp = os.path.join(build, "built")
-    if os.path.exists(stamp):
-        return out, ""
     os.makedirs(build, exist_ok=True)
     cmd = ["verilator", "--binary", "--assert", "--timing", "-j", "4",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
@@ -74,7 +71,6 @@ def build_verilator(flist, top, build):
     proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if proc.returncode != 0:
         return None, proc.stdout + proc.stderr
-    open(stamp, "w").close()
     return out, ""
 
 
