@@ -99,7 +99,10 @@ In the ack cycle ``i_alloc_ok`` says whether a slot was given and
 ``i_alloc_slot`` names it. A refusal parks the job at that sector. The
 allocator takes a free reserved slot of the channel first, then a shared slot
 while the queue holds fewer shared slots than its ``SHARED_CAP``. It refuses
-when the die's slots marked in recovery reach ``DIE_RCV_CAP`` (non-zero).
+when the queue's slots marked in recovery on the sector's die number
+``DIE_RCV_CAP`` or more (non-zero). A mark or free reaches that count from
+the third cycle after it. The slot table shows a new slot's context from the
+cycle after the answer.
 
 Slots are freed by pulses on ``i_free_valid[k]``: port 0 is the writer, 1 is
 ``ilc_rcv``, 2 to 5 the sequencers of channels 0 to 3 (a slot still filling at
@@ -136,7 +139,8 @@ Word port p (0 writer, 1 and 2 the correction stages of Chien engines 0 and 1,
 3 and 4 their recompute readers) takes ``word_req_t`` with valid/ready. A read
 returns its word with ``o_wp_rvalid[p]`` exactly two cycles after the request
 is taken. A write returns nothing. The syndrome store read port works the
-same way. The metadata read port always takes its request, and answers two
+same way. The syndrome store has a second read port for Chase with the same
+timing. The two readers alternate when both wait, and snapshots go first. The metadata read port always takes its request, and answers two
 cycles later.
 
 Slot layout: codeword byte k (data then parity) is byte k mod 16 of word

@@ -1,4 +1,4 @@
-// Sector buffer: slot banks, allocator, slot table, syndrome and metadata stores.
+// Sector buffer: slot banks, allocators, slot table, syndrome, metadata and soft stores.
 module ilc_buf
   import ilc_pkg::*;
 #(
@@ -31,6 +31,11 @@ module ilc_buf
   input  logic [SLOT_W-1:0]                 i_sread_slot,
   output logic                              o_sread_rvalid,
   output logic [SYND_BITS-1:0]              o_sread_data,
+  input  logic                              i_sread2_valid,
+  output logic                              o_sread2_ready,
+  input  logic [SLOT_W-1:0]                 i_sread2_slot,
+  output logic                              o_sread2_rvalid,
+  output logic [SYND_BITS-1:0]              o_sread2_data,
   input  logic [NUM_CHAN-1:0]               i_meta_valid,
   output logic [NUM_CHAN-1:0]               o_meta_ready,
   input  meta_wr_t                          i_meta [NUM_CHAN],
@@ -42,7 +47,25 @@ module ilc_buf
   output logic [NUM_WP-1:0]                 o_wp_ready,
   input  word_req_t                         i_wp_req [NUM_WP],
   output logic [NUM_WP-1:0]                 o_wp_rvalid,
-  output logic [AXI_DW-1:0]                 o_wp_rdata [NUM_WP]
+  output logic [AXI_DW-1:0]                 o_wp_rdata [NUM_WP],
+  input  logic [NUM_QUEUES-1:0]             i_ss_req,
+  input  logic [CHAN_W-1:0]                 i_ss_chan [NUM_QUEUES],
+  input  logic [NUM_QUEUES-1:0][2:0]        i_soft_cap,
+  output logic                              o_ss_grant,
+  output logic [QUEUE_W-1:0]                o_ss_grant_q,
+  output logic [SOFT_W-1:0]                 o_ss_grant_slot,
+  input  logic                              i_ss_free_valid,
+  input  logic [SOFT_W-1:0]                 i_ss_free_slot,
+  input  logic [NUM_CHAN-1:0]               i_sp_valid,
+  output logic [NUM_CHAN-1:0]               o_sp_ready,
+  input  soft_req_t                         i_sp_req [NUM_CHAN],
+  output logic [NUM_CHAN-1:0]               o_sp_rvalid,
+  output logic [SOFT_WORD_BITS-1:0]         o_sp_rdata [NUM_CHAN],
+  input  logic                              i_cr_valid,
+  output logic                              o_cr_ready,
+  input  soft_req_t                         i_cr_req,
+  output logic                              o_cr_rvalid,
+  output logic [SOFT_WORD_BITS-1:0]         o_cr_rdata
 );
 
   localparam int BANK_ADDR_W = $clog2(SLOTS_PER_BANK * SLOT_WORDS);
@@ -127,6 +150,11 @@ module ilc_buf
     .i_sread_slot   (i_sread_slot),
     .o_sread_rvalid (o_sread_rvalid),
     .o_sread_data   (o_sread_data),
+    .i_sread2_valid  (i_sread2_valid),
+    .o_sread2_ready  (o_sread2_ready),
+    .i_sread2_slot   (i_sread2_slot),
+    .o_sread2_rvalid (o_sread2_rvalid),
+    .o_sread2_data   (o_sread2_data),
     .i_meta_valid   (i_meta_valid),
     .o_meta_ready   (o_meta_ready),
     .i_meta         (i_meta),
@@ -134,6 +162,36 @@ module ilc_buf
     .i_mread_slot   (i_mread_slot),
     .o_mread_rvalid (o_mread_rvalid),
     .o_mread_data   (o_mread_data)
+  );
+
+  // SOFT SLOTS
+  ilc_buf_soft_alloc u_soft_alloc (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_ss_req        (i_ss_req),
+    .i_ss_chan       (i_ss_chan),
+    .i_soft_cap      (i_soft_cap),
+    .o_ss_grant      (o_ss_grant),
+    .o_ss_grant_q    (o_ss_grant_q),
+    .o_ss_grant_slot (o_ss_grant_slot),
+    .i_ss_free_valid (i_ss_free_valid),
+    .i_ss_free_slot  (i_ss_free_slot)
+  );
+
+  // SOFT STORE
+  ilc_buf_soft u_soft (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_sp_valid  (i_sp_valid),
+    .o_sp_ready  (o_sp_ready),
+    .i_sp_req    (i_sp_req),
+    .o_sp_rvalid (o_sp_rvalid),
+    .o_sp_rdata  (o_sp_rdata),
+    .i_cr_valid  (i_cr_valid),
+    .o_cr_ready  (o_cr_ready),
+    .i_cr_req    (i_cr_req),
+    .o_cr_rvalid (o_cr_rvalid),
+    .o_cr_rdata  (o_cr_rdata)
   );
 
 endmodule

@@ -21,13 +21,15 @@ module ilc_buf_alloc
   output logic [NUM_SLOTS-1:0]              o_slot_busy
 );
 
-  localparam int SH_ENTRIES = SLOTS_PER_BANK - RSV_PER_BANK;
   localparam int SH_CANDS = NUM_CHAN;
-  localparam int RANK_W = $clog2(SH_CANDS + 2);
-  localparam int ENTRY_W = $clog2(SH_ENTRIES);
   localparam int SCNT_W = 6;
-  localparam int DCNT_W = $clog2(NUM_SLOTS + 1);
   localparam int RSV_IDX_W = $clog2(RSV_PER_BANK);
+  localparam int LIST_DEPTH = 1 << $clog2(SHARED_SLOTS);
+  localparam int LIST_W = $clog2(LIST_DEPTH);
+  localparam int LCNT_W = $clog2(SHARED_SLOTS + 1);
+  localparam int NUM_DQ = NUM_DIES * NUM_QUEUES;
+  localparam int DQ_W = $clog2(NUM_DQ);
+  localparam int RCNT_W = $clog2(RSV_PER_CHAN + SHARED_SLOTS + 1);  // slots one channel can hold
 
   // Reserved and shared slots, by slot number.
   function automatic logic [NUM_SLOTS-1:0] shared_map();
@@ -37,6 +39,7 @@ module ilc_buf_alloc
   endfunction
 
   localparam logic [NUM_SLOTS-1:0] SHARED_MAP = shared_map();
+  localparam logic [(1<<SLOT_W)-1:0] SHARED_LOOKUP = (1 << SLOT_W)'(SHARED_MAP);  // by any slot code
 
   function automatic logic [SLOT_W-1:0] slot_of(logic [BANK_W-1:0] bank, logic [SLOT_W-1:0] idx);
     return SLOT_W'(bank) * SLOT_W'(SLOTS_PER_BANK) + idx;
@@ -51,12 +54,22 @@ module ilc_buf_alloc
     return idx;
   endfunction
 
+  // The free list starts with the shared slots taken bank by bank.
+  function automatic logic [SLOT_W-1:0] list_init(int e);
+    if (e >= SHARED_SLOTS) return '0;
+    return slot_of(BANK_W'(e % NUM_BANKS), SLOT_W'(RSV_PER_BANK + e / NUM_BANKS));
+  endfunction
+
+  function automatic logic [DQ_W-1:0] dq_index(logic [CHAN_W-1:0] chan, logic [DIE_W-1:0] die,
+                                               logic [QUEUE_W-1:0] queue);
+    return {chan, die, queue};
+  endfunction
+
   // SLOT STATE
   logic [NUM_SLOTS-1:0]               busy_r;
   logic [NUM_SLOTS-1:0]               mark_r;
   sect_ctx_t                          ctx_r [NUM_SLOTS];
   logic [NUM_QUEUES-1:0][SCNT_W-1:0]  shared_cnt_r;
-  logic [NUM_DIES-1:0][DCNT_W-1:0]    die_cnt_r;
 
   assign o_slot_busy = busy_r;
   assign o_slot_ctx = ctx_r;
@@ -99,88 +112,106 @@ module ilc_buf_alloc
     end
   end
 
-  // SHARED CANDIDATES
-  // Free shared slots are ranked entry by entry, banks rotated to start at
-  // sh_ptr_r, and the first four become the candidates of the next cycle.
-  // Ranks saturate at four and the slot number is formed after the register,
-  // which keeps this cycle to a count and a one-hot select.
-  logic [BANK_W-1:0]                          sh_ptr_r;
-  logic [SH_ENTRIES-1:0][NUM_BANKS-1:0]       sh_free;
-  logic [SH_ENTRIES-1:0][NUM_BANKS-1:0]       sh_row;
-  logic [SH_ENTRIES-1:0][NUM_BANKS-1:0][RANK_W-1:0] rank;
-  logic [SH_CANDS-1:0]                        cand_valid;
-  logic [SH_CANDS-1:0][ENTRY_W-1:0]           cand_entry;
-  logic [SH_CANDS-1:0][BANK_W-1:0]            cand_col;
-  logic [SH_CANDS-1:0]                        sh_valid_r;
-  logic [SH_CANDS-1:0][ENTRY_W-1:0]           sh_entry_r;
-  logic [SH_CANDS-1:0][BANK_W-1:0]            sh_bank_r;
-  logic [SH_CANDS-1:0][SLOT_W-1:0]            sh_slot;
-
-  function automatic logic [RANK_W-1:0] rank_add(logic [RANK_W-1:0] a, logic bit_in);
-    return (a == RANK_W'(SH_CANDS)) ? a : a + RANK_W'(bit_in);
-  endfunction
+  // SHARED FREE LIST
+  // Free shared slots wait in a ring in the order they were freed, and the
+  // first four entries are copied to the candidates every cycle. A decision
+  // pops its candidates from the head, so the grant cycle does no search.
+  logic [SLOT_W-1:0]                  list_r [LIST_DEPTH];
+  logic [LIST_W-1:0]                  head_r;
+  logic [LIST_W-1:0]                  tail_r;
+  logic [LCNT_W-1:0]                  list_cnt_r;
+  logic [NUM_FREE-1:0]                push;
+  logic [NUM_FREE-1:0][LIST_W-1:0]    push_at;
+  logic [LIST_W-1:0]                  tail_nxt;
+  logic [LCNT_W-1:0]                  push_cnt;
+  logic [LCNT_W-1:0]                  pop_cnt;
+  logic [SH_CANDS-1:0]                sh_valid_r;
+  logic [SLOT_W-1:0]                  sh_slot_r [SH_CANDS];
 
   always_comb begin
-    for (int e = 0; e < SH_ENTRIES; e++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        sh_free[e][b] = !busy_r[slot_of(BANK_W'(b), SLOT_W'(RSV_PER_BANK + e))];
-      end
-      sh_row[e] = NUM_BANKS'({sh_free[e], sh_free[e]} >> sh_ptr_r);
-    end
-  end
-
-  always_comb begin
-    logic [RANK_W-1:0] base;
-    logic [RANK_W-1:0] run;
-    base = '0;
-    for (int e = 0; e < SH_ENTRIES; e++) begin
-      run = base;
-      for (int k = 0; k < NUM_BANKS; k++) begin
-        rank[e][k] = run;
-        run = rank_add(run, sh_row[e][k]);
-      end
-      base = run;
-    end
-  end
-
-  always_comb begin
-    cand_valid = '0;
-    cand_entry = '0;
-    cand_col = '0;
-    for (int e = 0; e < SH_ENTRIES; e++) begin
-      for (int k = 0; k < NUM_BANKS; k++) begin
-        for (int r = 0; r < SH_CANDS; r++) begin
-          logic hit;
-          hit = sh_row[e][k] && (rank[e][k] == RANK_W'(r));
-          cand_valid[r] = cand_valid[r] | hit;
-          cand_entry[r] = cand_entry[r] | ({ENTRY_W{hit}} & ENTRY_W'(e));
-          cand_col[r] = cand_col[r] | ({BANK_W{hit}} & BANK_W'(k));
-        end
+    logic [LIST_W-1:0] at;
+    at = tail_r;
+    push_cnt = '0;
+    for (int k = 0; k < NUM_FREE; k++) begin
+      push[k] = i_free_valid[k] && SHARED_LOOKUP[i_free_slot[k]];
+      push_at[k] = at;
+      if (push[k]) begin
+        at = at + 1'b1;
+        push_cnt = push_cnt + 1'b1;
       end
     end
+    tail_nxt = at;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      for (int e = 0; e < LIST_DEPTH; e++) list_r[e] <= list_init(e);
+      head_r <= '0;
+      tail_r <= LIST_W'(SHARED_SLOTS);
+      list_cnt_r <= LCNT_W'(SHARED_SLOTS);
       sh_valid_r <= '0;
-      sh_entry_r <= '0;
-      sh_bank_r <= '0;
+      for (int r = 0; r < SH_CANDS; r++) sh_slot_r[r] <= '0;
     end else begin
-      sh_valid_r <= cand_valid;
-      sh_entry_r <= cand_entry;
-      for (int r = 0; r < SH_CANDS; r++) sh_bank_r[r] <= cand_col[r] + sh_ptr_r;
+      for (int e = 0; e < LIST_DEPTH; e++) begin
+        for (int k = 0; k < NUM_FREE; k++) begin
+          if (push[k] && push_at[k] == LIST_W'(e)) list_r[e] <= i_free_slot[k];
+        end
+      end
+      head_r <= head_r + LIST_W'(pop_cnt);
+      tail_r <= tail_nxt;
+      list_cnt_r <= list_cnt_r + push_cnt - pop_cnt;
+      for (int r = 0; r < SH_CANDS; r++) begin
+        sh_valid_r[r] <= list_cnt_r > LCNT_W'(r);
+        sh_slot_r[r] <= list_r[head_r+LIST_W'(r)];
+      end
     end
   end
 
-  always_comb begin
-    for (int r = 0; r < SH_CANDS; r++) begin
-      sh_slot[r] = slot_of(sh_bank_r[r], SLOT_W'(RSV_PER_BANK) + SLOT_W'(sh_entry_r[r]));
+  // RECOVERY ALLOWANCE
+  // Marked slots are counted per die and queue in three steps: the mark or
+  // free is looked up and registered, the count moves, and the count is
+  // compared with the cap. A mark therefore holds back grants from the third
+  // cycle after it.
+  logic [NUM_FREE-1:0]                rel_valid_r;
+  logic [NUM_FREE-1:0][DQ_W-1:0]      rel_dq_r;
+  logic                               add_valid_r;
+  logic [DQ_W-1:0]                    add_dq_r;
+  logic [NUM_DQ-1:0][RCNT_W-1:0]      rcv_cnt_r;
+  logic [NUM_DQ-1:0]                  rcv_full_r;
+  logic [NUM_FREE-1:0][DQ_W-1:0]      free_dq;
+  logic [NUM_FREE-1:0]                free_marked;
+  logic [DQ_W-1:0]                    mark_dq;
+  logic                               mark_new;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r <= '0;
+      rel_dq_r <= '0;
+      add_valid_r <= 1'b0;
+      add_dq_r <= '0;
+      rcv_cnt_r <= '0;
+      rcv_full_r <= '0;
+    end else begin
+      rel_valid_r <= free_marked;
+      rel_dq_r <= free_dq;
+      add_valid_r <= mark_new;
+      add_dq_r <= mark_dq;
+      for (int i = 0; i < NUM_DQ; i++) begin
+        logic [RCNT_W-1:0] cnt;
+        cnt = rcv_cnt_r[i];
+        if (add_valid_r && add_dq_r == DQ_W'(i)) cnt = cnt + 1'b1;
+        for (int k = 0; k < NUM_FREE; k++) begin
+          if (rel_valid_r[k] && rel_dq_r[k] == DQ_W'(i)) cnt = cnt - 1'b1;
+        end
+        rcv_cnt_r[i] <= cnt;
+        rcv_full_r[i] <= (i_die_rcv_cap != '0) && (rcv_cnt_r[i] >= RCNT_W'(i_die_rcv_cap));
+      end
     end
   end
 
   // DECISION
-  // Candidates come from the slot state of the previous cycle, so a decision
-  // is made only when the previous cycle made none.
+  // Candidates come from the state of the previous cycle, so a decision is
+  // made only when the previous cycle made none.
   logic                                decided_r;
   logic                                decide;
   logic [NUM_CHAN-1:0]                 take_rsv;
@@ -189,17 +220,13 @@ module ilc_buf_alloc
   logic [SLOT_W-1:0]                   take_slot [NUM_CHAN];
   logic [NUM_CHAN-1:0][QUEUE_W-1:0]    req_queue;
   logic [NUM_CHAN-1:0]                 rcv_block;
-  logic                                sh_any;
-  logic [BANK_W-1:0]                   sh_last_bank;
 
   assign decide = !decided_r && (i_alloc_req != '0);
 
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      logic [GDIE_W-1:0] gdie;
       req_queue[c] = i_alloc_ctx[c].queue;
-      gdie = {CHAN_W'(c), i_alloc_ctx[c].die};
-      rcv_block[c] = (i_die_rcv_cap != '0) && (die_cnt_r[gdie] >= DCNT_W'(i_die_rcv_cap));
+      rcv_block[c] = rcv_full_r[dq_index(CHAN_W'(c), i_alloc_ctx[c].die, i_alloc_ctx[c].queue)];
     end
   end
 
@@ -208,9 +235,8 @@ module ilc_buf_alloc
     logic [SCNT_W:0]             held;
     logic [NUM_CHAN-1:0]         taken;
     next_cand = '0;
+    pop_cnt = '0;
     taken = '0;
-    sh_any = 1'b0;
-    sh_last_bank = sh_ptr_r;
     for (int c = 0; c < NUM_CHAN; c++) begin
       take_rsv[c] = decide && i_alloc_req[c] && !rcv_block[c] && rsv_valid_r[c];
       held = (SCNT_W + 1)'(shared_cnt_r[req_queue[c]]);
@@ -218,13 +244,12 @@ module ilc_buf_alloc
         if (taken[p] && req_queue[p] == req_queue[c]) held = held + 1'b1;
       end
       taken[c] = decide && i_alloc_req[c] && !rcv_block[c] && !rsv_valid_r[c]
-                 && (held < (SCNT_W + 1)'(i_shared_cap[req_queue[c]]))
-                 && sh_valid_r[next_cand];
-      take_slot[c] = taken[c] ? sh_slot[next_cand] : rsv_slot_r[c];
+                   && (held < (SCNT_W + 1)'(i_shared_cap[req_queue[c]]))
+                   && sh_valid_r[next_cand];
+      take_slot[c] = taken[c] ? sh_slot_r[next_cand] : rsv_slot_r[c];
       if (taken[c]) begin
-        sh_any = 1'b1;
-        sh_last_bank = sh_bank_r[next_cand];
         next_cand = next_cand + 1'b1;
+        pop_cnt = pop_cnt + 1'b1;
       end
       take[c] = take_rsv[c] || taken[c];
     end
@@ -238,7 +263,6 @@ module ilc_buf_alloc
       o_alloc_ack <= '0;
       o_alloc_ok <= '0;
       rsv_pref_r <= '0;
-      sh_ptr_r <= '0;
       for (int c = 0; c < NUM_CHAN; c++) o_alloc_slot[c] <= '0;
     end else begin
       decided_r <= decide;
@@ -248,7 +272,6 @@ module ilc_buf_alloc
         o_alloc_slot[c] <= take[c] ? take_slot[c] : '0;
         if (take_rsv[c]) rsv_pref_r[c] <= !rsv_odd_r[c];
       end
-      if (sh_any) sh_ptr_r <= sh_last_bank + 1'b1;
     end
   end
 
@@ -256,18 +279,21 @@ module ilc_buf_alloc
   logic [NUM_SLOTS-1:0]               grant_hit;
   logic [NUM_SLOTS-1:0]               free_hit;
   logic [NUM_SLOTS-1:0]               mark_hit;
-  sect_ctx_t                          grant_ctx [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0]               write_hit;
+  sect_ctx_t                          write_ctx [NUM_SLOTS];
 
   always_comb begin
     grant_hit = '0;
     free_hit = '0;
     mark_hit = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) grant_ctx[s] = '0;
+    write_hit = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) write_ctx[s] = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (take[c] && take_slot[c] == SLOT_W'(s)) begin
-          grant_hit[s] = 1'b1;
-          grant_ctx[s] = i_alloc_ctx[c];
+        if (take[c] && take_slot[c] == SLOT_W'(s)) grant_hit[s] = 1'b1;
+        if (o_alloc_ok[c] && o_alloc_slot[c] == SLOT_W'(s)) begin
+          write_hit[s] = 1'b1;
+          write_ctx[s] = write_ctx[s] | i_alloc_ctx[c];
         end
       end
     end
@@ -292,42 +318,43 @@ module ilc_buf_alloc
     end
   end
 
-  // Contexts are reset because other units scan the table, busy or not.
+  // A context is written in the answer cycle, from the request, which is
+  // still held then. This keeps the context write off the decision path, and
+  // the table shows the context from the cycle after the answer. Contexts are
+  // reset because other units scan the table, busy or not.
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (!i_rst_n) begin
         ctx_r[s] <= '0;
-      end else if (grant_hit[s]) begin
-        ctx_r[s] <= grant_ctx[s];
+      end else if (write_hit[s]) begin
+        ctx_r[s] <= write_ctx[s];
       end
     end
   end
 
-  // SHARED AND RECOVERY COUNTS
+  // SHARED COUNTS AND EVENT LOOKUP
   logic [NUM_FREE-1:0][QUEUE_W-1:0]   free_queue;
-  logic [NUM_FREE-1:0][GDIE_W-1:0]    free_die;
   logic [NUM_FREE-1:0]                free_shared;
-  logic [NUM_FREE-1:0]                free_marked;
-  logic [GDIE_W-1:0]                  mark_die;
-  logic                               mark_new;
 
   // Slot lookups are written as one-hot selects over the 96 slots.
   always_comb begin
     free_queue = '0;
-    free_die = '0;
+    free_dq = '0;
     free_shared = '0;
     free_marked = '0;
-    mark_die = '0;
+    mark_dq = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       for (int k = 0; k < NUM_FREE; k++) begin
         if (i_free_valid[k] && i_free_slot[k] == SLOT_W'(s)) begin
           free_queue[k] = free_queue[k] | ctx_r[s].queue;
-          free_die[k] = free_die[k] | {ctx_r[s].chan, ctx_r[s].die};
+          free_dq[k] = free_dq[k] | dq_index(ctx_r[s].chan, ctx_r[s].die, ctx_r[s].queue);
           free_shared[k] = free_shared[k] | SHARED_MAP[s];
           free_marked[k] = free_marked[k] | mark_r[s];
         end
       end
-      if (i_rcvmark_slot == SLOT_W'(s)) mark_die = mark_die | {ctx_r[s].chan, ctx_r[s].die};
+      if (i_rcvmark_slot == SLOT_W'(s)) begin
+        mark_dq = mark_dq | dq_index(ctx_r[s].chan, ctx_r[s].die, ctx_r[s].queue);
+      end
     end
     mark_new = mark_hit != '0;
   end
@@ -335,7 +362,6 @@ module ilc_buf_alloc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shared_cnt_r <= '0;
-      die_cnt_r <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [SCNT_W-1:0] cnt;
@@ -347,15 +373,6 @@ module ilc_buf_alloc
           if (free_shared[k] && free_queue[k] == QUEUE_W'(q)) cnt = cnt - 1'b1;
         end
         shared_cnt_r[q] <= cnt;
-      end
-      for (int d = 0; d < NUM_DIES; d++) begin
-        logic [DCNT_W-1:0] cnt;
-        cnt = die_cnt_r[d];
-        if (mark_new && mark_die == GDIE_W'(d)) cnt = cnt + 1'b1;
-        for (int k = 0; k < NUM_FREE; k++) begin
-          if (free_marked[k] && free_die[k] == GDIE_W'(d)) cnt = cnt - 1'b1;
-        end
-        die_cnt_r[d] <= cnt;
       end
     end
   end
@@ -373,6 +390,13 @@ module ilc_buf_alloc
     a_ctx_chan: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_req[c] |-> (i_alloc_ctx[c].chan == CHAN_W'(c)))
       else $error("ilc_buf_alloc: request context names another channel");
+    sect_ctx_t req_ctx_last;
+
+    always_ff @(posedge i_clk) req_ctx_last <= i_alloc_ctx[c];
+
+    a_held_to_answer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_ack[c] |-> (i_alloc_req[c] && i_alloc_ctx[c] == req_ctx_last))
+      else $error("ilc_buf_alloc: request dropped or changed before its answer");
     a_answer_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_alloc_req[c] && !o_alloc_ack[c]) ##1 (i_alloc_req[c] && !o_alloc_ack[c])
       |=> o_alloc_ack[c])
@@ -405,6 +429,26 @@ module ilc_buf_alloc
   a_shared_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $countones(busy_r & SHARED_MAP) == shared_total(shared_cnt_r))
     else $error("ilc_buf_alloc: shared counts disagree with the busy slots");
+  a_lookup_after_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((free_hit | mark_hit) & write_hit) == '0)
+    else $error("ilc_buf_alloc: slot freed or marked before its context was written");
+  a_list_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(list_cnt_r) == SHARED_SLOTS - $countones(busy_r & SHARED_MAP))
+    else $error("ilc_buf_alloc: free list length disagrees with the busy slots");
+  a_list_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop_cnt <= list_cnt_r)
+    else $error("ilc_buf_alloc: free list popped past its end");
+
+  function automatic int rcv_total(logic [NUM_DQ-1:0][RCNT_W-1:0] cnt);
+    int sum;
+    sum = 0;
+    for (int i = 0; i < NUM_DQ; i++) sum += int'(cnt[i]);
+    return sum;
+  endfunction
+
+  a_rcv_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rcv_total(rcv_cnt_r) == $past($countones(mark_r)))
+    else $error("ilc_buf_alloc: recovery counts disagree with the marked slots");
 `endif
 
 endmodule

@@ -13,6 +13,11 @@ module ilc_buf_stores
   input  logic [SLOT_W-1:0]    i_sread_slot,
   output logic                 o_sread_rvalid,
   output logic [SYND_BITS-1:0] o_sread_data,
+  input  logic                 i_sread2_valid,
+  output logic                 o_sread2_ready,
+  input  logic [SLOT_W-1:0]    i_sread2_slot,
+  output logic                 o_sread2_rvalid,
+  output logic [SYND_BITS-1:0] o_sread2_data,
   input  logic [NUM_CHAN-1:0]  i_meta_valid,
   output logic [NUM_CHAN-1:0]  o_meta_ready,
   input  meta_wr_t             i_meta [NUM_CHAN],
@@ -55,11 +60,17 @@ module ilc_buf_stores
   // SYNDROME STORE
   // A read taken in cycle t uses the RAM in t + 1, so snapshots are held off
   // in that cycle. Snapshots otherwise go first, which keeps the wait of a
-  // channel's snapshot under five cycles.
+  // channel's snapshot under five cycles. The two readers alternate when both
+  // wait.
   logic [CHAN_W-1:0]    snap_ptr_r;
   logic [NUM_CHAN-1:0]  snap_grant;
+  logic                 read2_first_r;
+  logic                 sread_take;
+  logic                 sread2_take;
   logic                 sread_a_r;
-  logic                 sread_b_r;
+  logic                 sread2_a_r;
+  logic                 sread1_b_r;
+  logic                 sread2_b_r;
   logic [SLOT_W-1:0]    sread_slot_r;
   logic                 synd_en;
   logic                 synd_we;
@@ -69,7 +80,10 @@ module ilc_buf_stores
 
   assign snap_grant = sread_a_r ? '0 : rr_pick(i_snap_valid, snap_ptr_r);
   assign o_snap_ready = snap_grant;
-  assign o_sread_ready = (i_snap_valid == '0);
+  assign o_sread_ready = (i_snap_valid == '0) && !(i_sread2_valid && read2_first_r);
+  assign o_sread2_ready = (i_snap_valid == '0) && !(i_sread_valid && !read2_first_r);
+  assign sread_take = i_sread_valid && o_sread_ready;
+  assign sread2_take = i_sread2_valid && o_sread2_ready;
 
   always_comb begin
     synd_we = snap_grant != '0;
@@ -87,17 +101,25 @@ module ilc_buf_stores
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_ptr_r <= '0;
+      read2_first_r <= 1'b0;
       sread_a_r <= 1'b0;
-      sread_b_r <= 1'b0;
+      sread2_a_r <= 1'b0;
+      sread1_b_r <= 1'b0;
+      sread2_b_r <= 1'b0;
     end else begin
       snap_ptr_r <= next_ptr(snap_grant, snap_ptr_r);
-      sread_a_r <= i_sread_valid && o_sread_ready;
-      sread_b_r <= sread_a_r;
+      if (sread_take) read2_first_r <= 1'b1;
+      if (sread2_take) read2_first_r <= 1'b0;
+      sread_a_r <= sread_take || sread2_take;
+      sread2_a_r <= sread2_take;
+      sread1_b_r <= sread_a_r && !sread2_a_r;
+      sread2_b_r <= sread2_a_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_sread_valid && o_sread_ready) sread_slot_r <= i_sread_slot;
+    if (sread_take) sread_slot_r <= i_sread_slot;
+    if (sread2_take) sread_slot_r <= i_sread2_slot;
   end
 
   for (genvar k = 0; k < SYND_SLICES; k++) begin : g_synd_slice
@@ -114,8 +136,10 @@ module ilc_buf_stores
     );
   end
 
-  assign o_sread_rvalid = sread_b_r;
+  assign o_sread_rvalid = sread1_b_r;
   assign o_sread_data = synd_rdata;
+  assign o_sread2_rvalid = sread2_b_r;
+  assign o_sread2_data = synd_rdata;
 
   // METADATA STORE
   logic [CHAN_W-1:0]    meta_ptr_r;
@@ -180,8 +204,14 @@ module ilc_buf_stores
   end
 
   a_sread_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_sread_valid && o_sread_ready) |-> ##2 o_sread_rvalid)
+    sread_take |-> ##2 o_sread_rvalid)
     else $error("ilc_buf_stores: syndrome read not answered two cycles after acceptance");
+  a_sread2_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sread2_take |-> ##2 o_sread2_rvalid)
+    else $error("ilc_buf_stores: second syndrome read not answered two cycles after acceptance");
+  a_one_reader: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(sread_take && sread2_take))
+    else $error("ilc_buf_stores: both syndrome readers taken in one cycle");
   a_mread_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mread_valid |-> ##2 o_mread_rvalid)
     else $error("ilc_buf_stores: metadata read not answered two cycles later");

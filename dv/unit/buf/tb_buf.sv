@@ -1,5 +1,5 @@
-// Testbench of ilc_buf: allocation rules, fill content, word ports and the two stores.
-module tb;
+// Testbench of ilc_buf: allocation rules, fill content, word ports, the stores and the soft slots.
+module tb_buf;
   import ilc_pkg::*;
 
   localparam int NUM_FREE = 6;
@@ -7,6 +7,9 @@ module tb;
   localparam int HIST = 4;
   localparam int WORD_BYTES = AXI_DW / 8;
   localparam int PORT_WAIT_LIMIT = 400;
+  localparam int NUM_DQ = NUM_DIES * NUM_QUEUES;
+  localparam int SOFT_SHARED = NUM_SOFT_SLOTS - SOFT_RSV;
+  localparam int CR_WAIT_LIMIT = 40;
 
   typedef enum int {
     SL_FREE,
@@ -30,6 +33,13 @@ module tb;
     longint cycle;
     meta_t  data;
   } mread_exp_t;
+
+  typedef struct {
+    longint                    cycle;
+    logic [SOFT_WORD_BITS-1:0] data;
+    int                        soft_slot;
+    int                        word;
+  } soft_exp_t;
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
@@ -70,6 +80,11 @@ module tb;
   logic [SLOT_W-1:0]                  sread_slot;
   logic                               sread_rvalid;
   logic [SYND_BITS-1:0]               sread_data;
+  logic                               sread2_valid;
+  logic                               sread2_ready;
+  logic [SLOT_W-1:0]                  sread2_slot;
+  logic                               sread2_rvalid;
+  logic [SYND_BITS-1:0]               sread2_data;
   logic [NUM_CHAN-1:0]                meta_valid;
   logic [NUM_CHAN-1:0]                meta_ready;
   meta_wr_t                           meta_wr [NUM_CHAN];
@@ -82,6 +97,24 @@ module tb;
   word_req_t                          wp_req [NUM_WP];
   logic [NUM_WP-1:0]                  wp_rvalid;
   logic [AXI_DW-1:0]                  wp_rdata [NUM_WP];
+  logic [NUM_QUEUES-1:0]              ss_req;
+  logic [CHAN_W-1:0]                  ss_chan [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0][2:0]         soft_cap;
+  logic                               ss_grant;
+  logic [QUEUE_W-1:0]                 ss_grant_q;
+  logic [SOFT_W-1:0]                  ss_grant_slot;
+  logic                               ss_free_valid;
+  logic [SOFT_W-1:0]                  ss_free_slot;
+  logic [NUM_CHAN-1:0]                sp_valid;
+  logic [NUM_CHAN-1:0]                sp_ready;
+  soft_req_t                          sp_req [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                sp_rvalid;
+  logic [SOFT_WORD_BITS-1:0]          sp_rdata [NUM_CHAN];
+  logic                               cr_valid;
+  logic                               cr_ready;
+  soft_req_t                          cr_req;
+  logic                               cr_rvalid;
+  logic [SOFT_WORD_BITS-1:0]          cr_rdata;
 
   ilc_buf #(
     .NUM_FREE (NUM_FREE),
@@ -113,6 +146,11 @@ module tb;
     .i_sread_slot   (sread_slot),
     .o_sread_rvalid (sread_rvalid),
     .o_sread_data   (sread_data),
+    .i_sread2_valid (sread2_valid),
+    .o_sread2_ready (sread2_ready),
+    .i_sread2_slot  (sread2_slot),
+    .o_sread2_rvalid(sread2_rvalid),
+    .o_sread2_data  (sread2_data),
     .i_meta_valid   (meta_valid),
     .o_meta_ready   (meta_ready),
     .i_meta         (meta_wr),
@@ -124,7 +162,25 @@ module tb;
     .o_wp_ready     (wp_ready),
     .i_wp_req       (wp_req),
     .o_wp_rvalid    (wp_rvalid),
-    .o_wp_rdata     (wp_rdata)
+    .o_wp_rdata     (wp_rdata),
+    .i_ss_req       (ss_req),
+    .i_ss_chan      (ss_chan),
+    .i_soft_cap     (soft_cap),
+    .o_ss_grant     (ss_grant),
+    .o_ss_grant_q   (ss_grant_q),
+    .o_ss_grant_slot(ss_grant_slot),
+    .i_ss_free_valid(ss_free_valid),
+    .i_ss_free_slot (ss_free_slot),
+    .i_sp_valid     (sp_valid),
+    .o_sp_ready     (sp_ready),
+    .i_sp_req       (sp_req),
+    .o_sp_rvalid    (sp_rvalid),
+    .o_sp_rdata     (sp_rdata),
+    .i_cr_valid     (cr_valid),
+    .o_cr_ready     (cr_ready),
+    .i_cr_req       (cr_req),
+    .o_cr_rvalid    (cr_rvalid),
+    .o_cr_rdata     (cr_rdata)
   );
 
   // SLOT GEOMETRY
@@ -140,6 +196,11 @@ module tb;
     return bank_of(slot) / 2;
   endfunction
 
+  // Recovery counts are kept per die and queue.
+  function automatic int dq_of(sect_ctx_t ctx);
+    return (int'(ctx.chan) * DIES_PER_CHAN + int'(ctx.die)) * NUM_QUEUES + int'(ctx.queue);
+  endfunction
+
   // MODEL STATE
   slot_state_e       state [NUM_SLOTS];
   int                users [NUM_SLOTS];
@@ -149,14 +210,22 @@ module tb;
   bit                busy_m [NUM_SLOTS];
   bit                mark_m [NUM_SLOTS];
   int                qcnt_m [NUM_QUEUES];
-  int                die_m [NUM_DIES];
+  int                dq_m [NUM_DQ];
 
   // History by edge, newest first: busy, counts and caps after each edge.
   bit                busy_h [HIST][NUM_SLOTS];
   int                qcnt_h [HIST][NUM_QUEUES];
-  int                die_h [HIST][NUM_DIES];
+  int                dq_h [HIST][NUM_DQ];
   logic [NUM_QUEUES-1:0][5:0] cap_h [HIST];
   logic [4:0]        rcap_h [HIST];
+
+  // Slot table entries to check on the next edge, when the context shows.
+  typedef struct {
+    int        slot;
+    sect_ctx_t ctx;
+  } ctx_check_t;
+
+  ctx_check_t        ctx_check_q[$];
 
   // Stream jobs handed from the allocation checker to the channel streamers.
   int                fill_q [NUM_CHAN][$];
@@ -184,6 +253,58 @@ module tb;
   bit                meta_known [NUM_SLOTS];
   logic [1:0]        class_last [NUM_BANKS][2];  // last winner in the correction and recompute classes
 
+  // Second syndrome reader
+  sread_exp_t        sread2_q[$];
+  int                sreads2_checked = 0;
+  int                reader_passed [2];               // other reader's takes while this one waits
+  int                reader_wait [2];
+  int                max_reader_wait = 0;
+
+  // Recovery allowance coverage
+  int                grants_beside_cap = 0;           // grants beside a queue at its cap
+
+  // Soft slot allocator model
+  int                ss_list [NUM_QUEUES][$];         // channels of each queue's waiting heads
+  bit                ss_busy_m [NUM_SOFT_SLOTS];
+  int                ss_owner_m [NUM_SOFT_SLOTS];
+  int                ss_held_m [NUM_QUEUES];
+  int                ss_ptr_m = 0;
+  bit                ss_exp_valid = 1'b0;
+  int                ss_exp_q;
+  bit                ss_exp_rsv;
+  bit                ss_exp_shfree [NUM_SOFT_SLOTS];
+  logic [NUM_QUEUES-1:0][2:0] ss_exp_cap;            // caps in the decision cycle
+  int                ss_exp_chan;
+  int                ss_mine[$];                      // soft slots held by the requesters
+  int                ss_grants_rsv = 0;
+  int                ss_grants_sh = 0;
+  bit                ss_prev_valid = 1'b0;            // grant of the cycle before
+  // The grant is combinational on this bench's inputs, so it is sampled in
+  // mid-cycle, after the inputs of the cycle have settled.
+  logic              ss_grant_s;
+  logic [QUEUE_W-1:0] ss_grant_q_s;
+  logic [SOFT_W-1:0] ss_grant_slot_s;
+
+  always @(negedge clk) begin
+    ss_grant_s = ss_grant;
+    ss_grant_q_s = ss_grant_q;
+    ss_grant_slot_s = ss_grant_slot;
+  end
+  int                ss_prev_q = 0;
+  int                ss_frees = 0;
+  int                ss_cap_waits = 0;
+
+  // Soft store model
+  logic [SOFT_WORD_BITS-1:0] soft_m [NUM_SOFT_SLOTS][SOFT_WORDS];
+  bit                soft_known [NUM_SOFT_SLOTS][SOFT_WORDS];
+  soft_exp_t         sp_q [NUM_CHAN][$];
+  soft_exp_t         cr_q[$];
+  int                soft_writes = 0;
+  int                soft_reads_checked = 0;
+  int                cr_reads_checked = 0;
+  int                cr_waits = 0;
+  int                cr_wait = 0;
+
   function automatic int pick_ready_slot();
     int tries;
     int s;
@@ -202,7 +323,9 @@ module tb;
 
   // ALLOCATION CHECK
   // Ack seen at this edge: decision made two cycles ago with the counts of
-  // that cycle, and candidates from the slot state one cycle before.
+  // that cycle, and candidates from the slot state one cycle before. The
+  // recovery allowance of that decision counts marks and frees up to three
+  // cycles before it and compares with the cap of the cycle before it.
   task automatic check_acks();
     int sh_taken;
     int q_taken [NUM_QUEUES];
@@ -211,7 +334,7 @@ module tb;
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (alloc_ack[c]) begin
         sect_ctx_t ctx;
-        int        gdie;
+        int        dq;
         int        q;
         bit        blocked;
         bit        rsv_free;
@@ -219,9 +342,9 @@ module tb;
         bit        room;
         int        slot;
         ctx = alloc_ctx[c];
-        gdie = c * DIES_PER_CHAN + int'(ctx.die);
+        dq = dq_of(ctx);
         q = int'(ctx.queue);
-        blocked = rcap_h[0] != 0 && die_h[1][gdie] >= int'(rcap_h[0]);
+        blocked = rcap_h[1] != 0 && dq_h[3][dq] >= int'(rcap_h[1]);
         rsv_free = 1'b0;
         sh_free = -sh_taken;
         for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -242,7 +365,8 @@ module tb;
             errors++;
           end
           if (blocked) begin
-            $error("alloc ch%0d: granted although die %0d is at its recovery cap", c, gdie);
+            $error("alloc ch%0d: granted although die %0d queue %0d is at its recovery cap", c,
+                   dq / NUM_QUEUES, q);
             errors++;
           end
           if (is_reserved(slot)) begin
@@ -265,16 +389,25 @@ module tb;
             qcnt_m[q]++;
             grants_sh++;
           end
+          for (int o = 0; o < NUM_QUEUES; o++) begin
+            int dq_other;
+            dq_other = dq - q + o;
+            if (o != q && rcap_h[1] != 0 && dq_h[3][dq_other] >= int'(rcap_h[1])) begin
+              grants_beside_cap++;
+              break;
+            end
+          end
           busy_m[slot] = 1'b1;
           ctx_model[slot] = ctx;
           state[slot] = SL_ALLOC;
           nwords[slot] = 0;
           if (fill_q[c].size() == 0 && $urandom_range(9) < 8) fill_q[c].push_back(slot);
           else state[slot] = SL_READY;
-          if (!slot_busy[slot] || slot_ctx[slot] != ctx) begin
-            $error("alloc ch%0d: slot table not written for slot %0d", c, slot);
+          if (!slot_busy[slot]) begin
+            $error("alloc ch%0d: slot %0d not busy in the answer cycle", c, slot);
             errors++;
           end
+          ctx_check_q.push_back('{slot: slot, ctx: ctx});
         end else begin
           refusals++;
           if (blocked) refusals_die++;
@@ -358,9 +491,317 @@ module tb;
     end
   endtask
 
+  // SOFT SLOT ALLOCATOR CHECK
+  // A decision shows at the outputs in its own cycle, in which the requester
+  // pops its head. The model predicts it from the state of that cycle and
+  // checks it on the edge that ends the cycle.
+  function automatic int random_soft_word();
+    return int'($urandom_range(SOFT_WORDS - 1));
+  endfunction
+
+  function automatic logic [SOFT_WORD_BITS-1:0] random_soft_data();
+    logic [SOFT_WORD_BITS-1:0] v;
+    for (int k = 0; k < SOFT_WORD_BITS / 32 + 1; k++) v = {v, $urandom()};
+    return v;
+  endfunction
+
+  task automatic check_soft_grant();
+    int slot;
+    int q;
+    ss_prev_valid = ss_grant_s;
+    ss_prev_q = int'(ss_grant_q_s);
+    if (ss_grant_s != ss_exp_valid) begin
+      $error("soft grant %0b, model expects %0b", ss_grant_s, ss_exp_valid);
+      errors++;
+    end
+    if (!ss_grant_s) return;
+    q = int'(ss_grant_q_s);
+    slot = int'(ss_grant_slot_s);
+    if (ss_exp_valid && q != ss_exp_q) begin
+      $error("soft grant to queue %0d, round-robin model expects queue %0d", q, ss_exp_q);
+      errors++;
+    end
+    if (ss_busy_m[slot]) begin
+      $error("soft slot %0d granted while held", slot);
+      errors++;
+    end
+    if (slot < SOFT_RSV) begin
+      if (!ss_exp_rsv || slot != ss_exp_chan) begin
+        $error("soft slot %0d granted to queue %0d whose head is on channel %0d", slot, q,
+               ss_exp_chan);
+        errors++;
+      end
+      ss_grants_rsv++;
+    end else begin
+      if (!ss_exp_shfree[slot]) begin
+        $error("shared soft slot %0d granted although it was held in the decision cycle", slot);
+        errors++;
+      end
+      if (ss_exp_rsv) begin
+        $error("shared soft slot %0d granted while channel %0d's own was free", slot, ss_exp_chan);
+        errors++;
+      end
+      if (ss_held_m[q] >= int'(ss_exp_cap[q])) begin
+        $error("shared soft slot %0d granted to queue %0d at its cap %0d", slot, q, ss_exp_cap[q]);
+        errors++;
+      end
+      ss_held_m[q]++;
+      ss_grants_sh++;
+    end
+    ss_busy_m[slot] = 1'b1;
+    ss_owner_m[slot] = q;
+    ss_mine.push_back(slot);
+    if (ss_list[q].size() == 0) begin
+      $error("soft grant to queue %0d with no waiting head", q);
+      errors++;
+    end else begin
+      void'(ss_list[q].pop_front());
+    end
+  endtask
+
+  // Decision of the cycle now ending, from the model state of that cycle.
+  task automatic predict_soft_grant();
+    bit sh_any;
+    bit found;
+    sh_any = 1'b0;
+    for (int s = 0; s < NUM_SOFT_SLOTS; s++) begin
+      ss_exp_shfree[s] = s >= SOFT_RSV && !ss_busy_m[s];
+      sh_any |= ss_exp_shfree[s];
+    end
+    found = 1'b0;
+    ss_exp_valid = 1'b0;
+    ss_exp_cap = soft_cap;
+    for (int k = 0; k < NUM_QUEUES; k++) begin
+      int  q;
+      int  c;
+      bit  rsv_ok;
+      bit  sh_ok;
+      q = (ss_ptr_m + k) % NUM_QUEUES;
+      c = int'(ss_chan[q]);
+      rsv_ok = !ss_busy_m[c];
+      sh_ok = sh_any && ss_held_m[q] < int'(soft_cap[q]);
+      if (ss_req[q] && !rsv_ok && sh_any && !sh_ok) ss_cap_waits++;
+      if (!found && ss_req[q] && (rsv_ok || sh_ok) && !(ss_prev_valid && ss_prev_q == q)) begin
+        found = 1'b1;
+        ss_exp_valid = 1'b1;
+        ss_exp_q = q;
+        ss_exp_rsv = rsv_ok;
+        ss_exp_chan = c;
+        ss_ptr_m = (q + 1) % NUM_QUEUES;
+      end
+    end
+  endtask
+
+  task automatic apply_soft_free();
+    int slot;
+    if (!ss_free_valid) return;
+    slot = int'(ss_free_slot);
+    ss_frees++;
+    if (slot >= SOFT_RSV) ss_held_m[ss_owner_m[slot]]--;
+    ss_busy_m[slot] = 1'b0;
+  endtask
+
+  task automatic drive_soft_slots();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (ss_list[q].size() < 4 && $urandom_range(99) < (tight_caps ? 8 : 4)) begin
+        ss_list[q].push_back(int'($urandom_range(NUM_CHAN - 1)));
+      end
+      ss_req[q] <= ss_list[q].size() != 0;
+      if (ss_list[q].size() != 0) ss_chan[q] <= CHAN_W'(ss_list[q][0]);
+      else ss_chan[q] <= CHAN_W'($urandom_range(NUM_CHAN - 1));
+    end
+    ss_free_valid <= 1'b0;
+    if (ss_mine.size() != 0 && $urandom_range(99) < (tight_caps ? 8 : 15)) begin
+      int k;
+      k = int'($urandom_range(ss_mine.size() - 1));
+      ss_free_valid <= 1'b1;
+      ss_free_slot <= SOFT_W'(ss_mine[k]);
+      ss_mine.delete(k);
+    end
+    if ($urandom_range(299) == 0) begin
+      for (int q = 0; q < NUM_QUEUES; q++) soft_cap[q] <= 3'($urandom_range(tight_caps ? 2 : 4));
+    end
+  endtask
+
+  // SOFT STORE CHECK
+  task automatic check_soft_store();
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (sp_valid[c] && !sp_ready[c]) begin
+        $error("soft lane %0d refused", c);
+        errors++;
+      end
+      if (sp_valid[c] && sp_ready[c]) begin
+        int ss;
+        int w;
+        ss = int'(sp_req[c].soft_slot);
+        w = int'(sp_req[c].word);
+        if (sp_req[c].we) begin
+          soft_m[ss][w] = sp_req[c].wdata;
+          soft_known[ss][w] = 1'b1;
+          soft_writes++;
+        end else begin
+          sp_q[c].push_back('{cycle: cycle, data: soft_m[ss][w], soft_slot: ss, word: w});
+        end
+      end
+    end
+    if (cr_valid) begin
+      bit clash;
+      clash = 1'b0;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (sp_valid[c] && sp_req[c].soft_slot == cr_req.soft_slot) clash = 1'b1;
+      end
+      if (cr_ready) begin
+        int ss;
+        int w;
+        ss = int'(cr_req.soft_slot);
+        w = int'(cr_req.word);
+        if (clash) begin
+          $error("Chase read of soft slot %0d taken while a lane uses it", ss);
+          errors++;
+        end
+        cr_q.push_back('{cycle: cycle, data: soft_m[ss][w], soft_slot: ss, word: w});
+        cr_wait = 0;
+      end else begin
+        if (!clash) begin
+          $error("Chase read of soft slot %0d refused without a lane on it", cr_req.soft_slot);
+          errors++;
+        end
+        cr_waits++;
+        cr_wait++;
+        if (cr_wait > CR_WAIT_LIMIT) begin
+          $error("Chase read waited %0d cycles", cr_wait);
+          errors++;
+          cr_wait = 0;
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (sp_rvalid[c]) begin
+        soft_exp_t ex;
+        if (sp_q[c].size() == 0) begin
+          $error("soft lane %0d: read data without a request", c);
+          errors++;
+        end else begin
+          ex = sp_q[c].pop_front();
+          soft_reads_checked++;
+          if (cycle != ex.cycle + 2 || sp_rdata[c] !== ex.data) begin
+            $error("soft lane %0d: slot %0d word %0d after %0d cycles, data %s", c, ex.soft_slot,
+                   ex.word, cycle - ex.cycle, sp_rdata[c] === ex.data ? "ok" : "wrong");
+            errors++;
+          end
+        end
+      end
+    end
+    if (cr_rvalid) begin
+      soft_exp_t ex;
+      if (cr_q.size() == 0) begin
+        $error("Chase port: read data without a request");
+        errors++;
+      end else begin
+        ex = cr_q.pop_front();
+        cr_reads_checked++;
+        if (cycle != ex.cycle + 2 || cr_rdata !== ex.data) begin
+          $error("Chase port: slot %0d word %0d after %0d cycles, data %s", ex.soft_slot, ex.word,
+                 cycle - ex.cycle, cr_rdata === ex.data ? "ok" : "wrong");
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // Lanes take distinct soft slots from a fresh shuffle each cycle.
+  task automatic drive_soft_store();
+    int order [NUM_SOFT_SLOTS];
+    for (int k = 0; k < NUM_SOFT_SLOTS; k++) order[k] = k;
+    for (int k = NUM_SOFT_SLOTS - 1; k > 0; k--) begin
+      int j;
+      int t;
+      j = int'($urandom_range(k));
+      t = order[k];
+      order[k] = order[j];
+      order[j] = t;
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      soft_req_t r;
+      r.soft_slot = SOFT_W'(order[c]);
+      r.word = SOFT_ADDR_W'(random_soft_word());
+      r.we = !soft_known[order[c]][r.word] || $urandom_range(1) == 0;
+      r.wdata = random_soft_data();
+      sp_valid[c] <= $urandom_range(9) < 6;
+      sp_req[c] <= r;
+    end
+    if (!cr_valid || cr_ready) begin
+      soft_req_t r;
+      r = '0;
+      r.soft_slot = SOFT_W'($urandom_range(NUM_SOFT_SLOTS - 1));
+      r.word = SOFT_ADDR_W'(random_soft_word());
+      cr_valid <= soft_known[r.soft_slot][r.word] && $urandom_range(1) == 0;
+      cr_req <= r;
+    end
+  endtask
+
+  // SECOND SYNDROME READER CHECK
+  task automatic check_sread2();
+    bit take [2];
+    bit want [2];
+    take[0] = sread_valid && sread_ready;
+    take[1] = sread2_valid && sread2_ready;
+    want[0] = sread_valid;
+    want[1] = sread2_valid;
+    if (take[0] && take[1]) begin
+      $error("both syndrome readers taken in one cycle");
+      errors++;
+    end
+    for (int r = 0; r < 2; r++) begin
+      if (take[r]) begin
+        reader_passed[r] = 0;
+        reader_wait[r] = 0;
+      end else if (want[r]) begin
+        if (take[1-r]) reader_passed[r]++;
+        if (reader_passed[r] > 1) begin
+          $error("syndrome reader %0d passed over twice", r + 1);
+          errors++;
+          reader_passed[r] = 0;
+        end
+        reader_wait[r]++;
+        if (reader_wait[r] > max_reader_wait) max_reader_wait = reader_wait[r];
+      end
+    end
+    if (take[1]) begin
+      if (snap_valid != '0) begin
+        $error("second syndrome read taken while a snapshot waits");
+        errors++;
+      end
+      sread2_q.push_back('{cycle: cycle, data: synd_model[sread2_slot]});
+    end
+    if (sread2_rvalid) begin
+      sread_exp_t ex;
+      if (sread2_q.size() == 0) begin
+        $error("second syndrome read: data without a request");
+        errors++;
+      end else begin
+        ex = sread2_q.pop_front();
+        sreads2_checked++;
+        if (cycle != ex.cycle + 2 || sread2_data !== ex.data) begin
+          $error("second syndrome read: %0d cycles, data %s", cycle - ex.cycle,
+                 sread2_data === ex.data ? "ok" : "wrong");
+          errors++;
+        end
+      end
+    end
+  endtask
+
   // PER-EDGE MODEL AND STIMULUS
   always @(posedge clk) begin
     if (rst_n) begin
+      while (ctx_check_q.size() != 0) begin
+        ctx_check_t chk;
+        chk = ctx_check_q.pop_front();
+        if (slot_ctx[chk.slot] != chk.ctx) begin
+          $error("slot table not written for slot %0d", chk.slot);
+          errors++;
+        end
+      end
       check_acks();
 
       // Slot table against the model, before this edge's frees.
@@ -377,7 +818,7 @@ module tb;
           int s;
           s = int'(free_slot[k]);
           if (!is_reserved(s)) qcnt_m[ctx_model[s].queue]--;
-          if (mark_m[s]) die_m[ctx_model[s].chan*DIES_PER_CHAN+ctx_model[s].die]--;
+          if (mark_m[s]) dq_m[dq_of(ctx_model[s])]--;
           busy_m[s] = 1'b0;
           mark_m[s] = 1'b0;
           state[s] = SL_FREE;
@@ -388,7 +829,7 @@ module tb;
         s = int'(rcvmark_slot);
         if (busy_m[s] && !mark_m[s]) begin
           mark_m[s] = 1'b1;
-          die_m[ctx_model[s].chan*DIES_PER_CHAN+ctx_model[s].die]++;
+          dq_m[dq_of(ctx_model[s])]++;
         end
       end
 
@@ -513,17 +954,25 @@ module tb;
         end
       end
 
+      check_sread2();
+
+      // Soft slots and soft store.
+      predict_soft_grant();
+      check_soft_grant();
+      apply_soft_free();
+      check_soft_store();
+
       // History after this edge.
       for (int h = HIST - 1; h > 0; h--) begin
         busy_h[h] = busy_h[h-1];
         qcnt_h[h] = qcnt_h[h-1];
-        die_h[h] = die_h[h-1];
+        dq_h[h] = dq_h[h-1];
         cap_h[h] = cap_h[h-1];
         rcap_h[h] = rcap_h[h-1];
       end
       busy_h[0] = busy_m;
       qcnt_h[0] = qcnt_m;
-      die_h[0] = die_m;
+      dq_h[0] = dq_m;
       cap_h[0] = shared_cap;
       rcap_h[0] = die_rcv_cap;
 
@@ -625,6 +1074,12 @@ module tb;
       sread_valid <= synd_known[s] && $urandom_range(2) == 0;
       sread_slot <= SLOT_W'(s);
     end
+    if (!sread2_valid || sread2_ready) begin
+      int s;
+      s = int'($urandom_range(NUM_SLOTS - 1));
+      sread2_valid <= synd_known[s] && $urandom_range(2) == 0;
+      sread2_slot <= SLOT_W'(s);
+    end
 
     // Metadata writers and reader.
     for (int c = 0; c < NUM_CHAN; c++) begin
@@ -642,6 +1097,9 @@ module tb;
       mread_valid <= meta_known[s] && $urandom_range(1) == 0;
       mread_slot <= SLOT_W'(s);
     end
+
+    drive_soft_slots();
+    drive_soft_store();
   endtask
 
   // WATCHDOG
@@ -670,6 +1128,27 @@ module tb;
     snap_valid = '0;
     sread_valid = 1'b0;
     sread_slot = '0;
+    sread2_valid = 1'b0;
+    sread2_slot = '0;
+    reader_passed = '{0, 0};
+    reader_wait = '{0, 0};
+    ss_req = '0;
+    ss_free_valid = 1'b0;
+    ss_free_slot = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      ss_chan[q] = '0;
+      soft_cap[q] = tight_caps ? 3'd1 : 3'd2;
+      ss_held_m[q] = 0;
+    end
+    for (int s = 0; s < NUM_SOFT_SLOTS; s++) begin
+      ss_busy_m[s] = 1'b0;
+      ss_owner_m[s] = 0;
+      for (int w = 0; w < SOFT_WORDS; w++) soft_known[s][w] = 1'b0;
+    end
+    sp_valid = '0;
+    cr_valid = 1'b0;
+    cr_req = '0;
+    for (int c = 0; c < NUM_CHAN; c++) sp_req[c] = '0;
     meta_valid = '0;
     mread_valid = 1'b0;
     mread_slot = '0;
@@ -702,11 +1181,11 @@ module tb;
       ctx_model[s] = '0;
     end
     foreach (qcnt_m[q]) qcnt_m[q] = 0;
-    foreach (die_m[d]) die_m[d] = 0;
+    foreach (dq_m[d]) dq_m[d] = 0;
     for (int h = 0; h < HIST; h++) begin
       busy_h[h] = busy_m;
       qcnt_h[h] = qcnt_m;
-      die_h[h] = die_m;
+      dq_h[h] = dq_m;
       cap_h[h] = shared_cap;
       rcap_h[h] = die_rcv_cap;
     end
@@ -721,8 +1200,15 @@ module tb;
     end
 
     wait (cycle >= longint'(run_cycles));
-    $display("allocation: %0d reserved, %0d shared, %0d refused (%0d at the die cap)", grants_rsv,
-             grants_sh, refusals, refusals_die);
+    $display("allocation: %0d reserved, %0d shared, %0d refused (%0d at the recovery cap)",
+             grants_rsv, grants_sh, refusals, refusals_die);
+    $display("grants on a die where another queue is at its recovery cap: %0d", grants_beside_cap);
+    $display("soft slots: %0d reserved, %0d shared, %0d freed, %0d cycles of a queue at its cap",
+             ss_grants_rsv, ss_grants_sh, ss_frees, ss_cap_waits);
+    $display("soft store: %0d writes, %0d lane reads, %0d Chase reads, %0d Chase waits",
+             soft_writes, soft_reads_checked, cr_reads_checked, cr_waits);
+    $display("second syndrome reads %0d, longest syndrome reader wait %0d", sreads2_checked,
+             max_reader_wait);
     $display("fills %0d, word reads %0d, syndrome reads %0d, metadata reads %0d", fills_done,
              reads_checked, sreads_checked, mreads_checked);
     $display("word port grants by bank: %p", bank_grants);
@@ -733,6 +1219,15 @@ module tb;
     end
     if (!fill_stress && grants_sh == 0) begin
       $error("no shared slot was granted");
+      errors++;
+    end
+    if (!fill_stress && (refusals_die == 0 || grants_beside_cap == 0)) begin
+      $error("the recovery allowance was not exercised");
+      errors++;
+    end
+    if (sreads2_checked == 0 || ss_grants_rsv == 0 || ss_grants_sh == 0 || ss_cap_waits == 0
+        || soft_reads_checked == 0 || cr_reads_checked == 0 || cr_waits == 0) begin
+      $error("a part of the soft slots or the second syndrome reader was not exercised");
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");

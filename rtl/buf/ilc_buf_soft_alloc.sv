@@ -1,0 +1,151 @@
+// Soft slot allocator: a reserved soft slot per channel and four shared ones under per-queue caps.
+module ilc_buf_soft_alloc
+  import ilc_pkg::*;
+(
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+  input  logic [NUM_QUEUES-1:0]     i_ss_req,
+  input  logic [CHAN_W-1:0]         i_ss_chan [NUM_QUEUES],
+  input  logic [NUM_QUEUES-1:0][2:0] i_soft_cap,
+  output logic                      o_ss_grant,
+  output logic [QUEUE_W-1:0]        o_ss_grant_q,
+  output logic [SOFT_W-1:0]         o_ss_grant_slot,
+  input  logic                      i_ss_free_valid,
+  input  logic [SOFT_W-1:0]         i_ss_free_slot
+);
+
+  localparam int SOFT_SHARED = NUM_SOFT_SLOTS - SOFT_RSV;
+  localparam int SH_IDX_W = $clog2(SOFT_SHARED);
+  localparam int HELD_W = $clog2(SOFT_SHARED + 1);
+
+  function automatic logic [SH_IDX_W-1:0] first_free(logic [SOFT_SHARED-1:0] free);
+    logic [SH_IDX_W-1:0] idx;
+    idx = '0;
+    for (int i = SOFT_SHARED - 1; i >= 0; i--) begin
+      if (free[i]) idx = SH_IDX_W'(i);
+    end
+    return idx;
+  endfunction
+
+  // SLOT STATE
+  logic [NUM_SOFT_SLOTS-1:0]         busy_r;
+  logic [QUEUE_W-1:0]                owner_r [NUM_SOFT_SLOTS];
+  logic [NUM_QUEUES-1:0][HELD_W-1:0] held_r;
+  logic [QUEUE_W-1:0]                ptr_r;
+  logic                              last_valid_r;
+  logic [QUEUE_W-1:0]                last_q_r;
+
+  // ELIGIBLE QUEUES
+  // The grant pops the head in its own cycle, and the request may still show
+  // the popped head in the next one, so the queue granted last is skipped then.
+  logic [SOFT_SHARED-1:0]            sh_free;
+  logic [NUM_QUEUES-1:0]             rsv_ok;
+  logic [NUM_QUEUES-1:0]             sh_ok;
+  logic [NUM_QUEUES-1:0]             eligible;
+
+  assign sh_free = ~busy_r[NUM_SOFT_SLOTS-1:SOFT_RSV];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      rsv_ok[q] = !busy_r[SOFT_W'(i_ss_chan[q])];
+      sh_ok[q] = (sh_free != '0) && ({1'b0, held_r[q]} < (HELD_W + 1)'(i_soft_cap[q]));
+      eligible[q] = i_ss_req[q] && (rsv_ok[q] || sh_ok[q])
+                    && !(last_valid_r && last_q_r == QUEUE_W'(q));
+    end
+  end
+
+  // ROUND-ROBIN PICK
+  logic                              pick_valid;
+  logic [QUEUE_W-1:0]                pick_q;
+  logic                              pick_rsv;
+  logic [SOFT_W-1:0]                 pick_slot;
+
+  always_comb begin
+    logic [2*NUM_QUEUES-1:0] twice;
+    twice = {eligible, eligible} >> ptr_r;
+    pick_valid = 1'b0;
+    pick_q = '0;
+    for (int k = NUM_QUEUES - 1; k >= 0; k--) begin
+      if (twice[k]) begin
+        pick_valid = 1'b1;
+        pick_q = ptr_r + QUEUE_W'(k);
+      end
+    end
+    pick_rsv = rsv_ok[pick_q];
+    pick_slot = pick_rsv ? SOFT_W'(i_ss_chan[pick_q])
+                         : SOFT_W'(SOFT_RSV) + SOFT_W'(first_free(sh_free));
+  end
+
+  // GRANT AND STATE
+  logic                              free_sh;
+  logic [QUEUE_W-1:0]                free_owner;
+
+  assign free_sh = i_ss_free_valid && (i_ss_free_slot >= SOFT_W'(SOFT_RSV));
+  assign free_owner = owner_r[i_ss_free_slot];
+
+  assign o_ss_grant = pick_valid && i_rst_n;
+  assign o_ss_grant_q = pick_q;
+  assign o_ss_grant_slot = pick_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= 1'b0;
+      last_q_r <= '0;
+      busy_r <= '0;
+      held_r <= '0;
+      ptr_r <= '0;
+      for (int s = 0; s < NUM_SOFT_SLOTS; s++) owner_r[s] <= '0;
+    end else begin
+      last_valid_r <= pick_valid;
+      last_q_r <= pick_q;
+      for (int s = 0; s < NUM_SOFT_SLOTS; s++) begin
+        if (pick_valid && pick_slot == SOFT_W'(s)) begin
+          busy_r[s] <= 1'b1;
+          owner_r[s] <= pick_q;
+        end else if (i_ss_free_valid && i_ss_free_slot == SOFT_W'(s)) begin
+          busy_r[s] <= 1'b0;
+        end
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic take;
+        logic drop;
+        take = pick_valid && !pick_rsv && pick_q == QUEUE_W'(q);
+        drop = free_sh && free_owner == QUEUE_W'(q);
+        if (take && !drop) held_r[q] <= held_r[q] + 1'b1;
+        if (drop && !take) held_r[q] <= held_r[q] - 1'b1;
+      end
+      if (pick_valid) ptr_r <= pick_q + 1'b1;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  function automatic int held_total(logic [NUM_QUEUES-1:0][HELD_W-1:0] held);
+    int sum;
+    sum = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) sum += int'(held[q]);
+    return sum;
+  endfunction
+
+  a_grant_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_valid |-> !busy_r[pick_slot])
+    else $error("ilc_buf_soft_alloc: soft slot %0d granted while held", pick_slot);
+  a_free_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ss_free_valid |-> busy_r[i_ss_free_slot])
+    else $error("ilc_buf_soft_alloc: free of soft slot %0d, which is not held", i_ss_free_slot);
+  a_rsv_chan: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pick_valid && pick_slot < SOFT_W'(SOFT_RSV)) |-> (pick_slot == SOFT_W'(i_ss_chan[pick_q])))
+    else $error("ilc_buf_soft_alloc: reserved soft slot %0d given to channel %0d", pick_slot,
+                i_ss_chan[pick_q]);
+  a_cap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pick_valid && !pick_rsv) |-> (held_r[pick_q] < HELD_W'(i_soft_cap[pick_q])))
+    else $error("ilc_buf_soft_alloc: queue %0d over its soft cap", pick_q);
+  a_held_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(busy_r[NUM_SOFT_SLOTS-1:SOFT_RSV]) == held_total(held_r))
+    else $error("ilc_buf_soft_alloc: shared soft counts disagree with the held slots");
+  a_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_valid |-> i_ss_req[pick_q])
+    else $error("ilc_buf_soft_alloc: grant without a request");
+`endif
+
+endmodule
