@@ -1,45 +1,76 @@
-// Recovery controller: slot ownership, discard flags and the decode and writer lists.
+// Recovery controller: slot ownership, discard flags, the recovery steps and their waiting lists.
 module ilc_rcv
   import ilc_pkg::*;
   import ilc_rcv_pkg::*;
 (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+  input  logic                                    i_clk,
+  input  logic                                    i_rst_n,
 
   // QUEUE AND CHANNEL STATE
-  input  logic [NUM_QUEUES-1:0] i_q_aborting,
-  input  logic [NUM_CHAN-1:0]   i_chan_rst,
-  input  sect_ctx_t             i_slot_ctx [NUM_SLOTS],
+  input  logic [NUM_QUEUES-1:0]                   i_q_aborting,
+  input  logic [NUM_CHAN-1:0]                     i_chan_rst,
+  input  sect_ctx_t                               i_slot_ctx [NUM_SLOTS],
+  input  logic [4:0]                              i_chase_share,
 
   // SYNDROME RESULTS AND WRITER FREES
-  input  logic [NUM_CHAN-1:0]   i_res_valid,
-  input  synd_res_t             i_res [NUM_CHAN],
-  input  logic                  i_wr_free_valid,
-  input  logic [SLOT_W-1:0]     i_wr_free_slot,
-  output logic [NUM_SLOTS-1:0]  o_discard,
+  input  logic [NUM_CHAN-1:0]                     i_res_valid,
+  input  synd_res_t                               i_res [NUM_CHAN],
+  input  logic                                    i_wr_free_valid,
+  input  logic [SLOT_W-1:0]                       i_wr_free_slot,
+  output logic [NUM_SLOTS-1:0]                    o_discard,
 
   // DECODER POOL
-  output logic [NUM_QUEUES-1:0] o_dec_req,
-  output logic [SLOT_W-1:0]     o_dec_slot [NUM_QUEUES],
-  input  logic                  i_dec_grant,
-  input  logic [QUEUE_W-1:0]    i_dec_grant_q,
-  input  logic                  i_dec_res_valid,
-  output logic                  o_dec_res_ready,
-  input  dec_res_t              i_dec_res,
+  output logic [NUM_QUEUES-1:0]                   o_dec_req,
+  output logic [SLOT_W-1:0]                       o_dec_slot [NUM_QUEUES],
+  input  logic                                    i_dec_grant,
+  input  logic [QUEUE_W-1:0]                      i_dec_grant_q,
+  input  logic                                    i_dec_res_valid,
+  output logic                                    o_dec_res_ready,
+  input  dec_res_t                                i_dec_res,
+
+  // RE-READS
+  output logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0]  o_rr_pend,
+  input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0]  i_rr_open,
+  output logic [NUM_CHAN-1:0]                     o_rr_valid,
+  output reread_t                                 o_rr [NUM_CHAN],
+  input  logic [NUM_CHAN-1:0]                     i_rr_take,
+  input  logic [NUM_CHAN-1:0]                     i_rr_drop_valid,
+  output logic [NUM_CHAN-1:0]                     o_rr_drop_ready,
+  input  logic [SLOT_W-1:0]                       i_rr_drop_slot [NUM_CHAN],
+  input  status_e                                 i_rr_drop_status [NUM_CHAN],
+
+  // SOFT SLOTS
+  output logic [NUM_QUEUES-1:0]                   o_ss_req,
+  output logic [CHAN_W-1:0]                       o_ss_chan [NUM_QUEUES],
+  input  logic                                    i_ss_grant,
+  input  logic [QUEUE_W-1:0]                      i_ss_grant_q,
+  input  logic [SOFT_W-1:0]                       i_ss_grant_slot,
+  output logic                                    o_ss_free_valid,
+  output logic [SOFT_W-1:0]                       o_ss_free_slot,
+
+  // CHASE
+  output logic [NUM_QUEUES-1:0]                   o_chase_req,
+  output logic [SLOT_W-1:0]                       o_chase_slot [NUM_QUEUES],
+  output logic [SOFT_W-1:0]                       o_chase_soft [NUM_QUEUES],
+  input  logic                                    i_chase_grant,
+  input  logic [QUEUE_W-1:0]                      i_chase_grant_q,
+  input  logic                                    i_chase_done_valid,
+  output logic                                    o_chase_done_ready,
+  input  chase_res_t                              i_chase_done,
 
   // WRITER LIST
-  output logic                  o_rec_valid,
-  input  logic                  i_rec_ready,
-  output rec_t                  o_rec,
+  output logic                                    o_rec_valid,
+  input  logic                                    i_rec_ready,
+  output rec_t                                    o_rec,
 
   // SECTOR ENDS AND FREES
-  output logic                  o_send_valid,
-  input  logic                  i_send_ready,
-  output sect_end_t             o_send,
-  output logic                  o_free_valid,
-  output logic [SLOT_W-1:0]     o_free_slot,
-  output logic                  o_rcvmark_valid,
-  output logic [SLOT_W-1:0]     o_rcvmark_slot
+  output logic                                    o_send_valid,
+  input  logic                                    i_send_ready,
+  output sect_end_t                               o_send,
+  output logic                                    o_free_valid,
+  output logic [SLOT_W-1:0]                       o_free_slot,
+  output logic                                    o_rcvmark_valid,
+  output logic [SLOT_W-1:0]                       o_rcvmark_slot
 );
 
   localparam int RES_DEPTH = 4;
@@ -55,6 +86,11 @@ module ilc_rcv
   logic [NUM_SLOTS-1:0] discard_nxt;
   logic [NUM_SLOTS-1:0] dbl_r;
   logic [7:0]           rec_bits_r [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] rec_rcv_r;                      // delivered after more than hard decode
+  step_e                step_r [NUM_SLOTS];
+  logic [ROWSEL_W-1:0]  row_r [NUM_SLOTS];               // retry row of the last read
+  logic [NUM_SLOTS-1:0] soft_r;                         // holds a soft slot
+  logic [SOFT_W-1:0]    soft_slot_r [NUM_SLOTS];
 
   // ARRIVALS
   logic [NUM_CHAN-1:0]  arr_pass;
@@ -68,35 +104,60 @@ module ilc_rcv
   logic [NUM_LISTS-1:0] list_nonempty;
   logic [SLOT_W-1:0]    list_head [NUM_LISTS];
   logic [NUM_SLOTS-1:0] list_head_onehot [NUM_LISTS];
-  logic [NUM_SLOTS-1:0] grant_onehot;
-  logic [NUM_SLOTS-1:0] drop_onehot;
+  logic [NUM_LISTS-1:0] head_disc;
+  logic [NUM_LISTS-1:0] grant_pop;
   logic                 rec_pop;
+
+  // RE-READ OFFERS
+  logic [DIE_W-1:0]     rr_die [NUM_CHAN];
+  logic [NUM_SLOTS-1:0] rr_onehot [NUM_CHAN];
+
+  // POPS BY SLOT
+  logic [NUM_SLOTS-1:0] dec_onehot;
+  logic [NUM_SLOTS-1:0] ss_onehot;
+  logic [NUM_SLOTS-1:0] chase_onehot;
+  logic [NUM_SLOTS-1:0] take_onehot;
+  logic [NUM_SLOTS-1:0] drop_onehot;
 
   // PICK STAGE
   logic                 send_room;
+  logic                 avail;
+  logic                 pick_soft;
   logic                 pick_dec;
-  logic [NUM_QUEUES-1:0] drop_ok;
+  logic                 pick_chase;
+  logic [NUM_CHAN-1:0]  rrd_ok;
+  logic                 pick_rrd;
+  logic [CHAN_W-1:0]    rrd_c;
+  logic [NUM_LISTS-1:0] drop_ok;
+  logic [NUM_LISTS-1:0] drop_next;
+  logic                 drop_next_any;
+  logic [LIST_W-1:0]    drop_next_l;
+  logic [NUM_LISTS-1:0] drop_first;                     // registered candidate
+  logic                 drop_any;
+  logic                 drop_cancel;
+  logic                 drop_pop;
   logic                 pick_drop;
-  logic [QUEUE_W-1:0]   drop_q;
+  logic [LIST_W-1:0]    drop_l;
   logic [NUM_CHAN-1:0]  res_ok;
   logic                 pick_res;
   logic [CHAN_W-1:0]    res_c;
   logic                 pick;
   event_e               pick_kind;
   logic [SLOT_W-1:0]    pick_slot;
+  logic                 pick_ok;
+  logic [7:0]           pick_bits;
 
   // DECIDE STAGE
   logic                 p2_valid_r;
   event_e               p2_kind_r;
   logic [SLOT_W-1:0]    p2_slot_r;
   logic                 p2_zero_r;
+  rkind_e               p2_rkind_r;
   logic                 p2_ok_r;
   logic [7:0]           p2_bits_r;
-  logic [JOB_W-1:0]     p2_job;
-  logic [SECT_W-1:0]    p2_rel;
-  logic [QUEUE_W-1:0]   p2_queue;
-  logic                 p2_scrub;
-  logic                 p2_disc;
+  status_e              p2_status_r;
+  logic [SOFT_W-1:0]    p2_soft_r;
+  sect_ctx_t            p2_ctx;
 
   // LIST STAGE
   logic                 p3_valid_r;
@@ -105,13 +166,32 @@ module ilc_rcv
   logic [LIST_W-1:0]    p3_list_r;
   logic                 p3_end_r;
   sect_end_t            p3_send_r;
-  logic [7:0]           p3_bits_r;
   rstate_e              p3_state_r;
+  logic                 p3_mark_r;
+  logic                 p3_release_r;
+  logic [SOFT_W-1:0]    p3_release_slot_r;
+  logic                 p3_step_we_r;
+  step_e                p3_step_r;
+  logic                 p3_row_we_r;
+  logic [ROWSEL_W-1:0]  p3_row_r;
+  logic                 p3_soft_set_r;
+  logic [SOFT_W-1:0]    p3_soft_slot_r;
+  logic                 p3_rec_rcv_r;
+  logic [7:0]           p3_bits_r;
   logic                 p3_push_nxt;
   logic [LIST_W-1:0]    p3_list_nxt;
   logic                 p3_end_nxt;
   sect_end_t            p3_send_nxt;
   rstate_e              p3_state_nxt;
+  logic                 p3_mark_nxt;
+  logic                 p3_release_nxt;
+  logic                 p3_step_we_nxt;
+  step_e                p3_step_nxt;
+  logic                 p3_row_we_nxt;
+  logic [ROWSEL_W-1:0]  p3_row_nxt;
+  logic                 p3_soft_set_nxt;
+  logic                 p3_rec_rcv_nxt;
+  logic [7:0]           p3_bits_nxt;
 
   logic [$clog2(RES_DEPTH+1)-1:0] res_count [NUM_CHAN];
   logic                 send_empty;
@@ -125,11 +205,12 @@ module ilc_rcv
   endfunction
 
   // ARRIVAL SORTING
-  // A clean sector of a normal read already sits in the writer's pass FIFO,
-  // so the writer owns it from this cycle and the event skips the pipeline.
+  // A clean first read of a normal sector already sits in the writer's pass
+  // FIFO, so the writer owns it from this cycle and the event skips the
+  // pipeline.
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      arr_pass[c] = i_res_valid[c] && i_res[c].zero
+      arr_pass[c] = i_res_valid[c] && i_res[c].zero && (i_res[c].rkind == RK_NORMAL)
                     && (i_slot_ctx[i_res[c].slot].mode.kind != KIND_SCRUB);
       res_push[c] = i_res_valid[c] && !arr_pass[c];
     end
@@ -154,28 +235,87 @@ module ilc_rcv
     );
   end
 
+  // HEAD FLAGS
+  always_comb begin
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      head_disc[l] = list_nonempty[l] && ((discard_r & list_head_onehot[l]) != '0);
+    end
+  end
+
+  // Lists popped by a grant this cycle. Re-read takes never meet a drop,
+  // because only heads that are not discarded are offered.
+  always_comb begin
+    grant_pop = '0;
+    if (i_dec_grant) grant_pop[LIST_W'(LIST_DEC) + LIST_W'(i_dec_grant_q)] = 1'b1;
+    if (i_ss_grant) grant_pop[LIST_W'(LIST_SS) + LIST_W'(i_ss_grant_q)] = 1'b1;
+    if (i_chase_grant) grant_pop[LIST_W'(LIST_CH) + LIST_W'(i_chase_grant_q)] = 1'b1;
+  end
+
   // PICK
-  // Room in the sector-end FIFO is reserved for every event in flight.
+  // A soft grant always enters, because it never ends a sector. Every other
+  // event needs room in the sector-end FIFO, reserved for every event in
+  // flight.
   assign send_room = (32'(send_count) + 32'(p2_valid_r) + 32'(p3_valid_r)) < SEND_DEPTH;
 
+  // Drops of discarded heads come right after soft grants. The candidate is
+  // chosen a cycle ahead from flops, and it stands unless its list popped
+  // meanwhile, because a listed slot never loses its discard flag. A listed
+  // slot has no event in flight, so drops need no hazard check.
   always_comb begin
-    pick_dec = i_dec_res_valid && send_room
-               && !hazard(i_dec_res.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
-
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      drop_ok[q] = list_nonempty[q] && ((discard_r & list_head_onehot[q]) != '0)
-                   && !(i_dec_grant && i_dec_grant_q == QUEUE_W'(q))
-                   && !hazard(list_head[q], p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
-    end
-    pick_drop = 1'b0;
-    drop_q = '0;
-    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
-      if (drop_ok[q]) begin
-        pick_drop = 1'b1;
-        drop_q = QUEUE_W'(q);
+    drop_ok = head_disc;
+    drop_ok[LIST_WR] = 1'b0;
+    drop_next_any = 1'b0;
+    drop_next = '0;
+    drop_next_l = '0;
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      if (drop_ok[l] && !drop_next_any) begin
+        drop_next_any = 1'b1;
+        drop_next[l] = 1'b1;
+        drop_next_l = LIST_W'(l);
       end
     end
-    pick_drop = pick_drop && send_room && !pick_dec;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_any <= 1'b0;
+    end else begin
+      drop_any <= drop_next_any && ((drop_next & list_pop) == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drop_first <= drop_next;
+    drop_l <= drop_next_l;
+  end
+
+  always_comb begin
+    pick_soft = i_ss_grant;
+    avail = !pick_soft && send_room;
+
+    // A grant that pops the drop's head in this cycle cancels the drop event.
+    drop_pop = drop_any && avail;
+    drop_cancel = (drop_first & grant_pop) != '0;
+    pick_drop = drop_pop && !drop_cancel;
+
+    pick_dec = avail && !drop_any && i_dec_res_valid
+               && !hazard(i_dec_res.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
+    pick_chase = avail && !drop_any && !pick_dec && i_chase_done_valid
+                 && !hazard(i_chase_done.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
+
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      rrd_ok[c] = i_rr_drop_valid[c]
+                  && !hazard(i_rr_drop_slot[c], p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
+    end
+    pick_rrd = 1'b0;
+    rrd_c = '0;
+    for (int c = NUM_CHAN - 1; c >= 0; c--) begin
+      if (rrd_ok[c]) begin
+        pick_rrd = 1'b1;
+        rrd_c = CHAN_W'(c);
+      end
+    end
+    pick_rrd = pick_rrd && avail && !drop_any && !pick_dec && !pick_chase;
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       res_ok[c] = !res_empty[c]
@@ -189,15 +329,28 @@ module ilc_rcv
         res_c = CHAN_W'(c);
       end
     end
-    pick_res = pick_res && send_room && !pick_dec && !pick_drop;
+    pick_res = pick_res && avail && !drop_any && !pick_dec && !pick_chase && !pick_rrd;
 
-    pick = pick_dec || pick_drop || pick_res;
-    if (pick_dec) begin
+    pick = i_rst_n && (pick_soft || pick_drop || pick_dec || pick_chase || pick_rrd || pick_res);
+    pick_ok = i_dec_res.ok;
+    pick_bits = i_dec_res.bits;
+    if (pick_soft) begin
+      pick_kind = EV_SOFT;
+      pick_slot = list_head[LIST_W'(LIST_SS) + LIST_W'(i_ss_grant_q)];
+    end else if (drop_any) begin
+      pick_kind = EV_DROP;
+      pick_slot = list_head[drop_l];
+    end else if (pick_dec) begin
       pick_kind = EV_DEC;
       pick_slot = i_dec_res.slot;
-    end else if (pick_drop) begin
-      pick_kind = EV_DROP;
-      pick_slot = list_head[LIST_W'(drop_q)];
+    end else if (pick_chase) begin
+      pick_kind = EV_CHASE;
+      pick_slot = i_chase_done.slot;
+      pick_ok = i_chase_done.ok;
+      pick_bits = i_chase_done.bits;
+    end else if (pick_rrd) begin
+      pick_kind = EV_RRDROP;
+      pick_slot = i_rr_drop_slot[rrd_c];
     end else begin
       pick_kind = EV_RES;
       pick_slot = res_head[res_c].slot;
@@ -208,6 +361,12 @@ module ilc_rcv
   end
 
   assign o_dec_res_ready = pick_dec && i_rst_n;
+  assign o_chase_done_ready = pick_chase && i_rst_n;
+
+  always_comb begin
+    o_rr_drop_ready = '0;
+    if (pick_rrd && i_rst_n) o_rr_drop_ready[rrd_c] = 1'b1;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,74 +381,69 @@ module ilc_rcv
       p2_kind_r <= pick_kind;
       p2_slot_r <= pick_slot;
       p2_zero_r <= res_head[res_c].zero;
-      p2_ok_r <= i_dec_res.ok;
-      p2_bits_r <= i_dec_res.bits;
+      p2_rkind_r <= res_head[res_c].rkind;
+      p2_ok_r <= pick_ok;
+      p2_bits_r <= pick_bits;
+      p2_status_r <= i_rr_drop_status[rrd_c];
+      p2_soft_r <= i_ss_grant_slot;
     end
   end
 
   // DECIDE
-  assign p2_job = i_slot_ctx[p2_slot_r].job;
-  assign p2_rel = i_slot_ctx[p2_slot_r].rel;
-  assign p2_queue = i_slot_ctx[p2_slot_r].queue;
-  assign p2_scrub = (i_slot_ctx[p2_slot_r].mode.kind == KIND_SCRUB);
-  assign p2_disc = discard_r[p2_slot_r];
+  assign p2_ctx = i_slot_ctx[p2_slot_r];
 
-  always_comb begin
-    p3_push_nxt = 1'b0;
-    p3_list_nxt = LIST_W'(p2_queue);
-    p3_end_nxt = 1'b0;
-    p3_state_nxt = RS_FREE;
-    p3_send_nxt.job = p2_job;
-    p3_send_nxt.rel = p2_rel;
-    p3_send_nxt.status = ST_OK;
-    p3_send_nxt.meta_dbl = dbl_r[p2_slot_r];
-    p3_send_nxt.recovered = 1'b0;
-    p3_send_nxt.bits = '0;
-
-    case (p2_kind_r)
-      EV_RES: begin
-        if (p2_disc) begin
-          p3_end_nxt = 1'b1;
-          p3_send_nxt.status = ST_ABORTED;
-        end else if (p2_zero_r) begin
-          p3_end_nxt = 1'b1;
-        end else begin
-          p3_push_nxt = 1'b1;
-          p3_state_nxt = RS_LIST;
-        end
-      end
-      EV_DEC: begin
-        if (p2_disc) begin
-          p3_end_nxt = 1'b1;
-          p3_send_nxt.status = ST_ABORTED;
-        end else if (!p2_ok_r) begin
-          p3_end_nxt = 1'b1;
-          p3_send_nxt.status = ST_UNCORRECTABLE;
-        end else if (p2_scrub) begin
-          p3_end_nxt = 1'b1;
-          p3_send_nxt.bits = p2_bits_r;
-        end else begin
-          p3_push_nxt = 1'b1;
-          p3_list_nxt = LIST_W'(LIST_WR);
-          p3_state_nxt = RS_LIST;
-        end
-      end
-      default: begin
-        p3_end_nxt = 1'b1;
-        p3_send_nxt.status = ST_ABORTED;
-      end
-    endcase
-  end
+  ilc_rcv_step u_step (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_valid       (p2_valid_r),
+    .i_kind        (p2_kind_r),
+    .i_zero        (p2_zero_r),
+    .i_rkind       (p2_rkind_r),
+    .i_ok          (p2_ok_r),
+    .i_bits        (p2_bits_r),
+    .i_status      (p2_status_r),
+    .i_chase_share (i_chase_share),
+    .i_ctx         (p2_ctx),
+    .i_disc        (discard_r[p2_slot_r]),
+    .i_holds       (soft_r[p2_slot_r]),
+    .i_step        (step_r[p2_slot_r]),
+    .i_row         (row_r[p2_slot_r]),
+    .i_dbl         (dbl_r[p2_slot_r]),
+    .o_push        (p3_push_nxt),
+    .o_list        (p3_list_nxt),
+    .o_end         (p3_end_nxt),
+    .o_send        (p3_send_nxt),
+    .o_state       (p3_state_nxt),
+    .o_mark        (p3_mark_nxt),
+    .o_release     (p3_release_nxt),
+    .o_step_we     (p3_step_we_nxt),
+    .o_step        (p3_step_nxt),
+    .o_row_we      (p3_row_we_nxt),
+    .o_row         (p3_row_nxt),
+    .o_soft_set    (p3_soft_set_nxt),
+    .o_rec_rcv     (p3_rec_rcv_nxt),
+    .o_bits        (p3_bits_nxt)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p3_valid_r <= 1'b0;
       p3_push_r <= 1'b0;
       p3_end_r <= 1'b0;
+      p3_mark_r <= 1'b0;
+      p3_release_r <= 1'b0;
+      p3_step_we_r <= 1'b0;
+      p3_row_we_r <= 1'b0;
+      p3_soft_set_r <= 1'b0;
     end else begin
       p3_valid_r <= p2_valid_r;
       p3_push_r <= p2_valid_r && p3_push_nxt;
       p3_end_r <= p2_valid_r && p3_end_nxt;
+      p3_mark_r <= p2_valid_r && p3_mark_nxt;
+      p3_release_r <= p2_valid_r && p3_release_nxt;
+      p3_step_we_r <= p2_valid_r && p3_step_we_nxt;
+      p3_row_we_r <= p2_valid_r && p3_row_we_nxt;
+      p3_soft_set_r <= p2_valid_r && p3_soft_set_nxt;
     end
   end
 
@@ -298,8 +452,34 @@ module ilc_rcv
       p3_slot_r <= p2_slot_r;
       p3_list_r <= p3_list_nxt;
       p3_send_r <= p3_send_nxt;
-      p3_bits_r <= p2_bits_r;
       p3_state_r <= p3_state_nxt;
+      p3_release_slot_r <= soft_slot_r[p2_slot_r];
+      p3_step_r <= p3_step_nxt;
+      p3_row_r <= p3_row_nxt;
+      p3_soft_slot_r <= p2_soft_r;
+      p3_rec_rcv_r <= p3_rec_rcv_nxt;
+      p3_bits_r <= p3_bits_nxt;
+    end
+  end
+
+  // SLOT RECORDS
+  always_ff @(posedge i_clk) begin
+    if (p3_step_we_r) step_r[p3_slot_r] <= p3_step_r;
+    if (p3_row_we_r) row_r[p3_slot_r] <= p3_row_r;
+    if (p3_soft_set_r) soft_slot_r[p3_slot_r] <= p3_soft_slot_r;
+    if (p3_push_r && p3_list_r == LIST_W'(LIST_WR)) begin
+      rec_bits_r[p3_slot_r] <= p3_bits_r;
+      rec_rcv_r[p3_slot_r] <= p3_rec_rcv_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soft_r <= '0;
+    end else if (p3_soft_set_r) begin
+      soft_r[p3_slot_r] <= 1'b1;
+    end else if (p3_release_r) begin
+      soft_r[p3_slot_r] <= 1'b0;
     end
   end
 
@@ -307,10 +487,13 @@ module ilc_rcv
   assign rec_pop = list_nonempty[LIST_WR] && i_rec_ready;
 
   always_comb begin
-    list_pop = '0;
-    if (i_dec_grant) list_pop[LIST_W'(i_dec_grant_q)] = 1'b1;
-    if (pick_drop) list_pop[LIST_W'(drop_q)] = 1'b1;
+    // A cancelled drop pops the same head as its grant.
+    list_pop = grant_pop;
+    if (drop_pop) list_pop = list_pop | drop_first;
     list_pop[LIST_WR] = rec_pop;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (i_rr_take[c]) list_pop[die_list(CHAN_W'(c), rr_die[c])] = 1'b1;
+    end
   end
 
   ilc_rcv_list #(
@@ -327,21 +510,70 @@ module ilc_rcv
     .o_head_onehot (list_head_onehot)
   );
 
+  // DECODE REQUESTS
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      o_dec_req[q] = list_nonempty[q] && i_rst_n;
-      o_dec_slot[q] = list_head[q];
+      o_dec_req[q] = list_nonempty[LIST_DEC+q] && i_rst_n;
+      o_dec_slot[q] = list_head[LIST_DEC+q];
     end
   end
 
+  // SOFT-SLOT AND CHASE REQUESTS
+  // A discarded head is not shown, because the pick stage drops it.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      o_ss_req[q] = list_nonempty[LIST_SS+q] && !head_disc[LIST_SS+q] && i_rst_n;
+      o_ss_chan[q] = '0;
+      o_chase_req[q] = list_nonempty[LIST_CH+q] && !head_disc[LIST_CH+q] && i_rst_n;
+      o_chase_slot[q] = list_head[LIST_CH+q];
+      o_chase_soft[q] = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (list_head_onehot[LIST_SS+q][s]) o_ss_chan[q] = o_ss_chan[q] | i_slot_ctx[s].chan;
+        if (list_head_onehot[LIST_CH+q][s]) o_chase_soft[q] = o_chase_soft[q] | soft_slot_r[s];
+      end
+    end
+  end
+
+  // RE-READ OFFERS
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_rr
+    localparam int BASE = LIST_RR + c * DIES_PER_CHAN;
+    logic [SLOT_W-1:0]    head [DIES_PER_CHAN];
+    logic [NUM_SLOTS-1:0] head_onehot [DIES_PER_CHAN];
+
+    always_comb begin
+      for (int d = 0; d < DIES_PER_CHAN; d++) begin
+        head[d] = list_head[BASE+d];
+        head_onehot[d] = list_head_onehot[BASE+d];
+        o_rr_pend[c][d] = list_nonempty[BASE+d] && i_rst_n;
+      end
+    end
+
+    ilc_rcv_rr u_rr (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pend        (list_nonempty[BASE+:DIES_PER_CHAN]),
+      .i_pop         (list_pop[BASE+:DIES_PER_CHAN]),
+      .i_discard     (discard_r),
+      .i_open        (i_rr_open[c]),
+      .i_head        (head),
+      .i_head_onehot (head_onehot),
+      .i_slot_ctx    (i_slot_ctx),
+      .i_soft        (soft_r),
+      .i_row         (row_r),
+      .i_soft_slot   (soft_slot_r),
+      .o_valid       (o_rr_valid[c]),
+      .o_rr          (o_rr[c]),
+      .o_die         (rr_die[c]),
+      .o_onehot      (rr_onehot[c]),
+      .i_take        (i_rr_take[c])
+    );
+  end
+
+  // WRITER LIST
   assign o_rec_valid = list_nonempty[LIST_WR] && i_rst_n;
   assign o_rec.slot = list_head[LIST_WR];
-  assign o_rec.recovered = 1'b0;
+  assign o_rec.recovered = rec_rcv_r[list_head[LIST_WR]];
   assign o_rec.bits = rec_bits_r[list_head[LIST_WR]];
-
-  always_ff @(posedge i_clk) begin
-    if (p3_push_r && p3_list_r == LIST_W'(LIST_WR)) rec_bits_r[p3_slot_r] <= p3_bits_r;
-  end
 
   // SECTOR ENDS
   ilc_fifo #(
@@ -363,25 +595,45 @@ module ilc_rcv
   assign o_send = sect_end_t'(send_data);
   assign o_free_valid = p3_end_r && i_rst_n;
   assign o_free_slot = p3_slot_r;
-
-  // Nothing is marked in recovery until retry and soft reads exist.
-  assign o_rcvmark_valid = 1'b0;
-  assign o_rcvmark_slot = '0;
+  assign o_ss_free_valid = p3_release_r && i_rst_n;
+  assign o_ss_free_slot = p3_release_slot_r;
+  assign o_rcvmark_valid = p3_mark_r && i_rst_n;
+  assign o_rcvmark_slot = p3_slot_r;
 
   // SLOT STATE AND DISCARD FLAGS
   // Heads are matched to slots through their decoded form.
   always_comb begin
-    grant_onehot = '0;
+    dec_onehot = '0;
+    ss_onehot = '0;
+    chase_onehot = '0;
+    take_onehot = '0;
     drop_onehot = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (i_dec_grant && i_dec_grant_q == QUEUE_W'(q)) grant_onehot = grant_onehot | list_head_onehot[q];
-      if (pick_drop && drop_q == QUEUE_W'(q)) drop_onehot = drop_onehot | list_head_onehot[q];
+      if (i_dec_grant && i_dec_grant_q == QUEUE_W'(q)) begin
+        dec_onehot = dec_onehot | list_head_onehot[LIST_DEC+q];
+      end
+      if (i_ss_grant && i_ss_grant_q == QUEUE_W'(q)) begin
+        ss_onehot = ss_onehot | list_head_onehot[LIST_SS+q];
+      end
+      if (i_chase_grant && i_chase_grant_q == QUEUE_W'(q)) begin
+        chase_onehot = chase_onehot | list_head_onehot[LIST_CH+q];
+      end
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (i_rr_take[c]) take_onehot = take_onehot | rr_onehot[c];
+    end
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      if (drop_pop && drop_first[l]) drop_onehot = drop_onehot | list_head_onehot[l];
     end
   end
 
+  // A grant overrides a cancelled drop of the same head. Only ends and
+  // writer frees make a slot free, so the discard flags do not wait for the
+  // pops.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       logic arrive;
+      logic freed;
       logic cond;
       arrive = 1'b0;
       state_nxt[s] = state_r[s];
@@ -391,15 +643,18 @@ module ilc_rcv
           state_nxt[s] = arr_pass[c] ? RS_WRITER : RS_WAIT;
         end
       end
-      if (grant_onehot[s]) state_nxt[s] = RS_DECODE;
-      if (drop_onehot[s]) state_nxt[s] = RS_WAIT;
+      if (drop_onehot[s] || ss_onehot[s]) state_nxt[s] = RS_WAIT;
+      if (dec_onehot[s]) state_nxt[s] = RS_DECODE;
+      if (chase_onehot[s]) state_nxt[s] = RS_CHASE;
+      if (take_onehot[s]) state_nxt[s] = RS_SEQ;
       if (rec_pop && list_head_onehot[LIST_WR][s]) state_nxt[s] = RS_WRITER;
       if (p3_valid_r && p3_slot_r == SLOT_W'(s)) state_nxt[s] = p3_state_r;
       if (i_wr_free_valid && i_wr_free_slot == SLOT_W'(s)) state_nxt[s] = RS_FREE;
 
+      freed = (p3_end_r && p3_slot_r == SLOT_W'(s))
+              || (i_wr_free_valid && i_wr_free_slot == SLOT_W'(s));
       cond = i_q_aborting[i_slot_ctx[s].queue] || i_chan_rst[i_slot_ctx[s].chan];
-      discard_nxt[s] = discard_r[s] || ((state_r[s] != RS_FREE || arrive) && cond);
-      if (state_nxt[s] == RS_FREE) discard_nxt[s] = 1'b0;
+      discard_nxt[s] = (discard_r[s] || ((state_r[s] != RS_FREE || arrive) && cond)) && !freed;
     end
   end
 
@@ -423,46 +678,163 @@ module ilc_rcv
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [LIST_W-1:0] chk_list_r [NUM_SLOTS];
+  // Shadow of list membership and soft-slot ownership.
+  logic [LIST_W-1:0]    chk_list_r [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] chk_listed_r;
+  logic [NUM_SLOTS-1:0] chk_marked_r;
+  logic [NUM_SOFT_SLOTS-1:0] chk_ss_held_r;
+  logic [SLOT_W-1:0]    chk_ss_owner_r [NUM_SOFT_SLOTS];
+  logic [NUM_SLOTS-1:0] chk_popped;
+  int                   chk_len_r [NUM_LISTS];
+  int                   chk_len_sum;
+  int                   chk_listed_cnt;
+
+  always_comb begin
+    chk_popped = dec_onehot | ss_onehot | chase_onehot | take_onehot | drop_onehot;
+    if (rec_pop) chk_popped = chk_popped | list_head_onehot[LIST_WR];
+    chk_len_sum = 0;
+    for (int l = 0; l < NUM_LISTS; l++) chk_len_sum += chk_len_r[l];
+    chk_listed_cnt = $countones(chk_listed_r);
+  end
 
   always_ff @(posedge i_clk) begin
-    if (p3_push_r) chk_list_r[p3_slot_r] <= p3_list_r;
+    if (!i_rst_n) begin
+      chk_listed_r <= '0;
+      chk_marked_r <= '0;
+      chk_ss_held_r <= '0;
+      for (int l = 0; l < NUM_LISTS; l++) chk_len_r[l] <= 0;
+    end else begin
+      for (int l = 0; l < NUM_LISTS; l++) begin
+        chk_len_r[l] <= chk_len_r[l] - int'(list_pop[l])
+                        + int'(p3_push_r && p3_list_r == LIST_W'(l));
+      end
+      chk_listed_r <= chk_listed_r & ~chk_popped;
+      if (p3_push_r) begin
+        chk_listed_r[p3_slot_r] <= 1'b1;
+        chk_list_r[p3_slot_r] <= p3_list_r;
+      end
+      if (p3_mark_r) chk_marked_r[p3_slot_r] <= 1'b1;
+      if (o_free_valid) chk_marked_r[o_free_slot] <= 1'b0;
+      if (i_wr_free_valid) chk_marked_r[i_wr_free_slot] <= 1'b0;
+      if (p3_release_r) chk_ss_held_r[p3_release_slot_r] <= 1'b0;
+      if (p3_soft_set_r) begin
+        chk_ss_held_r[p3_soft_slot_r] <= 1'b1;
+        chk_ss_owner_r[p3_soft_slot_r] <= p3_slot_r;
+      end
+    end
   end
 
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk_res
-    a_res_free_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_valid[c] |-> (state_r[i_res[c].slot] == RS_FREE))
-      else $error("ilc_rcv: result for slot %0d that is not free", i_res[c].slot);
+    // The drop of the previous cycle, kept in flops because some tools
+    // mis-sample $stable on an element of an unpacked port.
+    logic              drop_wait_r;
+    logic [SLOT_W-1:0] drop_slot_r;
+    status_e           drop_status_r;
+
+    always_ff @(posedge i_clk) begin
+      drop_wait_r <= i_rst_n && i_rr_drop_valid[c] && !o_rr_drop_ready[c];
+      drop_slot_r <= i_rr_drop_slot[c];
+      drop_status_r <= i_rr_drop_status[c];
+    end
+
+    a_res_normal_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_res_valid[c] && i_res[c].rkind == RK_NORMAL) |-> (state_r[i_res[c].slot] == RS_FREE))
+      else $error("ilc_rcv: first result for slot %0d that is not free", i_res[c].slot);
+    a_res_reread: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_res_valid[c] && i_res[c].rkind != RK_NORMAL)
+      |-> (state_r[i_res[c].slot] == RS_SEQ && i_res[c].rkind != RK_SOFT
+           && soft_r[i_res[c].slot] == (i_res[c].rkind == RK_CENTRE)))
+      else $error("ilc_rcv: re-read result for slot %0d that the sequencer does not hold", i_res[c].slot);
     a_res_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       res_push[c] |-> (32'(res_count[c]) < RES_DEPTH))
       else $error("ilc_rcv: result FIFO of channel %0d overflows", c);
+    a_rr_drop_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rr_drop_valid[c] && o_rr_drop_ready[c]) |-> (state_r[i_rr_drop_slot[c]] == RS_SEQ))
+      else $error("ilc_rcv: re-read drop of slot %0d that the sequencer does not hold", i_rr_drop_slot[c]);
+    a_rr_drop_status: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rr_drop_valid[c] |-> (i_rr_drop_status[c] inside {ST_CHANNEL_RESET, ST_ABORTED, ST_NAND_TIMEOUT}))
+      else $error("ilc_rcv: re-read drop with status %0d", i_rr_drop_status[c]);
+    a_rr_drop_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_wait_r |-> (i_rr_drop_valid[c] && i_rr_drop_slot[c] == drop_slot_r
+                       && i_rr_drop_status[c] == drop_status_r))
+      else $error("ilc_rcv: re-read drop of channel %0d changed while waiting", c);
+    a_take_not_dropped: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rr_take[c] |-> !(drop_pop && drop_l == die_list(CHAN_W'(c), rr_die[c])))
+      else $error("ilc_rcv: re-read take and drop of one head");
   end
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_chk_q
-    a_dec_head_listed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      list_nonempty[q] |-> (state_r[list_head[q]] == RS_LIST && chk_list_r[list_head[q]] == LIST_W'(q)))
-      else $error("ilc_rcv: head of decode list %0d is not listed there", q);
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_chk_list
+    a_head_listed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      list_nonempty[l] |-> (state_r[list_head[l]] == RS_LIST && chk_listed_r[list_head[l]]
+                            && chk_list_r[list_head[l]] == LIST_W'(l)))
+      else $error("ilc_rcv: head of list %0d is not listed there", l);
+    a_len_empty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      list_nonempty[l] == (chk_len_r[l] != 0))
+      else $error("ilc_rcv: list %0d length disagrees", l);
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_chk_slot
     a_discard_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       discard_r[s] |-> (state_r[s] != RS_FREE))
       else $error("ilc_rcv: discard flag on free slot %0d", s);
+    a_one_place: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r[s] == RS_LIST) == chk_listed_r[s])
+      else $error("ilc_rcv: slot %0d is in state %0d and listed %0b", s, state_r[s], chk_listed_r[s]);
+    a_one_move: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({dec_onehot[s], ss_onehot[s], chase_onehot[s], take_onehot[s],
+                drop_onehot[s] && !drop_cancel,
+                rec_pop && list_head_onehot[LIST_WR][s], p3_valid_r && p3_slot_r == SLOT_W'(s),
+                i_wr_free_valid && i_wr_free_slot == SLOT_W'(s)}))
+      else $error("ilc_rcv: slot %0d moved twice in one cycle", s);
+    a_soft_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r[s] == RS_FREE || state_r[s] == RS_WRITER) |-> !soft_r[s])
+      else $error("ilc_rcv: slot %0d holds a soft slot after it left recovery", s);
   end
 
+  a_lengths: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chk_len_sum == chk_listed_cnt)
+    else $error("ilc_rcv: %0d listed slots but lists hold %0d", chk_listed_cnt, chk_len_sum);
   a_push_unlisted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p3_push_r |-> (state_r[p3_slot_r] inside {RS_WAIT, RS_DECODE}))
+    p3_push_r |-> ((state_r[p3_slot_r] inside {RS_WAIT, RS_DECODE, RS_CHASE}) && !chk_listed_r[p3_slot_r]))
     else $error("ilc_rcv: slot %0d pushed while already owned", p3_slot_r);
-  a_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_grant |-> list_nonempty[LIST_W'(i_dec_grant_q)])
-    else $error("ilc_rcv: grant of queue %0d with an empty list", i_dec_grant_q);
+  a_dec_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_grant |-> list_nonempty[LIST_DEC+int'(i_dec_grant_q)])
+    else $error("ilc_rcv: decode grant of queue %0d with an empty list", i_dec_grant_q);
+  a_ss_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ss_grant |-> list_nonempty[LIST_SS+int'(i_ss_grant_q)])
+    else $error("ilc_rcv: soft grant of queue %0d with an empty list", i_ss_grant_q);
+  a_chase_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chase_grant |-> list_nonempty[LIST_CH+int'(i_chase_grant_q)])
+    else $error("ilc_rcv: Chase grant of queue %0d with an empty list", i_chase_grant_q);
+  a_ss_grant_unheld: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ss_grant |-> !chk_ss_held_r[i_ss_grant_slot])
+    else $error("ilc_rcv: soft slot %0d granted while held", i_ss_grant_slot);
+  a_ss_grant_free_path: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ss_grant |-> !hazard(pick_slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r))
+    else $error("ilc_rcv: soft grant of slot %0d with an event in flight", pick_slot);
+  a_ss_release_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p3_release_r |-> (chk_ss_held_r[p3_release_slot_r]
+                      && chk_ss_owner_r[p3_release_slot_r] == p3_slot_r && soft_r[p3_slot_r]))
+    else $error("ilc_rcv: soft slot %0d released by slot %0d that does not hold it",
+                p3_release_slot_r, p3_slot_r);
+  a_end_releases: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p3_end_r && soft_r[p3_slot_r]) |-> p3_release_r)
+    else $error("ilc_rcv: slot %0d ended holding its soft slot", p3_slot_r);
+  a_mark_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p3_mark_r |-> !chk_marked_r[p3_slot_r])
+    else $error("ilc_rcv: slot %0d marked in recovery twice", p3_slot_r);
   a_dec_res_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_dec_res_valid && o_dec_res_ready) |-> (state_r[i_dec_res.slot] == RS_DECODE))
     else $error("ilc_rcv: decoder result for slot %0d that was not granted", i_dec_res.slot);
-  a_rec_head_listed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    list_nonempty[LIST_WR] |-> (state_r[list_head[LIST_WR]] == RS_LIST
-                                && chk_list_r[list_head[LIST_WR]] == LIST_W'(LIST_WR)))
-    else $error("ilc_rcv: head of the writer list is not listed there");
+  a_chase_done_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_chase_done_valid && o_chase_done_ready) |-> (state_r[i_chase_done.slot] == RS_CHASE))
+    else $error("ilc_rcv: Chase result for slot %0d that Chase does not hold", i_chase_done.slot);
+  a_dec_res_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_dec_res_valid && !o_dec_res_ready) |=> (i_dec_res_valid && $stable(i_dec_res)))
+    else $error("ilc_rcv: decoder result changed while waiting");
+  a_chase_done_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_chase_done_valid && !o_chase_done_ready) |=> (i_chase_done_valid && $stable(i_chase_done)))
+    else $error("ilc_rcv: Chase result changed while waiting");
   a_wr_free_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_free_valid |-> (state_r[i_wr_free_slot] == RS_WRITER))
     else $error("ilc_rcv: writer freed slot %0d that it does not own", i_wr_free_slot);

@@ -4,9 +4,15 @@ package ilc_rcv_pkg;
   import ilc_pkg::*;
 
   // LISTS
-  // Queue q's decode list is list q. Later lists go after the writer list.
+  // Decode lists come first, one a queue, then the writer list, the re-read
+  // lists of the 32 dies (channel-major), and the soft-wait and Chase-wait
+  // lists of the queues.
+  localparam int LIST_DEC = 0;
   localparam int LIST_WR = NUM_QUEUES;
-  localparam int NUM_LISTS = NUM_QUEUES + 1;
+  localparam int LIST_RR = LIST_WR + 1;
+  localparam int LIST_SS = LIST_RR + NUM_DIES;
+  localparam int LIST_CH = LIST_SS + NUM_QUEUES;
+  localparam int NUM_LISTS = LIST_CH + NUM_QUEUES;
   localparam int LIST_W = $clog2(NUM_LISTS);
 
   // Owner of a slot as seen by the recovery controller.
@@ -15,13 +21,30 @@ package ilc_rcv_pkg;
     RS_WAIT   = 3'd1,  // event queued or in the pipeline
     RS_LIST   = 3'd2,
     RS_DECODE = 3'd3,
-    RS_WRITER = 3'd4
+    RS_WRITER = 3'd4,
+    RS_SEQ    = 3'd5,  // re-read taken by the sequencer
+    RS_CHASE  = 3'd6
   } rstate_e;
 
-  typedef enum logic [1:0] {
-    EV_RES  = 2'd0,
-    EV_DEC  = 2'd1,
-    EV_DROP = 2'd2
+  typedef enum logic [2:0] {
+    EV_RES    = 3'd0,
+    EV_DEC    = 3'd1,
+    EV_DROP   = 3'd2,
+    EV_SOFT   = 3'd3,
+    EV_CHASE  = 3'd4,
+    EV_RRDROP = 3'd5
   } event_e;
+
+  // Read whose decode a slot waits for.
+  typedef enum logic [1:0] {
+    STEP_HARD   = 2'd0,
+    STEP_RETRY  = 2'd1,
+    STEP_CENTRE = 2'd2
+  } step_e;
+
+  // Re-read list of a die.
+  function automatic logic [LIST_W-1:0] die_list(logic [CHAN_W-1:0] chan, logic [DIE_W-1:0] die);
+    return LIST_W'(LIST_RR) + LIST_W'({chan, die});
+  endfunction
 
 endpackage

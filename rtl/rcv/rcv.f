@@ -1,3 +1,5 @@
 ilc_rcv_pkg.sv
 ilc_rcv_list.sv
+ilc_rcv_rr.sv
+ilc_rcv_step.sv
 ilc_rcv.sv
