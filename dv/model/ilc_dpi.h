@@ -14,6 +14,7 @@ int  ilc_dpi_size(const svOpenArrayHandle h);
 void ilc_dpi_get_bytes(const svOpenArrayHandle h, uint8_t *dst, int count);
 void ilc_dpi_put_bytes(const svOpenArrayHandle h, const uint8_t *src, int count);
 void ilc_dpi_put_ints(const svOpenArrayHandle h, const int *src, int count);
+void ilc_dpi_get_ints(const svOpenArrayHandle h, int *dst, int count);
 
 #ifdef __cplusplus
 }

@@ -243,6 +243,11 @@ void ilc_syndromes(int t, int s_bytes, const uint8_t *code, int *synd)
 }
 
 // DECODER
+static int compare_ints(const void *a, const void *b)
+{
+    return *(const int *)a - *(const int *)b;
+}
+
 // Returns the LFSR length L and the connection polynomial in lambda[0..2t].
 static int berlekamp_massey(const int *seq, int length, int *lambda)
 {
@@ -284,29 +289,18 @@ static int berlekamp_massey(const int *seq, int length, int *lambda)
     return L;
 }
 
-int ilc_decode(int t, int s_bytes, uint8_t *code, int *positions)
+// Locator of S_1, S_3, ..., S_(2t-1) and its roots among the n positions,
+// ascending. Returns the degree, or -1 when it exceeds t or the root count
+// differs from it.
+int ilc_locate(int t, int s_bytes, const int *synd, int *positions)
 {
-    int synd[ILC_NUM_SYND];
     int seq[2 * ILC_T_MAX];
     int lambda[2 * ILC_T_MAX + 2];
     int exps[2 * ILC_T_MAX + 2], steps[2 * ILC_T_MAX + 2];
-    int found[ILC_T_MAX];
-    int terms = 0, roots = 0, L, clean = 1;
+    int terms = 0, roots = 0, L;
     int n = 8 * (s_bytes + ilc_parity_bytes(t));
 
-    if (positions)
-        for (int k = 0; k < ILC_T_MAX; k++)
-            positions[k] = 0;
-    if (!check_args("ilc_decode", t, s_bytes))
-        return -1;
-
-    // S_1 .. S_2t, even ones by squaring
-    syndromes_upto(t, s_bytes, code, t, synd);
-    for (int k = 0; k < t; k++)
-        if (synd[k])
-            clean = 0;
-    if (clean)
-        return 0;
+    gf_init();
     for (int j = 1; j <= 2 * t; j++)
         seq[j - 1] = (j & 1) ? synd[j >> 1] : gf_mul(seq[j / 2 - 1], seq[j / 2 - 1]);
 
@@ -335,10 +329,32 @@ int ilc_decode(int t, int s_bytes, uint8_t *code, int *positions)
                 roots++;
                 break;
             }
-            found[roots++] = i;
+            positions[roots++] = i;
         }
     }
-    if (roots != L)
+    return roots == L ? L : -1;
+}
+
+int ilc_decode(int t, int s_bytes, uint8_t *code, int *positions)
+{
+    int synd[ILC_NUM_SYND];
+    int found[ILC_T_MAX];
+    int L, clean = 1;
+
+    if (positions)
+        for (int k = 0; k < ILC_T_MAX; k++)
+            positions[k] = 0;
+    if (!check_args("ilc_decode", t, s_bytes))
+        return -1;
+
+    syndromes_upto(t, s_bytes, code, t, synd);
+    for (int k = 0; k < t; k++)
+        if (synd[k])
+            clean = 0;
+    if (clean)
+        return 0;
+    L = ilc_locate(t, s_bytes, synd, found);
+    if (L < 0)
         return -1;
 
     // Accept only when the corrected word is a codeword
@@ -357,6 +373,153 @@ int ilc_decode(int t, int s_bytes, uint8_t *code, int *positions)
         for (int k = 0; k < L; k++)
             positions[k] = found[k];
     return L;
+}
+
+// SOFT COMBINING
+// Bit x^i of a flash image, with the parity field inverted back.
+static int flash_code_bit(int t, int s_bytes, const uint8_t *raw, int position)
+{
+    int n = 8 * (s_bytes + ilc_parity_bytes(t));
+    int byte = (n - 1 - position) >> 3;
+    int value = (raw[byte] >> (position & 7)) & 1;
+    return byte >= s_bytes ? value ^ 1 : value;
+}
+
+void ilc_soft_reliability(int t, int s_bytes, int nreads, const uint8_t *reads, int *count,
+                          int *rel)
+{
+    int len = ilc_sector_bytes(t, s_bytes);
+    int n = 8 * (s_bytes + ilc_parity_bytes(t));
+
+    for (int i = 0; i < n; i++) {
+        int ones = 0;
+        for (int r = 0; r < nreads; r++)
+            ones += flash_code_bit(t, s_bytes, reads + (size_t)r * (size_t)len, i);
+        if (count)
+            count[i] = ones;
+        rel[i] = abs(2 * ones - nreads);
+    }
+}
+
+// Walk from x^(n-1) down so that among equal reliabilities the earlier flash
+// position keeps its place ahead of later ones.
+void ilc_least_reliable(int t, int s_bytes, const int *rel, int *positions)
+{
+    int n = 8 * (s_bytes + ilc_parity_bytes(t));
+    int held = 0;
+
+    for (int i = n - 1; i >= 0; i--) {
+        int slot = held;
+        while (slot > 0 && rel[positions[slot - 1]] > rel[i])
+            slot--;
+        if (slot >= ILC_LRB_COUNT)
+            continue;
+        for (int k = (held < ILC_LRB_COUNT ? held : ILC_LRB_COUNT - 1); k > slot; k--)
+            positions[k] = positions[k - 1];
+        positions[slot] = i;
+        if (held < ILC_LRB_COUNT)
+            held++;
+    }
+}
+
+// CHASE
+// Candidate of pattern k: syndromes of the centre word plus the columns of the
+// flipped positions. Fills the positions that differ from the centre word
+// (flips and roots, a position in both dropped) and returns their count, or
+// -1 when the candidate fails.
+int ilc_chase_candidate(int t, int s_bytes, const int *synd, const int *lrb, int L, int k,
+                        int *differ)
+{
+    int trial[ILC_NUM_SYND];
+    int roots[ILC_T_MAX];
+    int flips[ILC_LRB_COUNT];
+    int nflips = 0, degree, count = 0;
+    int gray = k ^ (k >> 1);
+
+    gf_init();
+    for (int j = 0; j < t; j++)
+        trial[j] = synd[j];
+    for (int b = 0; b < L; b++) {
+        if (!((gray >> b) & 1))
+            continue;
+        flips[nflips++] = lrb[b];
+        for (int j = 0; j < t; j++)
+            trial[j] ^= gf_exp[((long)lrb[b] * (2 * j + 1)) % ILC_GF_N];
+    }
+    degree = ilc_locate(t, s_bytes, trial, roots);
+    if (degree < 0)
+        return -1;
+
+    for (int m = 0; m < degree; m++) {
+        int both = 0;
+        for (int f = 0; f < nflips; f++)
+            both |= flips[f] == roots[m];
+        if (!both)
+            differ[count++] = roots[m];
+    }
+    for (int f = 0; f < nflips; f++) {
+        int both = 0;
+        for (int m = 0; m < degree; m++)
+            both |= flips[f] == roots[m];
+        if (!both)
+            differ[count++] = flips[f];
+    }
+    return count;
+}
+
+// Chase-II on a centre word whose hard decode failed. On success the word is
+// corrected in place and the count of flipped positions returned, with the
+// positions ascending. -1: no pattern succeeded, -2: the winner's recomputed
+// syndromes were not zero (word left as it was).
+int ilc_chase(int t, int s_bytes, uint8_t *code, const int *rel, const int *lrb, int L,
+              int *winner, int *distance, int *positions)
+{
+    int synd[ILC_NUM_SYND];
+    int differ[ILC_T_MAX + ILC_LRB_COUNT], best[ILC_T_MAX + ILC_LRB_COUNT];
+    int best_count = -1, best_distance = 0, best_k = 0;
+
+    *winner = 0;
+    *distance = 0;
+    if (!check_args("ilc_chase", t, s_bytes) || L <= 0)
+        return -1;
+    if (L > ILC_LRB_COUNT)
+        L = ILC_LRB_COUNT;
+    syndromes_upto(t, s_bytes, code, t, synd);
+
+    for (int k = 1; k < (1 << L); k++) {
+        int count = ilc_chase_candidate(t, s_bytes, synd, lrb, L, k, differ);
+        int sum = 0;
+        if (count < 0)
+            continue;
+        for (int m = 0; m < count; m++)
+            sum += rel[differ[m]];
+        if (best_count >= 0 && sum >= best_distance)
+            continue;
+        best_count = count;
+        best_distance = sum;
+        best_k = k;
+        memcpy(best, differ, sizeof(int) * (size_t)count);
+    }
+    if (best_count < 0)
+        return -1;
+
+    *winner = best_k;
+    *distance = best_distance;
+    qsort(best, (size_t)best_count, sizeof(int), compare_ints);
+    for (int m = 0; m < best_count; m++) {
+        ilc_flip_code_bit(t, s_bytes, code, best[m]);
+        if (positions)
+            positions[m] = best[m];
+    }
+    syndromes_upto(t, s_bytes, code, t, synd);
+    for (int j = 0; j < t; j++) {
+        if (synd[j] == 0)
+            continue;
+        for (int m = 0; m < best_count; m++)
+            ilc_flip_code_bit(t, s_bytes, code, best[m]);
+        return -2;
+    }
+    return best_count;
 }
 
 // METADATA SEC-DED
@@ -523,6 +686,13 @@ void ilc_dpi_put_ints(const svOpenArrayHandle h, const int *src, int count)
         *(int32_t *)svGetArrElemPtr1(h, dpi_index(h, k)) = src[k];
 }
 
+void ilc_dpi_get_ints(const svOpenArrayHandle h, int *dst, int count)
+{
+    int size = svSize(h, 1);
+    for (int k = 0; k < count; k++)
+        dst[k] = k < size ? *(const int32_t *)svGetArrElemPtr1(h, dpi_index(h, k)) : 0;
+}
+
 // DPI FUNCTIONS
 void ilc_m_bch_parity(int t, int s_bytes, const svOpenArrayHandle data, const svOpenArrayHandle parity)
 {
@@ -596,6 +766,59 @@ void ilc_m_sector_image(int t, int s_bytes, int row, int sector, const svOpenArr
     ilc_dpi_get_bytes(host_data, host, s_bytes);
     ilc_sector_image(t, s_bytes, row, sector, host, meta0, meta1, out);
     ilc_dpi_put_bytes(image, out, ilc_sector_bytes(t, s_bytes));
+}
+
+void ilc_m_soft_reliability(int t, int s_bytes, int nreads, const svOpenArrayHandle reads,
+                            const svOpenArrayHandle count, const svOpenArrayHandle rel)
+{
+    static uint8_t in[ILC_SOFT_MAX * ILC_MAX_SECTOR];
+    static int ones[ILC_MAX_CODE_BITS], out[ILC_MAX_CODE_BITS];
+    int n = 8 * (s_bytes + ilc_parity_bytes(t));
+
+    if (!check_args("ilc_m_soft_reliability", t, s_bytes) || nreads < 1 || nreads > ILC_SOFT_MAX)
+        return;
+    ilc_dpi_get_bytes(reads, in, nreads * ilc_sector_bytes(t, s_bytes));
+    ilc_soft_reliability(t, s_bytes, nreads, in, ones, out);
+    ilc_dpi_put_ints(count, ones, n);
+    ilc_dpi_put_ints(rel, out, n);
+}
+
+void ilc_m_least_reliable(int t, int s_bytes, const svOpenArrayHandle rel,
+                          const svOpenArrayHandle positions)
+{
+    static int in[ILC_MAX_CODE_BITS];
+    int out[ILC_LRB_COUNT];
+
+    if (!check_args("ilc_m_least_reliable", t, s_bytes))
+        return;
+    ilc_dpi_get_ints(rel, in, 8 * (s_bytes + ilc_parity_bytes(t)));
+    ilc_least_reliable(t, s_bytes, in, out);
+    ilc_dpi_put_ints(positions, out, ILC_LRB_COUNT);
+}
+
+int ilc_m_chase(int t, int s_bytes, const svOpenArrayHandle code, const svOpenArrayHandle rel,
+                const svOpenArrayHandle lrb, int L, int *winner, int *distance,
+                const svOpenArrayHandle positions)
+{
+    static int weights[ILC_MAX_CODE_BITS];
+    uint8_t word[1024 + 126];
+    int least[ILC_LRB_COUNT], found[ILC_T_MAX + ILC_LRB_COUNT];
+    int length = s_bytes + ilc_parity_bytes(t);
+    int result;
+
+    *winner = 0;
+    *distance = 0;
+    if (!check_args("ilc_m_chase", t, s_bytes))
+        return -1;
+    ilc_dpi_get_bytes(code, word, length);
+    ilc_dpi_get_ints(rel, weights, 8 * length);
+    ilc_dpi_get_ints(lrb, least, ILC_LRB_COUNT);
+    memset(found, 0, sizeof(found));
+    result = ilc_chase(t, s_bytes, word, weights, least, L, winner, distance, found);
+    if (result >= 0)
+        ilc_dpi_put_bytes(code, word, length);
+    ilc_dpi_put_ints(positions, found, ILC_T_MAX + ILC_LRB_COUNT);
+    return result;
 }
 
 void ilc_m_completion(int tag, int status, int phase, int sq_index, int count, int fail,

@@ -15,6 +15,10 @@ extern "C" {
 #define ILC_NUM_SYND  72
 #define ILC_META_BYTES 18
 #define ILC_MAX_SECTOR (1024 + 126 + 18)
+#define ILC_MAX_CODE_BITS (8 * (1024 + 126))
+#define ILC_LRB_COUNT 6
+#define ILC_SOFT_MAX  5
+#define ILC_RCV_MAX_READS (1 + 15 + ILC_SOFT_MAX)
 
 // GEOMETRY
 int ilc_t_valid(int t);
@@ -29,6 +33,16 @@ void ilc_syndromes(int t, int s_bytes, const uint8_t *code, int *synd);
 int  ilc_decode(int t, int s_bytes, uint8_t *code, int *positions);
 int  ilc_code_bit(int t, int s_bytes, const uint8_t *code, int position);
 void ilc_flip_code_bit(int t, int s_bytes, uint8_t *code, int position);
+int  ilc_locate(int t, int s_bytes, const int *synd, int *positions);
+
+// SOFT READS AND CHASE
+void ilc_soft_reliability(int t, int s_bytes, int nreads, const uint8_t *reads, int *count,
+                          int *rel);
+void ilc_least_reliable(int t, int s_bytes, const int *rel, int *positions);
+int  ilc_chase_candidate(int t, int s_bytes, const int *synd, const int *lrb, int L, int k,
+                         int *differ);
+int  ilc_chase(int t, int s_bytes, uint8_t *code, const int *rel, const int *lrb, int L,
+               int *winner, int *distance, int *positions);
 
 // METADATA, SCRAMBLER, SECTOR IMAGE
 int  ilc_secded_check(uint64_t data);
@@ -45,6 +59,8 @@ void ilc_nand_init(int seed);
 void ilc_nand_set_vt_mix(int worn_percent, int retained_percent);
 void ilc_nand_set_errors(int chan, int die, int row, int mode, int param);
 void ilc_nand_set_sector_errors(int chan, int die, int row, int sector, int nerr, int region);
+void ilc_nand_set_sector_soft(int chan, int die, int row, int sector, int stuck, int weak,
+                               int weak_lo, int weak_hi, int decoys, int decoy_lo, int decoy_hi);
 void ilc_nand_set_best_offsets(int chan, int die, int row, uint32_t offsets);
 uint32_t ilc_nand_best_offsets(int chan, int die, int row);
 void ilc_nand_read_range(int chan, int die, int row, int sector, int sector_len, int first,
@@ -58,6 +74,12 @@ int ilc_sb_sector_core(int t, int s_bytes, int kind, int row, int sector, const 
 int ilc_sb_read_core(int chan, int die, int row, int sector, int t, int s_bytes, int kind,
                      const uint8_t *image, const int *offsets, int read_index, uint8_t *raw,
                      uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits, int *meta_status);
+int ilc_rcv_sector_core(int mode, int chase_share, int row, int sector, int nreads,
+                        const uint8_t *reads, int *rows, int *needed, int *stage, int *source,
+                        uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits,
+                        int *meta_status, int *positions);
+int ilc_sb_flip_distance_core(int t, int s_bytes, int row, int sector, const uint8_t *raw,
+                              const uint8_t *host);
 int64_t ilc_sb_job_address_core(int segs, const uint32_t *seg_addr, const uint32_t *seg_len,
                                 int offset);
 

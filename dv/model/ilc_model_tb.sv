@@ -47,6 +47,23 @@ module ilc_model_tb;
   import "DPI-C" function void ilc_m_nand_set_best_offsets(input int chan, input int die,
       input int row, input int offsets);
   import "DPI-C" function int ilc_m_nand_best_offsets(input int chan, input int die, input int row);
+  import "DPI-C" function void ilc_m_nand_set_sector_soft(input int chan, input int die,
+      input int row, input int sector, input int stuck, input int weak_bits, input int weak_lo,
+      input int weak_hi, input int decoys, input int decoy_lo, input int decoy_hi);
+  import "DPI-C" function void ilc_m_soft_reliability(input int t, input int s_bytes,
+      input int nreads, input byte unsigned reads[], output int count[], output int rel[]);
+  import "DPI-C" function void ilc_m_least_reliable(input int t, input int s_bytes,
+      input int rel[], output int positions[]);
+  import "DPI-C" function int ilc_m_chase(input int t, input int s_bytes, inout byte unsigned code[],
+      input int rel[], input int lrb[], input int chase_l, output int winner, output int distance,
+      output int positions[]);
+  import "DPI-C" function int ilc_m_rcv_sector(input int mode, input int chase_share,
+      input int row, input int sector, input int nreads, input byte unsigned reads[],
+      output int rows[], output int needed, output int stage, output int source,
+      output byte unsigned host[], output longint unsigned meta0, output longint unsigned meta1,
+      output int bits, output int meta_status, output int positions[]);
+  import "DPI-C" function int ilc_m_flip_distance(input int t, input int s_bytes, input int row,
+      input int sector, input byte unsigned raw[], input byte unsigned host[]);
 
   localparam int T_LIST[6] = '{8, 16, 24, 40, 60, 72};
 
@@ -210,7 +227,62 @@ module ilc_model_tb;
     end
   endtask
 
-  // COMPLETION ENTRY  // COMPLETION ENTRY
+  // RECOVERY
+  // t = 8: six stuck errors in every read, three weak ones right in the first two soft reads
+  // only. Every pattern of weak flips decodes at the same distance, so pattern 1 wins.
+  byte unsigned rcv_reads[21 * 1168];
+  byte unsigned soft_reads[5 * 1168];
+  int soft_count[9200];
+  int soft_rel[9200];
+
+  task automatic check_recovery();
+    byte unsigned host[512], image[544], raw[544], back[512], code[526];
+    int levels[6] = '{0, -8, -16, 10, 20, 30};
+    int rows[21], positions[78], lrb[6];
+    longint unsigned meta0, meta1;
+    int needed, stage, source, bits, meta_status, result, winner, distance;
+    int mode;
+
+    for (int k = 0; k < 512; k++)
+      host[k] = 8'(k * 3 + 1);
+    ilc_m_sector_image(8, 512, 90, 2, host, 64'h3333, 64'h4444, image);
+    ilc_m_nand_set_sector_soft(2, 3, 90, 2, 6, 3, 5, 25, 0, 0, 0);
+    for (int r = 0; r < 6; r++) begin
+      ilc_m_nand_read(2, 3, 90, 2, 544, image, levels[r], 0, 0, 0, r, raw);
+      for (int k = 0; k < 544; k++) rcv_reads[544 * r + k] = raw[k];
+      if (r >= 3) for (int k = 0; k < 544; k++) soft_reads[544 * (r - 3) + k] = raw[k];
+    end
+
+    // RETRIES 2, SOFT_BASE 5, three soft reads, CHASE_L 3
+    mode = (3 << 7) | (2 << 10) | (5 << 14);
+    result = ilc_m_rcv_sector(mode, 4, 90, 2, 6, rcv_reads, rows, needed, stage, source, back,
+                              meta0, meta1, bits, meta_status, positions);
+    if (result != 0 || stage != 3 || source != 5 || needed != 6 || bits != 9 || back != host ||
+        meta0 != 64'h3333 || rows[3] != 5 || rows[5] != 7) begin
+      $error("rcv_sector result %0d stage %0d source %0d needed %0d bits %0d", result, stage,
+             source, needed, bits);
+      errors++;
+    end
+    for (int k = 0; k < 544; k++) raw[k] = rcv_reads[544 * 5 + k];
+    if (ilc_m_flip_distance(8, 512, 90, 2, raw, back) != 9) begin
+      $error("flip distance %0d", ilc_m_flip_distance(8, 512, 90, 2, raw, back));
+      errors++;
+    end
+
+    // The same through the soft store, the list and Chase
+    ilc_m_soft_reliability(8, 512, 3, soft_reads, soft_count, soft_rel);
+    ilc_m_least_reliable(8, 512, soft_rel, lrb);
+    for (int k = 0; k < 526; k++) code[k] = k < 512 ? raw[k] : ~raw[k];
+    result = ilc_m_chase(8, 512, code, soft_rel, lrb, 3, winner, distance, positions);
+    for (int k = 0; k < 512; k++) back[k] = code[k];
+    ilc_m_scramble(90, 2, 512, back);
+    if (result != 9 || winner != 1 || distance != 3 + 6 * 3 || back != host || soft_rel[lrb[0]] != 1) begin
+      $error("chase result %0d winner %0d distance %0d", result, winner, distance);
+      errors++;
+    end
+  endtask
+
+  // COMPLETION ENTRY
   task automatic check_completion();
     int entry[8];
 
@@ -233,6 +305,7 @@ module ilc_model_tb;
     check_vt();
     check_helpers();
     check_completion();
+    check_recovery();
     if (errors == 0)
       $display("TEST PASSED");
     else

@@ -35,7 +35,8 @@ enum {
     REGION_ANY = 0,
     REGION_PARITY = 1,
     REGION_ENDS = 2,
-    REGION_META_DOUBLE = 3
+    REGION_META_DOUBLE = 3,
+    REGION_SOFT = 4
 };
 
 typedef struct {
@@ -48,6 +49,8 @@ typedef struct {
 typedef struct {
     int chan, die, row, sector;
     int nerr, region;
+    int weak, weak_lo, weak_hi;
+    int decoys, decoy_lo, decoy_hi;
 } sector_entry_t;
 
 static uint64_t        nand_seed = 1;
@@ -133,6 +136,7 @@ static sector_entry_t *find_sector(int chan, int die, int row, int sector, int c
         sectors = (sector_entry_t *)realloc(sectors, sizeof(sector_entry_t) * (size_t)sector_room);
     }
     sector_entry_t *entry = &sectors[sector_count++];
+    memset(entry, 0, sizeof(*entry));
     entry->chan = chan;
     entry->die = die;
     entry->row = row;
@@ -158,6 +162,20 @@ void ilc_nand_set_sector_errors(int chan, int die, int row, int sector, int nerr
     sector_entry_t *entry = find_sector(chan, die, row, sector, 1);
     entry->nerr = nerr;
     entry->region = region;
+}
+
+void ilc_nand_set_sector_soft(int chan, int die, int row, int sector, int stuck, int weak,
+                               int weak_lo, int weak_hi, int decoys, int decoy_lo, int decoy_hi)
+{
+    sector_entry_t *entry = find_sector(chan, die, row, sector, 1);
+    entry->nerr = stuck;
+    entry->region = REGION_SOFT;
+    entry->weak = weak;
+    entry->weak_lo = weak_lo;
+    entry->weak_hi = weak_hi;
+    entry->decoys = decoys;
+    entry->decoy_lo = decoy_lo;
+    entry->decoy_hi = decoy_hi;
 }
 
 void ilc_nand_set_best_offsets(int chan, int die, int row, uint32_t offsets)
@@ -291,6 +309,32 @@ static void apply_listed(uint64_t key, int nerr, int region, int s_bytes, int p_
     }
 }
 
+// Soft sector: stuck bits are wrong in every read, weak bits in every read
+// whose OFS0 lies outside [weak_lo, weak_hi), decoys only in reads whose OFS0
+// lies inside [decoy_lo, decoy_hi). The three sets are disjoint and fixed per
+// sector, and none depends on read_index.
+static void apply_soft(uint64_t key, const sector_entry_t *entry, int level, int s_bytes,
+                       int p_bytes, uint8_t *raw)
+{
+    static uint8_t taken[8 * ILC_MAX_SECTOR];
+    static int     bits[8 * ILC_MAX_SECTOR];
+    int code_bits = 8 * (s_bytes + p_bytes);
+    int count;
+
+    memset(taken, 0, sizeof(taken));
+    count = draw_bits(key, 0, code_bits, entry->nerr < 0 ? 0 : entry->nerr, taken, bits);
+    for (int k = 0; k < count; k++)
+        flip_bit(raw, bits[k]);
+    count = draw_bits(hash2(key, 0x5745414bull), 0, code_bits, entry->weak, taken, bits);
+    if (level < entry->weak_lo || level >= entry->weak_hi)
+        for (int k = 0; k < count; k++)
+            flip_bit(raw, bits[k]);
+    count = draw_bits(hash2(key, 0x4445434full), 0, code_bits, entry->decoys, taken, bits);
+    if (level >= entry->decoy_lo && level < entry->decoy_hi)
+        for (int k = 0; k < count; k++)
+            flip_bit(raw, bits[k]);
+}
+
 // Mode 1: the count scales with the distance of the offsets from the best
 // ones, relative to the distance of the row-0 offsets, taken as zero.
 static int counted_errors(const page_entry_t *page, int chan, int die, int row, const int *offsets)
@@ -363,7 +407,9 @@ void ilc_nand_read_range(int chan, int die, int row, int sector, int sector_len,
         ofs[k] = (int8_t)(offsets[k] & 0xff);
 
     memcpy(image, stored, (size_t)sector_len);
-    if (listed) {
+    if (listed && listed->region == REGION_SOFT) {
+        apply_soft(key, listed, ofs[0], s_bytes, p_bytes, image);
+    } else if (listed) {
         apply_listed(key, listed->nerr < 0 && page ? page->param : listed->nerr, listed->region,
                      s_bytes, p_bytes, sector_len, image);
     } else {
@@ -406,6 +452,13 @@ void ilc_m_nand_set_errors(int chan, int die, int row, int mode, int param)
 void ilc_m_nand_set_sector_errors(int chan, int die, int row, int sector, int nerr, int region)
 {
     ilc_nand_set_sector_errors(chan, die, row, sector, nerr, region);
+}
+
+void ilc_m_nand_set_sector_soft(int chan, int die, int row, int sector, int stuck, int weak,
+                                 int weak_lo, int weak_hi, int decoys, int decoy_lo, int decoy_hi)
+{
+    ilc_nand_set_sector_soft(chan, die, row, sector, stuck, weak, weak_lo, weak_hi, decoys,
+                             decoy_lo, decoy_hi);
 }
 
 void ilc_m_nand_set_best_offsets(int chan, int die, int row, int offsets)

@@ -1,3 +1,4 @@
+#include <stdlib.h>
 #include <string.h>
 
 #include "ilc_model.h"
@@ -76,6 +77,153 @@ int ilc_sb_read_core(int chan, int die, int row, int sector, int t, int s_bytes,
                               meta_status);
 }
 
+// RECOVERY OF ONE SECTOR
+enum { STAGE_FIRST = 0, STAGE_RETRY = 1, STAGE_SOFT = 2, STAGE_CHASE = 3 };
+
+// Hard decode of one flash image with the flipped positions, for the flow below.
+static int hard_read(int t, int s_bytes, int row, int sector, const uint8_t *raw, uint8_t *host,
+                     uint64_t *meta0, uint64_t *meta1, int *bits, int *meta_status,
+                     int *positions)
+{
+    uint8_t code[1024 + 126];
+    int p_bytes = ilc_parity_bytes(t);
+    int corrected;
+
+    ilc_sb_sector_core(t, s_bytes, KIND_META, row, sector, raw, NULL, meta0, meta1, bits,
+                       meta_status);
+    memcpy(code, raw, (size_t)(s_bytes + p_bytes));
+    for (int k = 0; k < p_bytes; k++)
+        code[s_bytes + k] ^= 0xff;
+    corrected = ilc_decode(t, s_bytes, code, positions);
+    *bits = corrected < 0 ? 0 : corrected;
+    memcpy(host, code, (size_t)s_bytes);
+    ilc_scramble(row, sector, s_bytes, host);
+    return corrected < 0;
+}
+
+// Outcome of a normal-read sector from the reads the block made of it, in
+// order: the first read, retry rows 1..R, then N soft reads. rows[] gets the
+// retry-table row of every read the flow can ask for and needed the number
+// it asks for with these bytes. Returns 0 delivered, 1 failed, 2 when fewer
+// reads were given than the flow needs. stage is the last step run and
+// source the read delivered.
+int ilc_rcv_sector_core(int mode, int chase_share, int row, int sector, int nreads,
+                        const uint8_t *reads, int *rows, int *needed, int *stage, int *source,
+                        uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits,
+                        int *meta_status, int *positions)
+{
+    static uint8_t code[1024 + 126];
+    static int rel[ILC_MAX_CODE_BITS];
+    int t_list[6] = {8, 16, 24, 40, 60, 72};
+    int tsel = (mode >> 1) & 7;
+    int t = t_list[tsel > 5 ? 5 : tsel];
+    int s_bytes = (mode & 1) ? 1024 : 512;
+    int kind = ((mode >> 4) & 3) == 3 ? KIND_NORMAL : (mode >> 4) & 3;
+    int soft_reads = ((mode >> 6) & 1) ? 5 : 3;
+    int chase_l = (mode >> 7) & 7;
+    int retries = (mode >> 10) & 15;
+    int soft_base = (mode >> 14) & 15;
+    int len = ilc_sector_bytes(t, s_bytes);
+    int lrb[ILC_LRB_COUNT];
+    int total, first_soft, centre, winner, distance, result;
+
+    if (chase_l > 6)
+        chase_l = 6;
+    if (kind != KIND_NORMAL) {
+        retries = 0;
+        soft_base = 0;
+    }
+    total = 1 + retries + (soft_base ? soft_reads : 0);
+    for (int k = 0; k < ILC_RCV_MAX_READS; k++)
+        rows[k] = -1;
+    rows[0] = 0;
+    for (int k = 1; k <= retries; k++)
+        rows[k] = k;
+    for (int k = 0; soft_base && k < soft_reads; k++)
+        rows[1 + retries + k] = (soft_base + k) % 16;
+    *stage = STAGE_FIRST;
+    *source = -1;
+    *needed = 1;
+    *bits = 0;
+    *meta_status = 0;
+    *meta0 = 0;
+    *meta1 = 0;
+    memset(host, 0, (size_t)s_bytes);
+
+    // First read and retry rows
+    for (int k = 0; k <= retries; k++) {
+        *needed = k + 1;
+        *stage = k == 0 ? STAGE_FIRST : STAGE_RETRY;
+        if (k >= nreads)
+            return 2;
+        if (hard_read(t, s_bytes, row, sector, reads + (size_t)k * (size_t)len, host, meta0, meta1,
+                      bits, meta_status, positions) == 0) {
+            *source = k;
+            return 0;
+        }
+    }
+    if (!soft_base)
+        return 1;
+
+    // Soft reads, the last one the centre read
+    first_soft = 1 + retries;
+    centre = total - 1;
+    *needed = total;
+    *stage = STAGE_SOFT;
+    if (nreads < total)
+        return 2;
+    *source = centre;
+    if (hard_read(t, s_bytes, row, sector, reads + (size_t)centre * (size_t)len, host, meta0, meta1,
+                  bits, meta_status, positions) == 0)
+        return 0;
+    if (chase_l == 0 || chase_share == 0) {
+        *source = -1;
+        return 1;
+    }
+
+    // Chase on the centre read
+    *stage = STAGE_CHASE;
+    ilc_soft_reliability(t, s_bytes, soft_reads, reads + (size_t)first_soft * (size_t)len, NULL,
+                         rel);
+    ilc_least_reliable(t, s_bytes, rel, lrb);
+    memcpy(code, reads + (size_t)centre * (size_t)len, (size_t)(s_bytes + ilc_parity_bytes(t)));
+    for (int k = 0; k < ilc_parity_bytes(t); k++)
+        code[s_bytes + k] ^= 0xff;
+    result = ilc_chase(t, s_bytes, code, rel, lrb, chase_l, &winner, &distance, positions);
+    if (result < 0) {
+        *source = -1;
+        *bits = 0;
+        return 1;
+    }
+    *bits = result;
+    memcpy(host, code, (size_t)s_bytes);
+    ilc_scramble(row, sector, s_bytes, host);
+    return 0;
+}
+
+// Bits in which the codeword of delivered host data differs from a flash
+// read of the sector (data and parity).
+int ilc_sb_flip_distance_core(int t, int s_bytes, int row, int sector, const uint8_t *raw,
+                              const uint8_t *host)
+{
+    uint8_t code[1024 + 126];
+    int p_bytes = ilc_parity_bytes(t);
+    int count = 0;
+
+    memcpy(code, host, (size_t)s_bytes);
+    ilc_scramble(row, sector, s_bytes, code);
+    ilc_bch_parity(t, s_bytes, code, code + s_bytes);
+    for (int k = 0; k < s_bytes + p_bytes; k++) {
+        uint8_t flash = k < s_bytes ? raw[k] : (uint8_t)~raw[k];
+        unsigned diff = (unsigned)(code[k] ^ flash);
+        while (diff) {
+            count += (int)(diff & 1);
+            diff >>= 1;
+        }
+    }
+    return count;
+}
+
 // HOST ADDRESS
 // Address of byte `offset` of a job's data in its segment list, or -1 past
 // the end of the segments.
@@ -152,6 +300,47 @@ int ilc_sb_is_codeword(int t, int s_bytes, const svOpenArrayHandle image)
         if (synd[k])
             return 0;
     return 1;
+}
+
+int ilc_m_rcv_sector(int mode, int chase_share, int row, int sector, int nreads,
+                     const svOpenArrayHandle reads, const svOpenArrayHandle rows, int *needed,
+                     int *stage, int *source, const svOpenArrayHandle host, uint64_t *meta0,
+                     uint64_t *meta1, int *bits, int *meta_status,
+                     const svOpenArrayHandle positions)
+{
+    static uint8_t in[ILC_RCV_MAX_READS * ILC_MAX_SECTOR];
+    uint8_t out[1024];
+    int row_list[ILC_RCV_MAX_READS], found[ILC_T_MAX + ILC_LRB_COUNT];
+    int t_list[6] = {8, 16, 24, 40, 60, 72};
+    int tsel = (mode >> 1) & 7;
+    int t = t_list[tsel > 5 ? 5 : tsel];
+    int s_bytes = (mode & 1) ? 1024 : 512;
+    int result;
+
+    if (nreads > ILC_RCV_MAX_READS)
+        nreads = ILC_RCV_MAX_READS;
+    if (nreads < 0)
+        nreads = 0;
+    memset(found, 0, sizeof(found));
+    ilc_dpi_get_bytes(reads, in, nreads * ilc_sector_bytes(t, s_bytes));
+    result = ilc_rcv_sector_core(mode, chase_share, row, sector, nreads, in, row_list, needed, stage,
+                                 source, out, meta0, meta1, bits, meta_status, found);
+    ilc_dpi_put_ints(rows, row_list, ILC_RCV_MAX_READS);
+    ilc_dpi_put_bytes(host, out, s_bytes);
+    ilc_dpi_put_ints(positions, found, ILC_T_MAX + ILC_LRB_COUNT);
+    return result;
+}
+
+int ilc_m_flip_distance(int t, int s_bytes, int row, int sector, const svOpenArrayHandle raw,
+                        const svOpenArrayHandle host)
+{
+    uint8_t read[ILC_MAX_SECTOR], data[1024];
+
+    if (!ilc_t_valid(t) || (s_bytes != 512 && s_bytes != 1024))
+        return -1;
+    ilc_dpi_get_bytes(raw, read, ilc_sector_bytes(t, s_bytes));
+    ilc_dpi_get_bytes(host, data, s_bytes);
+    return ilc_sb_flip_distance_core(t, s_bytes, row, sector, read, data);
 }
 
 long long ilc_sb_job_address(int segs, const svOpenArrayHandle seg_addr,

@@ -224,6 +224,254 @@ static void test_nand(void)
     check(count_diff(raw, again, 0) == 0 && raw[0] == 0 && raw[len - 1] == 0, "mode 3 zeros", 0, 0);
 }
 
+// SOFT COMBINING AND LEAST RELIABLE POSITIONS
+static void test_soft(void)
+{
+    static uint8_t reads[ILC_SOFT_MAX * ILC_MAX_SECTOR];
+    static int count[ILC_MAX_CODE_BITS], rel[ILC_MAX_CODE_BITS];
+    int t = 16, s_bytes = 512;
+    int len = ilc_sector_bytes(t, s_bytes), n = 8 * (s_bytes + ilc_parity_bytes(t));
+
+    for (int nreads = 3; nreads <= 5; nreads += 2) {
+        for (int j = 0; j < nreads * len; j++)
+            reads[j] = (uint8_t)rng();
+        ilc_soft_reliability(t, s_bytes, nreads, reads, count, rel);
+
+        // x^i is bit i%8 of byte (n-1-i)/8, parity bytes inverted
+        for (int i = 0; i < n; i += 37) {
+            int ones = 0, byte = (n - 1 - i) / 8;
+            for (int r = 0; r < nreads; r++)
+                ones += ((reads[r * len + byte] ^ (byte >= s_bytes ? 0xff : 0)) >> (i % 8)) & 1;
+            check(count[i] == ones, "soft count", i, count[i]);
+            check(rel[i] == abs(2 * ones - nreads) && (rel[i] & 1), "soft reliability", i, rel[i]);
+        }
+
+        // Least reliable: smallest r, ties to the higher index
+        for (int trial = 0; trial < 50; trial++) {
+            int lrb[ILC_LRB_COUNT], expect[ILC_LRB_COUNT], taken = 0;
+            for (int i = 0; i < n; i++)
+                rel[i] = 1 + 2 * (int)(rng() % (unsigned)((nreads + 1) / 2));
+            if (trial & 1)
+                for (int i = 0; i < n; i++)
+                    rel[i] = rel[i] == 1 && rng() % 64 ? 3 : rel[i];
+            for (int r = 1; r <= nreads && taken < ILC_LRB_COUNT; r += 2)
+                for (int i = n - 1; i >= 0 && taken < ILC_LRB_COUNT; i--)
+                    if (rel[i] == r)
+                        expect[taken++] = i;
+            ilc_least_reliable(t, s_bytes, rel, lrb);
+            for (int k = 0; k < ILC_LRB_COUNT; k++)
+                check(lrb[k] == expect[k], "least reliable position", k, lrb[k]);
+        }
+    }
+}
+
+// CHASE
+// The reference flips each pattern into a copy of the word and decodes it
+// from its own syndromes, which checks the column update of the model.
+static int chase_reference(int t, int s_bytes, const uint8_t *centre, const int *rel,
+                           const int *lrb, int L, int *winner, int *distance, uint8_t *out)
+{
+    static uint8_t trial[1024 + 126];
+    int synd[ILC_NUM_SYND], roots[ILC_T_MAX];
+    int length = s_bytes + ilc_parity_bytes(t), n = 8 * length;
+    int best = -1, best_distance = 0;
+
+    for (int k = 1; k < (1 << L); k++) {
+        int gray = k ^ (k >> 1), degree, sum = 0;
+        memcpy(trial, centre, (size_t)length);
+        for (int b = 0; b < L; b++)
+            if ((gray >> b) & 1)
+                ilc_flip_code_bit(t, s_bytes, trial, lrb[b]);
+        ilc_syndromes(t, s_bytes, trial, synd);
+        degree = ilc_locate(t, s_bytes, synd, roots);
+        if (degree < 0)
+            continue;
+        for (int m = 0; m < degree; m++)
+            ilc_flip_code_bit(t, s_bytes, trial, roots[m]);
+        for (int i = 0; i < n; i++)
+            if (ilc_code_bit(t, s_bytes, trial, i) != ilc_code_bit(t, s_bytes, centre, i))
+                sum += rel[i];
+        if (best >= 0 && sum >= best_distance)
+            continue;
+        best = k;
+        best_distance = sum;
+        memcpy(out, trial, (size_t)length);
+    }
+    *winner = best < 0 ? 0 : best;
+    *distance = best_distance;
+    if (best < 0)
+        return -1;
+    ilc_syndromes(t, s_bytes, out, synd);
+    for (int j = 0; j < t; j++)
+        if (synd[j])
+            return -2;
+    return 0;
+}
+
+static void test_chase(void)
+{
+    static uint8_t sent[1024 + 126], centre[1024 + 126], word[1024 + 126], expect[1024 + 126];
+    static int rel[ILC_MAX_CODE_BITS];
+    int recovered = 0, failed = 0, runs = 0;
+
+    for (int trial = 0; trial < 72; trial++) {
+        int t = t_list[trial % 6], s_bytes = trial % 12 < 6 ? 512 : 1024;
+        int L = 1 + (trial / 12) % 6, nreads = trial & 1 ? 5 : 3;
+        int length = s_bytes + ilc_parity_bytes(t), n = 8 * length;
+        int weak = 1 + (int)(rng() % (unsigned)L), stuck = t + 1 - weak + (trial % 5 == 4);
+        int lrb[ILC_LRB_COUNT], positions[ILC_T_MAX + ILC_LRB_COUNT];
+        int winner, distance, ref_winner, ref_distance, result, ref;
+
+        for (int j = 0; j < s_bytes; j++)
+            sent[j] = (uint8_t)rng();
+        ilc_bch_parity(t, s_bytes, sent, sent + s_bytes);
+        memcpy(centre, sent, (size_t)length);
+        for (int i = 0; i < n; i++)
+            rel[i] = nreads == 5 && rng() % 64 == 0 ? 3 : nreads;
+
+        // Weak errors and decoys share the least reliable list, the rest are stuck
+        for (int e = 0; e < stuck + weak; e++) {
+            int position;
+            do
+                position = (int)(rng() % (unsigned)n);
+            while (ilc_code_bit(t, s_bytes, centre, position) != ilc_code_bit(t, s_bytes, sent, position));
+            ilc_flip_code_bit(t, s_bytes, centre, position);
+            rel[position] = e < weak ? 1 : nreads;
+        }
+        for (int d = 0; d < L - weak; d++) {
+            int position = (int)(rng() % (unsigned)n);
+            if (ilc_code_bit(t, s_bytes, centre, position) == ilc_code_bit(t, s_bytes, sent, position))
+                rel[position] = 1;
+        }
+        ilc_least_reliable(t, s_bytes, rel, lrb);
+
+        memcpy(word, centre, (size_t)length);
+        result = ilc_chase(t, s_bytes, word, rel, lrb, L, &winner, &distance, positions);
+        ref = chase_reference(t, s_bytes, centre, rel, lrb, L, &ref_winner, &ref_distance, expect);
+        runs++;
+        check((result >= 0) == (ref == 0), "chase outcome", trial, result);
+        check(winner == ref_winner && distance == ref_distance, "chase winner", winner, ref_winner);
+        if (result >= 0) {
+            int flips = 0;
+            check(memcmp(word, expect, (size_t)length) == 0, "chase word", trial, result);
+            for (int i = 0; i < n; i++)
+                flips += ilc_code_bit(t, s_bytes, word, i) != ilc_code_bit(t, s_bytes, centre, i);
+            check(flips == result && result <= t + L, "chase flip count", flips, result);
+            for (int m = 1; m < result; m++)
+                check(positions[m] > positions[m - 1], "chase positions ascending", m, positions[m]);
+            recovered += memcmp(word, sent, (size_t)length) == 0;
+        } else {
+            check(memcmp(word, centre, (size_t)length) == 0, "chase leaves a failed word", trial, 0);
+            failed++;
+        }
+    }
+    check(recovered >= runs / 2, "chase recovers most planted cases", recovered, runs);
+    printf("chase: %d cases, %d recovered the sent word, %d failed\n", runs, recovered, failed);
+}
+
+// RECOVERY FLOW OF ONE SECTOR
+static int make_rcv_mode(int tsel, int soft5, int chase_l, int retries, int soft_base)
+{
+    return (tsel << 1) | (soft5 << 6) | (chase_l << 7) | (retries << 10) | (soft_base << 14);
+}
+
+// Reads of a sector at the given OFS0 levels (other offsets zero).
+static void read_levels(int chan, int die, int row, int sector, int len, const uint8_t *stored,
+                        int nreads, const int *levels, uint8_t *reads)
+{
+    for (int r = 0; r < nreads; r++) {
+        int ofs[4] = {levels[r], 0, 0, 0};
+        ilc_nand_read_range(chan, die, row, sector, len, 0, len, stored, ofs, r, reads + r * len);
+    }
+}
+
+static void test_rcv(void)
+{
+    static uint8_t host[1024], image[ILC_MAX_SECTOR], out[1024];
+    static uint8_t reads[ILC_RCV_MAX_READS * ILC_MAX_SECTOR];
+    int rows[ILC_RCV_MAX_READS], positions[ILC_T_MAX + ILC_LRB_COUNT];
+    int needed, stage, source, bits, meta_status, result;
+    uint64_t meta0, meta1;
+    int t = 24, tsel = 2, len = ilc_sector_bytes(t, 512);
+
+    ilc_nand_init(11);
+    for (int j = 0; j < 512; j++)
+        host[j] = (uint8_t)rng();
+    ilc_sector_image(t, 512, 0x321, 4, host, 0x1111, 0x2222, image);
+
+    // Retry row k decodes first: rows 1..k-1 stay over t at their distance
+    for (int k = 1; k <= 6; k++) {
+        int levels[16];
+        int row = 0x400 + k;
+        ilc_sector_image(t, 512, row, 4, host, 0x1111, 0x2222, image);
+        ilc_nand_set_errors(0, 0, row, 1, 8 * t);
+        ilc_nand_set_best_offsets(0, 0, row, (uint32_t)(-8 * k) & 0xff);
+        for (int r = 0; r <= 8; r++)
+            levels[r] = -8 * r;
+        read_levels(0, 0, row, 4, len, image, 9, levels, reads);
+        result = ilc_rcv_sector_core(make_rcv_mode(tsel, 0, 0, 8, 0), 4, row, 4, 9, reads, rows,
+                                     &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions);
+        check(result == 0 && stage == 1 && source == k && needed == k + 1, "retry row decodes", k,
+              source);
+        check(memcmp(out, host, 512) == 0 && meta0 == 0x1111 && meta1 == 0x2222, "retry data", k, 0);
+        check(rows[0] == 0 && rows[k] == k && rows[9] == -1, "retry rows", k, rows[k]);
+        result = ilc_rcv_sector_core(make_rcv_mode(tsel, 0, 0, 8, 0), 4, row, 4, k, reads, rows,
+                                     &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions);
+        check(result == 2 && needed == k + 1, "retry stopped early", k, needed);
+    }
+
+    // Soft reads at OFS0 10, 20, 30 (and 40, 50); weak bits right below 25
+    for (int soft5 = 0; soft5 <= 1; soft5++) {
+        int nsoft = soft5 ? 5 : 3;
+        for (int L = 0; L <= 6; L++) {
+            int levels[ILC_RCV_MAX_READS] = {0, -8, -16};
+            int weak = L == 0 ? 1 : L, row = 0x500 + 8 * L + soft5;
+            int total = 3 + nsoft;
+            for (int r = 0; r < nsoft; r++)
+                levels[3 + r] = 10 * (r + 1);
+            ilc_sector_image(t, 512, row, 4, host, 0x1111, 0x2222, image);
+            ilc_nand_set_sector_soft(0, 1, row, 4, t + 1 - weak, weak, 5, 10 * nsoft - 5, 0, 0, 0);
+            read_levels(0, 1, row, 4, len, image, total, levels, reads);
+            for (int share = 0; share <= 4; share += 4) {
+                int expect_ok = L > 0 && share > 0;
+                result = ilc_rcv_sector_core(make_rcv_mode(tsel, soft5, L, 2, 5), share, row, 4,
+                                             total, reads, rows, &needed, &stage, &source, out,
+                                             &meta0, &meta1, &bits, &meta_status, positions);
+                check(needed == total && rows[3] == 5 && rows[2 + nsoft] == 4 + nsoft, "soft rows",
+                      L, needed);
+                check(result == !expect_ok && stage == (expect_ok ? 3 : 2), "chase stage", L, stage);
+                if (expect_ok)
+                    check(memcmp(out, host, 512) == 0 && bits == t + 1 && source == total - 1,
+                          "chase delivers", L, bits);
+            }
+        }
+    }
+
+    // The centre read decodes on its own
+    {
+        int levels[ILC_RCV_MAX_READS] = {0, 10, 20, 30};
+        int row = 0x600;
+        ilc_sector_image(t, 512, row, 4, host, 0x1111, 0x2222, image);
+        ilc_nand_set_sector_soft(0, 2, row, 4, t - 3, 6, 25, 40, 3, 5, 15);
+        read_levels(0, 2, row, 4, len, image, 4, levels, reads);
+        result = ilc_rcv_sector_core(make_rcv_mode(tsel, 0, 6, 0, 1), 4, row, 4, 4, reads, rows,
+                                     &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions);
+        check(result == 0 && stage == 2 && source == 3 && bits == t - 3, "centre read decodes",
+              stage, bits);
+        check(rows[1] == 1 && rows[3] == 3 && needed == 4, "soft rows from base 1", rows[1], needed);
+    }
+
+    // Soft rows wrap at 16
+    result = ilc_rcv_sector_core(make_rcv_mode(tsel, 1, 1, 1, 14), 4, 0x600, 4, 1, reads, rows,
+                                 &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                 &meta_status, positions);
+    check(result == 2 && rows[2] == 14 && rows[4] == 0 && rows[6] == 2, "soft rows wrap", rows[4],
+          rows[6]);
+}
+
 // VT MODEL SUMMARY
 static void report_vt(void)
 {
@@ -260,6 +508,9 @@ int main(void)
     test_bch();
     test_image();
     test_nand();
+    test_soft();
+    test_chase();
+    test_rcv();
     report_vt();
     if (failures) {
         printf("%d checks failed\n", failures);

@@ -32,5 +32,27 @@ package ilc_tb_dpi_pkg;
       input int sector, input int len, input byte unsigned stored[], input int ofs0,
       input int ofs1, input int ofs2, input int ofs3, input int read_index,
       output byte unsigned raw[]);
+  import "DPI-C" function void ilc_m_nand_set_best_offsets(input int chan, input int die,
+      input int row, input int offsets);
+  import "DPI-C" function int ilc_m_nand_best_offsets(input int chan, input int die, input int row);
+  import "DPI-C" function void ilc_m_nand_set_sector_soft(input int chan, input int die,
+      input int row, input int sector, input int stuck, input int weak_bits, input int weak_lo,
+      input int weak_hi, input int decoys, input int decoy_lo, input int decoy_hi);
+
+  // RECOVERY
+  import "DPI-C" function void ilc_m_soft_reliability(input int t, input int s_bytes,
+      input int nreads, input byte unsigned reads[], output int count[], output int rel[]);
+  import "DPI-C" function void ilc_m_least_reliable(input int t, input int s_bytes,
+      input int rel[], output int positions[]);
+  import "DPI-C" function int ilc_m_chase(input int t, input int s_bytes, inout byte unsigned code[],
+      input int rel[], input int lrb[], input int chase_l, output int winner, output int distance,
+      output int positions[]);
+  import "DPI-C" function int ilc_m_rcv_sector(input int mode, input int chase_share,
+      input int row, input int sector, input int nreads, input byte unsigned reads[],
+      output int rows[], output int needed, output int stage, output int source,
+      output byte unsigned host[], output longint unsigned meta0, output longint unsigned meta1,
+      output int bits, output int meta_status, output int positions[]);
+  import "DPI-C" function int ilc_m_flip_distance(input int t, input int s_bytes, input int row,
+      input int sector, input byte unsigned raw[], input byte unsigned host[]);
 
 endpackage

@@ -108,6 +108,42 @@ package ilc_tb_env_pkg;
     $error("%s", msg);
   endfunction
 
+  // RECOVERY SETTINGS
+  // Copies of the retry table and CHASE_SHARE as firmware last wrote them.
+  int unsigned retry_rows[4][16];
+  int chase_share = 4;
+
+  function automatic int mode_retries(int mode);
+    return (mode >> 10) & 15;
+  endfunction
+
+  function automatic int mode_soft_base(int mode);
+    return (mode >> 14) & 15;
+  endfunction
+
+  function automatic int mode_soft_reads(int mode);
+    return (mode >> 6) & 1 ? 5 : 3;
+  endfunction
+
+  function automatic int mode_chase_l(int mode);
+    return ((mode >> 7) & 7) > 6 ? 6 : (mode >> 7) & 7;
+  endfunction
+
+  // A normal read that can go past hard decode.
+  function automatic bit mode_recovers(int mode);
+    return mode_kind(mode) == 0 && (mode_retries(mode) != 0 || mode_soft_base(mode) != 0);
+  endfunction
+
+  function automatic int make_rcv_mode(int sect_1k, int tsel, int soft5, int chase_l, int retries,
+                                       int soft_base);
+    return make_mode(sect_1k, tsel, 0) | ((soft5 & 1) << 6) | ((chase_l & 7) << 7) |
+           ((retries & 15) << 10) | ((soft_base & 15) << 14);
+  endfunction
+
+  function automatic int unsigned pack_offsets(byte unsigned ofs[4]);
+    return {ofs[3], ofs[2], ofs[1], ofs[0]};
+  endfunction
+
   // PASS-LATENCY MEASUREMENT
   bit pass_measure;
   int pass_count[4];
@@ -243,7 +279,9 @@ package ilc_tb_env_pkg;
     int read_index;
     int first;
     int last;
+    longint unsigned first_cycle;
     longint unsigned last_cycle;
+    byte unsigned ofs[4];        // offsets in force at the array read
     byte unsigned raw[];
   endclass
 

@@ -40,6 +40,8 @@ package ilc_tb_nand_pkg;
     int commands;
     int array_reads;
     int resets;
+    int offset_sets;
+    int same_offset_sets;        // set-offset programs that sent the offsets already in force
 
     function new(int chan, int die);
       this.chan = chan;
@@ -151,6 +153,8 @@ package ilc_tb_nand_pkg;
       feat[ndin] = value;
       ndin++;
       if (ndin == 4) begin
+        offset_sets++;
+        if (feat == ofs) same_offset_sets++;
         ofs = feat;
         busy_until = now + t_feat;
         state = S_IDLE;
@@ -211,6 +215,8 @@ package ilc_tb_nand_pkg;
         current.sector = k;
         current.read_index = preg_index;
         current.first = offset;
+        current.first_cycle = now;
+        current.ofs = preg_ofs;
         current.raw = raw_cache[k];
       end
       current.last = offset;

@@ -446,6 +446,86 @@ package ilc_tb_sb_pkg;
       dbl = r0 == 2 || r1 == 2;
     endfunction
 
+    // RECOVERY
+    byte unsigned rcv_reads[21 * MAX_L];
+    int rcv_rows[21];
+    int rcv_positions[78];
+    int rcv_stage_count[4];
+    int rcv_failed;
+    int rcv_max_flips;
+
+    // A read of a sector must be at the offsets of its retry-table row.
+    function void check_offsets(tb_job j, int sector, sector_read r, int index, int row);
+      int unsigned want;
+      want = retry_rows[j.ptype][row];
+      if (pack_offsets(r.ofs) != want)
+        fail($sformatf("tag %0h chan %0d die %0d sector %0d: read %0d at offsets %08h, expected row %0d of page type %0d (%08h)",
+                       j.tag, j.chan, j.die, sector, index, pack_offsets(r.ofs), row, j.ptype, want));
+    endfunction
+
+    // Outcome of a sector in a recovering mode from the whole reads the die returned for it.
+    // Returns 0 delivered, 1 failed, 2 when the block stopped short of the reads it needs.
+    function int rcv_outcome(tb_job j, int sector, sector_read found[$], output int nbits,
+                             output bit recovered, output byte unsigned data[],
+                             output longint unsigned w0, output longint unsigned w1,
+                             output bit dbl);
+      sector_read whole[$];
+      byte unsigned host[1024];
+      byte unsigned raw[MAX_L];
+      int len;
+      int nreads;
+      int needed;
+      int stage;
+      int source;
+      int meta_status;
+      int result;
+      bit loose;
+      len = sector_len(j.t(), j.s_bytes());
+      loose = j.timeout_ok || j.alt_status.size() != 0;
+      foreach (found[f]) if (found[f].first == 0 && found[f].last == len - 1) whole.push_back(found[f]);
+      nreads = whole.size() > 21 ? 21 : whole.size();
+      for (int r = 0; r < nreads; r++)
+        for (int b = 0; b < len; b++) rcv_reads[r * len + b] = whole[r].raw[b];
+      result = ilc_m_rcv_sector(j.mode, chase_share, j.row, sector, nreads, rcv_reads, rcv_rows,
+                                needed, stage, source, host, w0, w1, nbits, meta_status,
+                                rcv_positions);
+      dbl = (meta_status & 3) != 0;
+      recovered = result == 0 && stage != 0;
+      data = new[j.s_bytes()];
+      for (int b = 0; b < j.s_bytes(); b++) data[b] = host[b];
+
+      // Rows in order, and no read past the one that decided
+      for (int r = 0; r < nreads && r < needed; r++) check_offsets(j, sector, whole[r], r, rcv_rows[r]);
+      if (whole.size() > needed)
+        fail($sformatf("tag %0h chan %0d die %0d sector %0d: %0d reads, the model needs %0d (stage %0d)",
+                       j.tag, j.chan, j.die, sector, whole.size(), needed, stage));
+      if (result == 2) begin
+        if (!loose)
+          fail($sformatf("tag %0h chan %0d die %0d sector %0d: stopped after %0d reads, the model needs %0d",
+                         j.tag, j.chan, j.die, sector, nreads, needed));
+        return 2;
+      end
+      rcv_stage_count[stage]++;
+      if (result != 0) begin
+        rcv_failed++;
+        return 1;
+      end
+
+      // Flips against the read delivered, without the model's decode
+      begin
+        int flips;
+        int limit;
+        for (int b = 0; b < len; b++) raw[b] = whole[source].raw[b];
+        flips = ilc_m_flip_distance(j.t(), j.s_bytes(), j.row, sector, raw, host);
+        limit = j.t() + (stage == 3 ? mode_chase_l(j.mode) : 0);
+        if (flips > rcv_max_flips) rcv_max_flips = flips;
+        if (flips > limit)
+          fail($sformatf("tag %0h sector %0d: delivered word is %0d bits from read %0d, limit %0d",
+                         j.tag, sector, flips, source, limit));
+      end
+      return 0;
+    endfunction
+
     function void check_entry(tb_job j, int unsigned got[8], bit phase);
       int status;
       bit [31:0] fail_bits;
@@ -453,6 +533,8 @@ package ilc_tb_sb_pkg;
       bit [31:0] dbl_bits;
       bit [31:0] dbl_free;
       bit [31:0] delivered;
+      bit [31:0] recovered;
+      bit [31:0] no_meta;          // failed sectors of a recovering job: no metadata write
       int bits;
       int max_bits;
       int count_field;
@@ -468,6 +550,8 @@ package ilc_tb_sb_pkg;
       dbl_bits = 0;
       dbl_free = 0;
       delivered = 0;
+      recovered = 0;
+      no_meta = 0;
       bits = 0;
       max_bits = 0;
       meta_known = 0;
@@ -510,6 +594,36 @@ package ilc_tb_sb_pkg;
               meta_read = found[f];
           end
           checked_sectors++;
+          if (!mode_recovers(j.mode) || j.write_error[i]) begin
+            if (data_read != null) check_offsets(j, k, data_read, 0, 0);
+            else if (meta_read != null) check_offsets(j, k, meta_read, 0, 0);
+          end
+
+          // Recovering modes: every read of the sector goes to the model
+          if (mode_recovers(j.mode) && !j.write_error[i]) begin
+            int n;
+            int result;
+            bit rcv;
+            bit dbl;
+            result = rcv_outcome(j, k, found, n, rcv, expect_data[i], expect_meta[i][0],
+                                 expect_meta[i][1], dbl);
+            if (result == 0) begin
+              delivered[i] = 1;
+              recovered[i] = rcv;
+              meta_known[i] = 1;
+              dbl_bits[i] = dbl;
+              bits += n;
+              if (n > max_bits) max_bits = n;
+            end else begin
+              fail_bits[i] = 1;
+              dbl_bits[i] = 0;
+              dbl_free[i] = 1;
+              no_meta[i] = 1;
+              if (result == 2 && status < ST_NAND_TIMEOUT && j.timeout_ok) status = ST_NAND_TIMEOUT;
+              else if (status < ST_UNCORRECTABLE) status = ST_UNCORRECTABLE;
+            end
+            continue;
+          end
 
           // Metadata
           if (meta_read != null) begin
@@ -585,6 +699,7 @@ package ilc_tb_sb_pkg;
         end
         if (alt) begin
           check_memory(j, got[2], delivered & ~got[2], expect_data, expect_meta, meta_known, 1);
+          check_no_meta(j, no_meta);
           if ((got[0] & 'hFFFF) != j.tag || (got[1] & 'h3FF) != j.sq_index ||
               ((got[0] >> 20) & 1) != phase)
             fail($sformatf("queue %0d tag %0h: entry %08h %08h, tag, index or phase wrong",
@@ -597,7 +712,7 @@ package ilc_tb_sb_pkg;
       if (((got[3] ^ dbl_bits) & ~dbl_free) == 0) dbl_bits = got[3];
       if (j.kind() == 1) delivered = 0;
       ilc_m_completion(j.fetch_error ? 0 : j.tag, status, phase, j.sq_index,
-                       count_field, fail_bits, dbl_bits, bits, max_bits, 0, exp_entry);
+                       count_field, fail_bits, dbl_bits, bits, max_bits, recovered, exp_entry);
       for (int w = 0; w < 8; w++) begin
         if (got[w] != exp_entry[w]) begin
           fail($sformatf("queue %0d tag %0h index %0d: entry dword %0d is %08h, expected %08h (status %0d, expected %0d)",
@@ -607,6 +722,22 @@ package ilc_tb_sb_pkg;
       end
       if (status == ST_OK) delivered_sectors += j.count;
       check_memory(j, fail_bits, delivered & ~fail_bits, expect_data, expect_meta, meta_known, 0);
+      check_no_meta(j, no_meta);
+    endfunction
+
+    // Sectors of a recovering job that were not delivered leave their metadata unwritten.
+    function void check_no_meta(tb_job j, bit [31:0] failed);
+      if (!j.meta_en || !mode_recovers(j.mode)) return;
+      for (int i = 0; i < j.count; i++) begin
+        if (!failed[i] || j.write_error[i]) continue;
+        for (int o = 0; o < 16; o++) begin
+          if (mem.was_written(j.meta_addr + 16 * i + o)) begin
+            fail($sformatf("tag %0h sector %0d: metadata written for a sector not delivered",
+                           j.tag, j.first + i));
+            break;
+          end
+        end
+      end
     endfunction
 
     // Host bytes of delivered sectors hold the expected data and other bytes are untouched.

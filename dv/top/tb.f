@@ -12,6 +12,8 @@ dv/top/ilc_tb_axil.sv
 dv/top/ilc_tb_tests.sv
 dv/top/ilc_tb_tests_dec.sv
 dv/top/ilc_tb_tests_ctl.sv
+dv/top/ilc_tb_tests_rcv.sv
 dv/top/tb_top.sv
 dv/model/ilc_model.c
 dv/model/ilc_nand_model.c
+dv/model/ilc_sb.c

@@ -251,7 +251,7 @@ module tb;
     void'($urandom(seed));
     ilc_m_nand_init(seed);
     make_dies();
-    // Decode and control tests live in subclasses; the prefix picks one.
+    // Decode, control and recovery tests live in subclasses; the prefix picks one.
     if (test_name.substr(0, 3) == "dec_") begin
       ilc_tb_dec_pkg::tb_tests_dec dec_env;
       dec_env = new(u_ctl);
@@ -260,6 +260,10 @@ module tb;
       ilc_tb_ctl_pkg::tb_tests_ctl ctl_env;
       ctl_env = new(u_ctl);
       env = ctl_env;
+    end else if (test_name.substr(0, 3) == "rcv_") begin
+      ilc_tb_rcv_pkg::tb_tests_rcv rcv_env;
+      rcv_env = new(u_ctl);
+      env = rcv_env;
     end else begin
       env = new(u_ctl);
     end

@@ -1,0 +1,977 @@
+// Recovery tests of the top level: retry, soft reads, Chase and their sharing rules.
+package ilc_tb_rcv_pkg;
+
+  import ilc_tb_dpi_pkg::*;
+  import ilc_tb_env_pkg::*;
+  import ilc_tb_nand_pkg::*;
+  import ilc_tb_sb_pkg::*;
+  import ilc_tb_test_pkg::*;
+
+  localparam int STAGE_FIRST = 0;
+  localparam int STAGE_RETRY = 1;
+  localparam int STAGE_SOFT = 2;
+  localparam int STAGE_CHASE = 3;
+  localparam int ANY_STAGE = -1;
+
+  // Soft-read levels (OFS0) of the standard table: rows 4 to 8
+  localparam int SOFT_ROW = 4;
+  localparam int SOFT_STEP = 10;
+
+  class tb_tests_rcv extends tb_tests;
+    byte unsigned pred_reads[21 * MAX_L];
+    int pred_rows[21];
+    int pred_positions[78];
+    int stimulus_errors;
+
+    function new(virtual ilc_tb_ctl_if vif);
+      super.new(vif);
+    endfunction
+
+    // FIRMWARE SETTINGS
+    task automatic set_retry_row(int ptype, int row, int unsigned value);
+      reg_write(retry_reg(ptype, row), value);
+      retry_rows[ptype][row] = value;
+    endtask
+
+    task automatic set_chase_share(int value);
+      reg_write(R_CHASE_SHARE, value);
+      chase_share = value > 16 ? 16 : value;
+    endtask
+
+    // Rows 1 to 3 step OFS0 down by 8, rows 4 to 8 hold the soft levels 10 to 50, and the
+    // other offset bytes carry the page type so that the tables differ.
+    task automatic standard_table();
+      for (int p = 0; p < 4; p++) begin
+        for (int r = 1; r < 16; r++) begin
+          int level;
+          level = r < SOFT_ROW ? -8 * r : (r < SOFT_ROW + 5 ? SOFT_STEP * (r - SOFT_ROW + 1) : 60 + r);
+          set_retry_row(p, r, (level & 'hFF) | ((4 * p + 1) << 8) | ((r & 'hFF) << 16));
+        end
+      end
+    endtask
+
+    function automatic int soft_level(int i);
+      return SOFT_STEP * (i + 1);
+    endfunction
+
+    // PAGES AND JOBS
+    // A page that reads clean except for the sectors given a soft pattern.
+    function automatic int soft_page(int chan, int die, int mode);
+      int row;
+      row = new_row();
+      make_page(chan, die, row, mode, 4, 0);
+      return row;
+    endfunction
+
+    // Stuck errors in every read, weak ones right only for OFS0 in [lo, hi).
+    function automatic void soft_sector(int chan, int die, int row, int sector, int stuck, int weak_bits,
+                                        int lo, int hi, int decoys = 0, int decoy_lo = 0,
+                                        int decoy_hi = 0);
+      ilc_m_nand_set_sector_soft(chan, die, row, sector, stuck, weak_bits, lo, hi, decoys, decoy_lo,
+                                 decoy_hi);
+    endfunction
+
+    // Soft pattern by the step it needs in a mode of the standard table (R retries, soft base 4).
+    // STAGE_SOFT: the centre read decodes (at least three weak errors, so the first read fails).
+    // STAGE_CHASE: weak errors wrong only in the centre read. Otherwise every read fails.
+    function automatic void planned_sector(int chan, int die, int row, int sector, int mode,
+                                           int stage, int weak_bits);
+      int t;
+      int n;
+      int centre;
+      t = mode_t_value(mode);
+      n = mode_soft_reads(mode);
+      centre = soft_level(n - 1);
+      case (stage)
+        STAGE_SOFT: soft_sector(chan, die, row, sector, t - 2, weak_bits < 3 ? 3 : weak_bits, centre - 5, centre + 5);
+        STAGE_CHASE: soft_sector(chan, die, row, sector, t + 1 - weak_bits, weak_bits, 5, centre - 5);
+        default: soft_sector(chan, die, row, sector, 2 * t + 4, weak_bits, 5, centre - 5);
+      endcase
+    endfunction
+
+    function automatic tb_job rcv_job(int q, int chan, int die, int ptype, int row, int first,
+                                      int count, int nsegs = 1);
+      tb_job j;
+      j = make_job(q, chan, die, ptype, row, first, count, $urandom_range(3) != 0);
+      random_segments(j, nsegs);
+      return j;
+    endfunction
+
+    // PREDICTION
+    // Reads the sector through the NAND model at the rows the flow would use and runs the
+    // recovery model, as a check of the stimulus before the job goes in.
+    function automatic int predict(tb_job j, int sector, output int stage, output int nreads);
+      nand_page pg;
+      byte unsigned stored[MAX_L];
+      byte unsigned raw[MAX_L];
+      byte unsigned host[1024];
+      longint unsigned w0;
+      longint unsigned w1;
+      int rows[$];
+      int source;
+      int bits;
+      int meta_status;
+      int result;
+      pg = store.find(j.chan, j.die, j.row);
+      rows.push_back(0);
+      for (int r = 1; r <= mode_retries(j.mode); r++) rows.push_back(r);
+      if (mode_soft_base(j.mode) != 0)
+        for (int i = 0; i < mode_soft_reads(j.mode); i++)
+          rows.push_back((mode_soft_base(j.mode) + i) % 16);
+      for (int b = 0; b < pg.len; b++) stored[b] = pg.image[sector][b];
+      foreach (rows[r]) begin
+        int unsigned ofs;
+        ofs = retry_rows[j.ptype][rows[r]];
+        ilc_m_nand_read(j.chan, j.die, j.row, sector, pg.len, stored, ofs[7:0], ofs[15:8],
+                        ofs[23:16], ofs[31:24], 1000 + r, raw);
+        for (int b = 0; b < pg.len; b++) pred_reads[r * pg.len + b] = raw[b];
+      end
+      result = ilc_m_rcv_sector(j.mode, chase_share, j.row, sector, rows.size(), pred_reads,
+                                pred_rows, nreads, stage, source, host, w0, w1, bits, meta_status,
+                                pred_positions);
+      return result;
+    endfunction
+
+    // The test's own plan for a sector must match the model before the job is submitted.
+    function automatic void expect_plan(tb_job j, int sector, int want_result, int want_stage);
+      int stage;
+      int nreads;
+      int result;
+      result = predict(j, sector, stage, nreads);
+      if (result != want_result || (want_stage != ANY_STAGE && stage != want_stage)) begin
+        stimulus_errors++;
+        tb_error($sformatf("stimulus: chan %0d die %0d row %06h sector %0d mode %05h gives result %0d stage %0d, planned %0d stage %0d",
+                           j.chan, j.die, j.row, sector, j.mode, result, stage, want_result,
+                           want_stage));
+      end
+    endfunction
+
+    // FIELDS OF A FINISHED JOB
+    function automatic bit find_entry(tb_job j, output int unsigned e[8]);
+      for (int i = 0; i < fw_cq_size[j.queue]; i++) begin
+        int unsigned a;
+        a = fw_cq_base[j.queue] + 32 * i;
+        if (!mem.was_written(a)) continue;
+        if ((mem.peek32(a) & 'hFFFF) != j.tag || (mem.peek32(a + 4) & 'h3FF) != j.sq_index) continue;
+        for (int w = 0; w < 8; w++) e[w] = mem.peek32(a + 4 * w);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    function automatic void expect_status(tb_job j, int status, string what);
+      if (!j.done) tb_error($sformatf("%s: tag %0h never completed", what, j.tag));
+      else if (j.status_seen != status)
+        tb_error($sformatf("%s: tag %0h status %0d, expected %0d", what, j.tag, j.status_seen,
+                           status));
+    endfunction
+
+    function automatic void expect_recovered(tb_job j, bit [31:0] mask, string what);
+      int unsigned e[8];
+      if (!find_entry(j, e)) begin
+        tb_error($sformatf("%s: tag %0h entry not found", what, j.tag));
+        return;
+      end
+      if (e[5] != mask)
+        tb_error($sformatf("%s: tag %0h RECOVERED %08h, expected %08h", what, j.tag, e[5], mask));
+    endfunction
+
+    // Reads of one sector of a job so far, whole ones only.
+    function automatic int whole_reads(tb_job j, int sector, output sector_read last);
+      sector_read found[$];
+      int n;
+      n = 0;
+      last = null;
+      store.reads_of(j.chan, j.die, j.row, sector, j.submit_cycle, found);
+      foreach (found[f]) begin
+        if (found[f].first == 0 && found[f].last == found[f].raw.size() - 1) begin
+          n++;
+          last = found[f];
+        end
+      end
+      return n;
+    endfunction
+
+    task automatic wait_reads(tb_job j, int sector, int count, int limit = 300_000);
+      sector_read last;
+      longint unsigned start;
+      start = cycle;
+      while (whole_reads(j, sector, last) < count) begin
+        if (j.done) begin
+          tb_error($sformatf("tag %0h ended with status %0d after %0d whole reads of sector %0d, waited for %0d",
+                             j.tag, j.status_seen, whole_reads(j, sector, last), sector, count));
+          return;
+        end
+        tick(4);
+        if (cycle - start > limit) begin
+          tb_error($sformatf("tag %0h sector %0d: %0d whole reads after %0d cycles, waited for %0d",
+                             j.tag, sector, whole_reads(j, sector, last), limit, count));
+          return;
+        end
+      end
+    endtask
+
+    function automatic int same_offset_sets();
+      int n;
+      n = 0;
+      for (int c = 0; c < 4; c++) for (int d = 0; d < 8; d++) n += dies[c][d].same_offset_sets;
+      return n;
+    endfunction
+
+    function automatic void check_offset_sets(string what);
+      if (same_offset_sets() != 0)
+        tb_error($sformatf("%s: %0d set-offset programs sent the offsets the die already had", what,
+                           same_offset_sets()));
+    endfunction
+
+    // Cycles from now until every listed job has completed.
+    task automatic time_jobs(tb_job list[$], output longint unsigned cycles, input int limit = 600_000);
+      longint unsigned start;
+      bit all_done;
+      start = cycle;
+      do begin
+        tick(8);
+        all_done = 1;
+        foreach (list[i]) if (!list[i].done) all_done = 0;
+        if (cycle - start > limit) $fatal(1, "jobs still open after %0d cycles", limit);
+      end while (!all_done);
+      cycles = cycle - start;
+    endtask
+
+    function automatic int sectors_of(tb_job list[$]);
+      int n;
+      n = 0;
+      foreach (list[i]) n += list[i].count;
+      return n;
+    endfunction
+
+    // RETRY ROWS
+    // Mode 1 pages whose best offsets are row k of their page type, so row k is the first to
+    // decode. Page type 0 moves OFS0 alone, page type 1 all four bytes.
+    task automatic t_retry();
+      tb_job j;
+      tb_job list[$];
+      int want[$];
+      fw_init();
+      queue_setup(0, 32, 32, 1, 16);
+      queue_setup(1, 16, 16, 1, 8);
+      for (int r = 1; r < 16; r++) begin
+        set_retry_row(0, r, (-8 * r) & 'hFF);
+        set_retry_row(1, r, {4{8'(-6 * r)}});
+      end
+      set_mode(0, 0, make_rcv_mode(0, 0, 0, 0, 8, 0));
+      set_mode(0, 1, make_rcv_mode(1, 2, 0, 0, 8, 0));
+      set_mode(1, 0, make_rcv_mode(0, 0, 0, 0, 5, 0));
+      for (int p = 0; p < 2; p++) begin
+        for (int k = 1; k <= 6; k++) begin
+          int row;
+          int chan;
+          int die;
+          int mode;
+          mode = fw_mode[0][p];
+          chan = (k + p) % 4;
+          die = (k / 4) + 2 * p;
+          row = new_row();
+          make_page(chan, die, row, mode, 1, 8 * mode_t_value(mode));
+          ilc_m_nand_set_best_offsets(chan, die, row, retry_rows[p][k]);
+          j = rcv_job(0, chan, die, p, row, $urandom_range(4), 2, 2);
+          for (int i = 0; i < 2; i++) expect_plan(j, j.first + i, 0, STAGE_RETRY);
+          submit(j);
+          list.push_back(j);
+          want.push_back(k);
+        end
+      end
+
+      // Five rows are not enough for row 6
+      begin
+        int row;
+        row = new_row();
+        make_page(3, 6, row, fw_mode[1][0], 1, 64);
+        ilc_m_nand_set_best_offsets(3, 6, row, retry_rows[0][6]);
+        j = rcv_job(1, 3, 6, 0, row, 7, 3);
+        for (int i = 0; i < 3; i++) expect_plan(j, j.first + i, 1, STAGE_RETRY);
+        submit(j);
+      end
+      wait_done();
+      foreach (list[i]) begin
+        expect_status(list[i], ST_OK, $sformatf("recovered at row %0d", want[i]));
+        expect_recovered(list[i], 'b11, $sformatf("recovered at row %0d", want[i]));
+      end
+      expect_status(j, ST_UNCORRECTABLE, "table exhausted");
+      expect_recovered(j, 0, "table exhausted");
+
+      // Each die goes back to its row-0 offsets for the next normal read
+      foreach (list[i]) begin
+        tb_job next;
+        clean_job(0, list[i].chan, list[i].die, list[i].ptype, next, 3, 1);
+      end
+      wait_done();
+      check_offset_sets("retry");
+    endtask
+
+    // SOFT READS AND CHASE
+    // Every CHASE_L with three and five soft reads, one mode word each. Sector 0 of a job needs
+    // L weak flips, sector 1 decodes from the centre read, sector 2 has decoys among the least
+    // reliable positions and is judged by the model alone.
+    task automatic t_soft();
+      tb_job j;
+      tb_job list[$];
+      fw_init();
+      standard_table();
+      for (int q = 0; q < 4; q++) queue_setup(q, 16, 16, 1, 8);
+      for (int m = 0; m < 15; m++) begin
+        int soft5;
+        int L;
+        int tsel;
+        soft5 = m < 12 ? m / 6 : m - 12;
+        L = m < 12 ? 1 + m % 6 : (m == 14 ? 4 : 0);
+        tsel = m == 14 ? 2 : 0;
+        if (m == 14) soft5 = 1;
+        set_mode(m / 4, m % 4, make_rcv_mode(0, tsel, soft5, L, 2, SOFT_ROW));
+      end
+      for (int m = 0; m < 15; m++) begin
+        int q;
+        int p;
+        int chan;
+        int die;
+        int row;
+        int mode;
+        int L;
+        q = m / 4;
+        p = m % 4;
+        mode = fw_mode[q][p];
+        L = mode_chase_l(mode);
+        chan = m % 4;
+        die = m / 4;
+        row = soft_page(chan, die, mode);
+        planned_sector(chan, die, row, 0, mode, L > 0 ? STAGE_CHASE : ANY_STAGE, L > 0 ? L : 2);
+        planned_sector(chan, die, row, 1, mode, STAGE_SOFT, 1 + $urandom_range(5));
+        soft_sector(chan, die, row, 2, mode_t_value(mode) + 1 - (L > 0 ? L : 1), L > 0 ? L : 1, 5,
+                    soft_level(mode_soft_reads(mode) - 1) - 5, 2, 5, 15);
+        j = rcv_job(q, chan, die, p, row, 0, 3);
+        expect_plan(j, 0, L > 0 ? 0 : 1, L > 0 ? STAGE_CHASE : STAGE_SOFT);
+        expect_plan(j, 1, 0, STAGE_SOFT);
+        submit(j);
+        list.push_back(j);
+      end
+      wait_done(1_500_000);
+      foreach (list[i]) begin
+        int L;
+        L = mode_chase_l(list[i].mode);
+        if (!list[i].done) tb_error($sformatf("soft L=%0d: tag %0h never completed", L, list[i].tag));
+        else if ((list[i].fail_seen & 'b011) != (L > 0 ? 0 : 'b001))
+          tb_error($sformatf("soft L=%0d: tag %0h FAIL %03b", L, list[i].tag, list[i].fail_seen));
+      end
+      check_offset_sets("soft");
+    endtask
+
+    // CHASE THAT CANNOT HELP
+    // More weak errors than L, CHASE_L = 0, and CHASE_SHARE = 0 each end UNCORRECTABLE.
+    task automatic t_chase_fail();
+      tb_job j;
+      tb_job list[$];
+      int row;
+      fw_init();
+      standard_table();
+      queue_setup(0, 16, 16);
+      set_mode(0, 0, make_rcv_mode(0, 0, 0, 3, 2, SOFT_ROW));
+      set_mode(0, 1, make_rcv_mode(0, 2, 1, 0, 1, SOFT_ROW));
+      set_mode(0, 2, make_rcv_mode(0, 0, 0, 6, 0, SOFT_ROW));
+
+      // Four weak errors against L = 3
+      row = soft_page(0, 1, fw_mode[0][0]);
+      soft_sector(0, 1, row, 5, mode_t_value(fw_mode[0][0]), 4, 5, soft_level(2) - 5);
+      soft_sector(0, 1, row, 6, mode_t_value(fw_mode[0][0]) - 1, 2, 5, soft_level(2) - 5);
+      j = rcv_job(0, 0, 1, 0, row, 5, 2);
+      expect_plan(j, 5, 1, STAGE_CHASE);
+      expect_plan(j, 6, 0, STAGE_CHASE);
+      submit(j);
+      list.push_back(j);
+
+      // CHASE_L = 0: the centre read alone
+      row = soft_page(1, 2, fw_mode[0][1]);
+      planned_sector(1, 2, row, 0, fw_mode[0][1], STAGE_CHASE, 1);
+      j = rcv_job(0, 1, 2, 1, row, 0, 1);
+      expect_plan(j, 0, 1, STAGE_SOFT);
+      submit(j);
+      list.push_back(j);
+      wait_done();
+      foreach (list[i]) begin
+        expect_status(list[i], ST_UNCORRECTABLE, "chase fail");
+        expect_recovered(list[i], i == 0 ? 'b10 : 0, "chase fail");
+      end
+
+      // CHASE_SHARE = 0 turns Chase off; no retry rows before the soft reads
+      set_chase_share(0);
+      row = soft_page(2, 3, fw_mode[0][2]);
+      planned_sector(2, 3, row, 1, fw_mode[0][2], STAGE_CHASE, 2);
+      planned_sector(2, 3, row, 2, fw_mode[0][2], STAGE_SOFT, 3);
+      j = rcv_job(0, 2, 3, 2, row, 1, 2);
+      expect_plan(j, 1, 1, STAGE_SOFT);
+      expect_plan(j, 2, 0, STAGE_SOFT);
+      submit(j);
+      wait_done();
+      expect_status(j, ST_UNCORRECTABLE, "share 0");
+      expect_recovered(j, 'b10, "share 0");
+      set_chase_share(4);
+      row = soft_page(2, 3, fw_mode[0][2]);
+      planned_sector(2, 3, row, 1, fw_mode[0][2], STAGE_CHASE, 2);
+      j = rcv_job(0, 2, 3, 2, row, 1, 1);
+      expect_plan(j, 1, 0, STAGE_CHASE);
+      submit(j);
+      wait_done();
+      expect_status(j, ST_OK, "share back to 4");
+      check_offset_sets("chase fail");
+    endtask
+
+    // TWO PAGE TYPES ON ONE DIE
+    // Page types 2 and 3 have different row-0 offsets and read sectors of the same page in turn.
+    // A second page fails at page type 3's row 0 and decodes at its row 1.
+    task automatic t_two_ptypes();
+      tb_job j;
+      tb_job list[$];
+      int row;
+      int row2;
+      fw_init();
+      queue_setup(0, 16, 16, 1, 8);
+      queue_setup(1, 16, 16, 1, 8);
+      set_retry_row(2, 0, {4{8'(-16)}});
+      set_retry_row(3, 0, {4{8'(8)}});
+      set_retry_row(2, 1, {4{8'(-32)}});
+      set_retry_row(3, 1, {4{8'(-24)}});
+      set_retry_row(2, 2, {4{8'(-40)}});
+      set_retry_row(3, 2, {4{8'(-48)}});
+      for (int q = 0; q < 2; q++) begin
+        set_mode(q, 2, make_rcv_mode(0, 0, 0, 0, 2, 0));
+        set_mode(q, 3, make_rcv_mode(0, 0, 0, 0, 2, 0));
+      end
+
+      // The first page reads best at page type 2's row 0
+      row = new_row();
+      make_page(2, 3, row, fw_mode[0][2], 1, 4);
+      ilc_m_nand_set_best_offsets(2, 3, row, retry_rows[2][0]);
+      for (int k = 0; k < 4; k++) begin
+        j = rcv_job(k % 2, 2, 3, 2 + k % 2, row, 8 * k, 8, 2);
+        for (int i = 0; i < 8; i++) expect_plan(j, 8 * k + i, 0, STAGE_FIRST);
+        submit(j);
+        list.push_back(j);
+      end
+
+      // The second page reads best at page type 3's row 1
+      row2 = new_row();
+      make_page(2, 3, row2, fw_mode[0][2], 1, 3 * 8);
+      ilc_m_nand_set_best_offsets(2, 3, row2, retry_rows[3][1]);
+      for (int k = 0; k < 4; k++) begin
+        j = rcv_job(0, 2, 3, 2 + k % 2, row2, 8 * k, 8, 1);
+        for (int i = 0; i < 8; i++) expect_plan(j, 8 * k + i, 0, k % 2 ? STAGE_RETRY : STAGE_FIRST);
+        submit(j);
+        list.push_back(j);
+      end
+      wait_done();
+      foreach (list[i]) begin
+        expect_status(list[i], ST_OK, "two page types");
+        expect_recovered(list[i], i >= 4 && i % 2 ? 'hFF : 0, "two page types");
+      end
+      check_offset_sets("two page types");
+    endtask
+
+    // RETRY TABLE EXHAUSTED NEXT TO A STREAMING DIE
+    // Die 1.0 runs all fifteen rows for every sector of its job while die 1.1 streams whole
+    // pages for another queue. The neighbour's time is compared with the same traffic alone.
+    task automatic neighbour_jobs(int q, int jobs, ref tb_job list[$]);
+      tb_job j;
+      list.delete();
+      for (int k = 0; k < jobs; k++) begin
+        clean_job(q, 1, 1, 0, j, 32, 2, 0);
+        list.push_back(j);
+      end
+      ring(q);
+    endtask
+
+    task automatic t_neighbour();
+      tb_job alone[$];
+      tb_job with_retry[$];
+      tb_job victim;
+      longint unsigned t_alone;
+      longint unsigned t_with;
+      int row;
+      real ratio;
+      real bus_alone;
+      real bus_with;
+      fw_init();
+      for (int r = 1; r < 16; r++) set_retry_row(0, r, {4{8'(-4 * r)}});
+      queue_setup(0, 8, 8);
+      queue_setup(1, 16, 16, 1, 8);
+      set_mode(0, 0, make_rcv_mode(0, 0, 0, 0, 15, 0));
+      set_mode(1, 0, make_mode(0, 0, 0));
+
+      phys[1].start_window();
+      neighbour_jobs(1, 6, alone);
+      time_jobs(alone, t_alone);
+      phys[1].stop_window();
+      bus_alone = 100.0 * phys[1].data_cycles / phys[1].window_cycles;
+
+      // Every row of die 1.0 fails
+      row = new_row();
+      make_page(1, 0, row, fw_mode[0][0], 1, 200);
+      ilc_m_nand_set_best_offsets(1, 0, row, {4{8'(100)}});
+      victim = rcv_job(0, 1, 0, 0, row, 10, 3);
+      for (int i = 0; i < 3; i++) expect_plan(victim, 10 + i, 1, STAGE_RETRY);
+      submit(victim);
+      wait_reads(victim, 10, 2);
+      phys[1].start_window();
+      neighbour_jobs(1, 6, with_retry);
+      time_jobs(with_retry, t_with);
+      phys[1].stop_window();
+      bus_with = 100.0 * phys[1].data_cycles / phys[1].window_cycles;
+      if (victim.done) tb_error("neighbour: the retry job ended before the neighbour's traffic");
+      wait_done();
+      expect_status(victim, ST_UNCORRECTABLE, "neighbour victim");
+      foreach (with_retry[i]) expect_status(with_retry[i], ST_OK, "neighbour");
+      ratio = 100.0 * t_alone / t_with;
+      $display("neighbour: %0d cycles alone, %0d beside the retries (%0.1f%%), channel 1 bus use %0.1f%% and %0.1f%%",
+               t_alone, t_with, ratio, bus_alone, bus_with);
+      if (ratio < 85.0)
+        tb_error($sformatf("neighbour: streaming die kept %0.1f%% of its rate beside the retries, expected 85%%",
+                           ratio));
+      check_offset_sets("neighbour");
+    endtask
+
+    // 32 SECTORS, FOUR IN RECOVERY, DIE_RCV_CAP = 1
+    task automatic t_cap32();
+      tb_job big;
+      tb_job j;
+      tb_job others[$];
+      int row;
+      int mode;
+      fw_init();
+      standard_table();
+      reg_write(R_DIE_RCV_CAP, 1);
+      queue_setup(0, 16, 16, 1, 8);
+      queue_setup(1, 16, 16, 1, 8);
+      set_mode(0, 0, make_rcv_mode(0, 0, 0, 2, 3, SOFT_ROW));
+      set_mode(1, 0, make_rcv_mode(0, 0, 0, 2, 3, SOFT_ROW));
+      mode = fw_mode[0][0];
+      row = soft_page(0, 0, mode);
+
+      // Two sectors decode at retry row 2, two fail every step
+      soft_sector(0, 0, row, 3, 4, 8, -20, -12);
+      soft_sector(0, 0, row, 10, 2, 9, -20, -12);
+      planned_sector(0, 0, row, 17, mode, ANY_STAGE, 3);
+      planned_sector(0, 0, row, 30, mode, ANY_STAGE, 1);
+      big = rcv_job(0, 0, 0, 0, row, 0, 32, 3);
+      expect_plan(big, 3, 0, STAGE_RETRY);
+      expect_plan(big, 10, 0, STAGE_RETRY);
+      expect_plan(big, 17, 1, STAGE_CHASE);
+      expect_plan(big, 30, 1, STAGE_CHASE);
+      submit(big);
+
+      // Another queue on the same die, and a later job of the same queue
+      for (int k = 0; k < 2; k++) begin
+        clean_job(1, 0, 0, 0, j, 8, 1);
+        others.push_back(j);
+      end
+      clean_job(0, 0, 0, 0, j, 4, 1);
+      others.push_back(j);
+      wait_done(800_000);
+      expect_status(big, ST_UNCORRECTABLE, "cap32");
+      if (big.fail_seen != ((1 << 17) | (1 << 30)))
+        tb_error($sformatf("cap32: FAIL %08h", big.fail_seen));
+      expect_recovered(big, (1 << 3) | (1 << 10), "cap32");
+      foreach (others[i]) expect_status(others[i], ST_OK, "cap32 others");
+      reg_write(R_DIE_RCV_CAP, 8);
+      check_offset_sets("cap32");
+    endtask
+
+    // ABORT AND CHANNEL RESET IN RECOVERY
+    // The victim's sectors fail every step (three retry rows, three soft reads, Chase at L = 4),
+    // so that the cut lands in the step named. Queue 0 runs checked traffic meanwhile.
+    task automatic abort_and_wait(int q);
+      int unsigned v;
+      longint unsigned start;
+      reg_write(q_reg(q, Q_CTRL), 3);
+      start = cycle;
+      do begin
+        reg_read(q_reg(q, Q_STATE), v);
+        if (cycle - start > 200_000) $fatal(1, "queue %0d stays ABORTING", q);
+      end while (v != 0);
+    endtask
+
+    task automatic chan_reset(int c);
+      int unsigned v;
+      longint unsigned start;
+      reg_write(R_CHAN_RESET, 1 << c);
+      tick(300);
+      reg_write(R_CHAN_RESET, 0);
+      start = cycle;
+      do begin
+        reg_read(R_CHAN_STATUS, v);
+        if (cycle - start > 200_000) $fatal(1, "channel %0d die reset pass never ends", c);
+      end while (v[8 + c]);
+    endtask
+
+    task automatic cut_case(int step, bit by_reset);
+      tb_job victim;
+      tb_job j;
+      tb_job traffic[$];
+      int row;
+      int mode;
+      int reads;
+      int c;
+      c = step % 4;
+      mode = fw_mode[1][0];
+      row = soft_page(c, 2, mode);
+      planned_sector(c, 2, row, 4, mode, ANY_STAGE, 3);
+      planned_sector(c, 2, row, 5, mode, ANY_STAGE, 3);
+      victim = rcv_job(1, c, 2, 0, row, 4, 2);
+      expect_plan(victim, 4, 1, STAGE_CHASE);
+      victim.alt_status.push_back(by_reset ? ST_CHANNEL_RESET : ST_ABORTED);
+      submit(victim);
+
+      // Checked traffic: queue 0 on the victim's channel (other dies) and on the others
+      for (int k = 0; k < 8; k++) begin
+        clean_job(0, (c + k / 2) % 4, 3 + k % 4, 0, j, 4 + $urandom_range(12), 2, 1, 1, 3);
+        if (by_reset && j.chan == c) j.alt_status.push_back(ST_CHANNEL_RESET);
+        if (by_reset && j.chan == c) j.timeout_ok = 1;
+        traffic.push_back(j);
+      end
+
+      // Cut in the step: after the first retry read, the first soft read, or the centre read
+      reads = step == 0 ? 2 : (step == 1 ? 1 + mode_retries(mode) + 1 :
+                               1 + mode_retries(mode) + mode_soft_reads(mode));
+      // Chase at L = 4 runs 15 scans once the centre read's hard decode has failed, so 800
+      // cycles after the centre data-out should fall inside it.
+      wait_reads(victim, 4, reads);
+      tick(step == 2 ? 800 : 200);
+      $display("%0d: %s in %s, victim sector 4 has %0d reads", cycle,
+               by_reset ? "channel reset" : "abort",
+               step == 0 ? "retry" : (step == 1 ? "soft reads" : "Chase"), reads);
+      if (by_reset) chan_reset(c);
+      else abort_and_wait(1);
+      wait_done();
+      if (victim.status_seen != (by_reset ? ST_CHANNEL_RESET : ST_ABORTED))
+        $display("victim tag %0h ended with status %0d before the cut", victim.tag,
+                 victim.status_seen);
+      foreach (traffic[i])
+        if (!by_reset || traffic[i].chan != c) expect_status(traffic[i], ST_OK, "traffic");
+
+      // Slots and soft slots are free again: recovery on the same die and channel works
+      if (!by_reset) begin
+        stop_collector();
+        fw_live[1] = 0;
+        queue_setup(1, 16, 16);
+        collect_on = 1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        row = soft_page(c, 2 + k, mode);
+        planned_sector(c, 2 + k, row, 0, mode, STAGE_CHASE, 3);
+        planned_sector(c, 2 + k, row, 1, mode, STAGE_SOFT, 1);
+        j = rcv_job(1, c, 2 + k, 0, row, 0, 2);
+        expect_plan(j, 0, 0, STAGE_CHASE);
+        submit(j);
+      end
+      wait_done();
+      expect_status(j, ST_OK, "after the cut");
+    endtask
+
+    task automatic cut_setup();
+      fw_init();
+      standard_table();
+      queue_setup(0, 32, 32, 1, 8);
+      queue_setup(1, 16, 16, 1, 8);
+      set_mode(0, 0, make_mode(0, 0, 0));
+      set_mode(1, 0, make_rcv_mode(0, 0, 0, 4, 3, SOFT_ROW));
+    endtask
+
+    task automatic t_abort();
+      cut_setup();
+      for (int step = 0; step < 3; step++) cut_case(step, 0);
+    endtask
+
+    task automatic t_chan_reset();
+      cut_setup();
+      for (int step = 0; step < 3; step++) cut_case(step, 1);
+    endtask
+
+    // SOFT SLOTS AND THE BACKGROUND SHARE
+    // The soft-read phase of a sector runs from its first soft data-out to its centre data-out.
+    // Inside it the sector holds a soft slot, so at no time may a queue have more sectors of one
+    // channel in that phase than its reserved slot plus SOFT_CAP shared ones allow.
+    function automatic void check_soft_slots(tb_job list[$], int cap[8]);
+      longint unsigned starts[$];
+      longint unsigned ends[$];
+      int queue_of[$];
+      int chan_of[$];
+      foreach (list[i]) begin
+        tb_job j;
+        int first_soft;
+        int n;
+        j = list[i];
+        first_soft = 1 + mode_retries(j.mode);
+        n = mode_soft_reads(j.mode);
+        for (int s = 0; s < j.count; s++) begin
+          sector_read found[$];
+          sector_read whole[$];
+          store.reads_of(j.chan, j.die, j.row, j.first + s, j.submit_cycle, found);
+          foreach (found[f]) if (found[f].first == 0 && found[f].last == found[f].raw.size() - 1) whole.push_back(found[f]);
+          if (whole.size() < first_soft + n) continue;
+          starts.push_back(whole[first_soft].first_cycle);
+          ends.push_back(whole[first_soft + n - 1].last_cycle);
+          queue_of.push_back(j.queue);
+          chan_of.push_back(j.chan);
+        end
+      end
+      foreach (starts[a]) begin
+        int in_soft[8][4];
+        int shared_q[8];
+        int shared;
+        in_soft = '{default: 0};
+        foreach (starts[b])
+          if (starts[b] <= starts[a] && ends[b] >= starts[a]) in_soft[queue_of[b]][chan_of[b]]++;
+        for (int q = 0; q < 8; q++) begin
+          shared_q[q] = 0;
+          for (int c = 0; c < 4; c++) if (in_soft[q][c] > 1) shared_q[q] += in_soft[q][c] - 1;
+          if (shared_q[q] > cap[q])
+            tb_error($sformatf("soft slots: queue %0d has %0d sectors in soft reads past the reserved slots at cycle %0d, SOFT_CAP %0d",
+                               q, shared_q[q], starts[a], cap[q]));
+        end
+        shared = 0;
+        for (int c = 0; c < 4; c++) begin
+          int on_chan;
+          on_chan = 0;
+          for (int q = 0; q < 8; q++) on_chan += in_soft[q][c];
+          if (on_chan > 1) shared += on_chan - 1;
+        end
+        if (shared > 4)
+          tb_error($sformatf("soft slots: %0d shared soft slots in use at cycle %0d", shared,
+                             starts[a]));
+      end
+      $display("soft slots: %0d sectors reached their soft reads", starts.size());
+    endfunction
+
+    function automatic longint unsigned first_soft_start(tb_job list[$], bit last);
+      longint unsigned at;
+      at = last ? 0 : 64'hFFFF_FFFF_FFFF_FFFF;
+      foreach (list[i]) begin
+        tb_job j;
+        j = list[i];
+        for (int s = 0; s < j.count; s++) begin
+          sector_read found[$];
+          int n;
+          store.reads_of(j.chan, j.die, j.row, j.first + s, j.submit_cycle, found);
+          n = 0;
+          foreach (found[f]) begin
+            if (found[f].first != 0 || found[f].last != found[f].raw.size() - 1) continue;
+            if (n == 1 + mode_retries(j.mode)) begin
+              if (last && found[f].first_cycle > at) at = found[f].first_cycle;
+              if (!last && found[f].first_cycle < at) at = found[f].first_cycle;
+            end
+            n++;
+          end
+        end
+      end
+      return at;
+    endfunction
+
+    // Foreground: 1 KiB sectors at t = 40 with 20 to 40 errors on every channel.
+    task automatic foreground_jobs(int q, int per_chan, ref tb_job list[$]);
+      tb_job j;
+      list.delete();
+      for (int k = 0; k < per_chan; k++) begin
+        for (int c = 0; c < 4; c++) begin
+          clean_job(q, c, 4 + k % 4, 0, j, 4, 1, 0, 1, 20 + $urandom_range(20));
+          list.push_back(j);
+        end
+      end
+      ring(q);
+    endtask
+
+    task automatic t_soft_share();
+      tb_job a_jobs[$];
+      tb_job b_jobs[$];
+      tb_job chase_jobs[$];
+      tb_job fg_alone[$];
+      tb_job fg_busy[$];
+      tb_job j;
+      int cap[8];
+      int row;
+      int mode;
+      longint unsigned t_alone;
+      longint unsigned t_busy;
+      longint unsigned a_last;
+      longint unsigned b_first;
+      int chase_done;
+      int chase_before;
+      real ratio;
+      real floor_pct;
+      fw_init();
+      standard_table();
+      queue_setup(0, 16, 16, 1, 8);
+      queue_setup(1, 16, 16, 1, 8);
+      queue_setup(2, 64, 64, 1, 16);
+      queue_setup(3, 16, 16, 1, 8);
+      reg_write(q_reg(0, Q_SOFT_CAP), 1);
+      reg_write(q_reg(1, Q_SOFT_CAP), 2);
+      reg_write(q_reg(3, Q_SOFT_CAP), 4);
+      cap = '{1, 2, 1, 4, 1, 1, 1, 1};
+      for (int q = 0; q < 2; q++) set_mode(q, 0, make_rcv_mode(0, 0, 1, 6, 0, SOFT_ROW));
+      set_mode(2, 0, make_mode(1, 3, 0));
+      set_mode(3, 0, make_rcv_mode(0, 0, 1, 2, 0, SOFT_ROW));
+      mode = fw_mode[0][0];
+
+      // Queue A: two failing sectors on each of dies 0 to 3 of channels 0 and 1
+      for (int c = 0; c < 2; c++) begin
+        for (int d = 0; d < 4; d++) begin
+          row = soft_page(c, d, mode);
+          planned_sector(c, d, row, 0, mode, ANY_STAGE, 4);
+          planned_sector(c, d, row, 1, mode, STAGE_CHASE, 3);
+          j = rcv_job(0, c, d, 0, row, 0, 2);
+          expect_plan(j, 1, 0, STAGE_CHASE);
+          submit(j, 0);
+          a_jobs.push_back(j);
+        end
+      end
+      // Queue B: soft sectors on dies 4 and 5 of channel 0
+      for (int d = 4; d < 6; d++) begin
+        row = soft_page(0, d, mode);
+        planned_sector(0, d, row, 0, mode, STAGE_SOFT, 2);
+        j = rcv_job(1, 0, d, 0, row, 0, 1);
+        expect_plan(j, 0, 0, STAGE_SOFT);
+        submit(j, 0);
+        b_jobs.push_back(j);
+      end
+      ring(0);
+      tick(3000);
+      ring(1);
+      wait_done(1_500_000);
+      a_jobs = {a_jobs, b_jobs};
+      check_soft_slots(a_jobs, cap);
+      a_last = first_soft_start(a_jobs[0:7], 1);
+      b_first = first_soft_start(b_jobs, 0);
+      $display("soft slots: queue A's last soft read at %0d, queue B's first at %0d", a_last, b_first);
+      if (b_first >= a_last)
+        tb_error("soft slots: queue B's soft reads waited for every sector of queue A");
+
+      // Foreground rate alone, then beside Chase work on dies 0 to 3 of every channel
+      foreground_jobs(2, 12, fg_alone);
+      time_jobs(fg_alone, t_alone);
+      set_chase_share(4);
+      for (int c = 0; c < 4; c++) begin
+        for (int d = 0; d < 4; d++) begin
+          row = soft_page(c, d, fw_mode[3][0]);
+          planned_sector(c, d, row, 0, fw_mode[3][0], STAGE_CHASE, 2);
+          j = rcv_job(3, c, d, 0, row, 0, 1);
+          expect_plan(j, 0, 0, STAGE_CHASE);
+          submit(j, 0);
+          chase_jobs.push_back(j);
+        end
+      end
+      ring(3);
+      foreach (chase_jobs[i]) wait_reads(chase_jobs[i], 0, 1 + mode_soft_reads(fw_mode[3][0]));
+      chase_before = 0;
+      foreach (chase_jobs[i]) chase_before += chase_jobs[i].done;
+      foreground_jobs(2, 12, fg_busy);
+      time_jobs(fg_busy, t_busy);
+      chase_done = -chase_before;
+      foreach (chase_jobs[i]) chase_done += chase_jobs[i].done;
+      wait_done(1_500_000);
+      ratio = 100.0 * t_alone / t_busy;
+      floor_pct = 100.0 * (16 - chase_share) / 16 - 5.0;
+      $display("background share: foreground %0d cycles alone, %0d beside Chase (%0.1f%%, floor %0.1f%%), %0d of %0d Chase jobs done meanwhile",
+               t_alone, t_busy, ratio, floor_pct, chase_done, chase_jobs.size());
+      if (ratio < floor_pct)
+        tb_error($sformatf("background share: foreground kept %0.1f%% of its rate", ratio));
+      if (chase_done == 0) tb_error("background share: no Chase job ended while foreground decodes ran");
+    endtask
+
+    // STORM
+    // Every channel 0 sector fails hard decode (queue 0). Channels 1 to 3 carry 1 to 8 errors a
+    // sector (queue 1) and must keep 90 % of the rate of the same traffic without the storm.
+    task automatic quiet_jobs(int per_chan, ref tb_job list[$]);
+      tb_job j;
+      list.delete();
+      for (int k = 0; k < per_chan; k++)
+        for (int c = 1; c < 4; c++) begin
+          clean_job(1, c, k % 8, 0, j, 16, 1, 0, 1, 1 + $urandom_range(7));
+          list.push_back(j);
+        end
+      ring(1);
+    endtask
+
+    task automatic t_storm();
+      tb_job quiet_free[$];
+      tb_job quiet_storm[$];
+      tb_job storm[$];
+      tb_job j;
+      longint unsigned t_free;
+      longint unsigned t_storm;
+      int per_chan;
+      int open_storm;
+      real pct;
+      if (!$value$plusargs("jobs=%d", per_chan)) per_chan = 8;
+      fw_init();
+      standard_table();
+      queue_setup(0, 32, 32, 1, 16);
+      queue_setup(1, 64, 64, 1, 16);
+      set_mode(0, 0, make_rcv_mode(0, 1, 0, 4, 1, SOFT_ROW));
+      set_mode(1, 0, make_mode(0, 1, 0));
+
+      quiet_jobs(per_chan, quiet_free);
+      time_jobs(quiet_free, t_free);
+
+      // Storm: every sector of channel 0 needs the retry row, the centre read or Chase, or fails
+      for (int d = 0; d < 8; d++) begin
+        int row;
+        int mode;
+        mode = fw_mode[0][0];
+        row = soft_page(0, d, mode);
+        for (int s = 0; s < 8; s++) begin
+          case ((d + s) % 4)
+            0: soft_sector(0, d, row, s, 4, 16, -12, -4);
+            1: planned_sector(0, d, row, s, mode, STAGE_SOFT, 4);
+            2: planned_sector(0, d, row, s, mode, STAGE_CHASE, 1 + $urandom_range(3));
+            default: planned_sector(0, d, row, s, mode, ANY_STAGE, 2);
+          endcase
+        end
+        j = rcv_job(0, 0, d, 0, row, 0, 8);
+        expect_plan(j, (4 - d % 4) % 4, 0, STAGE_RETRY);
+        submit(j, 0);
+        storm.push_back(j);
+      end
+      ring(0);
+      foreach (storm[i]) wait_reads(storm[i], 0, 2);
+      quiet_jobs(per_chan, quiet_storm);
+      time_jobs(quiet_storm, t_storm);
+      open_storm = 0;
+      foreach (storm[i]) open_storm += !storm[i].done;
+      wait_done(1_500_000);
+      pct = 100.0 * t_free / t_storm;
+      $display("storm: channels 1 to 3 took %0d cycles alone and %0d in the storm (%0d sectors), %0d storm jobs still open at the end",
+               t_free, t_storm, sectors_of(quiet_storm), open_storm);
+      if (open_storm == 0) tb_error("storm: channel 0 recovery ended before the measured traffic");
+      $display("TARGET rcv_storm_rate_pct %0.1f 90 %s", pct, pct >= 90.0 && open_storm > 0 ? "MET" : "MISSED");
+      if (pct < 90.0) tb_error($sformatf("storm: channels 1 to 3 kept %0.1f%% of their rate", pct));
+    endtask
+
+    virtual task automatic run_test(string name);
+      case (name)
+        "rcv_retry": t_retry();
+        "rcv_soft": t_soft();
+        "rcv_chase_fail": t_chase_fail();
+        "rcv_two_ptypes": t_two_ptypes();
+        "rcv_neighbour": t_neighbour();
+        "rcv_cap32": t_cap32();
+        "rcv_abort": t_abort();
+        "rcv_chan_reset": t_chan_reset();
+        "rcv_soft_share": t_soft_share();
+        "rcv_storm": t_storm();
+        default: $fatal(1, "unknown test %s", name);
+      endcase
+      $display("recovery stages seen: first %0d, retry %0d, soft %0d, Chase %0d; failed %0d; largest flip count %0d",
+               sb.rcv_stage_count[0], sb.rcv_stage_count[1], sb.rcv_stage_count[2],
+               sb.rcv_stage_count[3], sb.rcv_failed, sb.rcv_max_flips);
+    endtask
+
+  endclass
+
+endpackage
