@@ -169,16 +169,30 @@ slot is freed.
 Re-reads (``ilc_rcv`` to ``ilc_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``o_rr_pend[c][d]`` is high while die d's re-read list has an entry. The
-sequencer answers with ``o_rr_open[c][d]``, from flops, for dies that can
-start a re-read now. ``ilc_rcv`` offers one open die's head as a
-``reread_t`` on ``rr_valid`` and ``rr``, and the offer may change in any
-cycle. ``o_rr_take`` takes it, and ``ilc_rcv`` pops the head in that cycle.
-The slot then belongs to the sequencer until the read's syndrome result
-(``RK_RETRY`` or ``RK_CENTRE``) or a drop (``rr_drop``, valid/ready, with the
-slot and ``ST_CHANNEL_RESET``, ``ST_ABORTED`` or ``ST_NAND_TIMEOUT``). A
-soft re-read streams its N reads with a ``soft_tag_t`` beside the stream, and
-only the centre read leaves a syndrome result.
+``o_rr_pend[c][d]`` is high while ``ilc_rcv`` holds a re-read for die d of
+channel c. The die then takes no new job (its ``o_die_idle`` bit is low), a
+parked job asks for no slot, and a job streaming on the die parks at its next
+sector boundary. ``o_rr_open[c][d]``, from flops, is high while die d can
+start a re-read. ``ilc_rcv`` offers the head of one open die's list on
+``rr_valid`` and ``rr`` (registered, round-robin over open dies) and may
+change the offer in any cycle. ``o_rr_take`` is high in the cycle the offer is
+taken, and ``ilc_rcv`` pops it then. A die runs one re-read at a time.
+
+Each read of a re-read is the set-offset program when the die's offset record
+differs from the row, the array read for ``ctx.row`` at the column of
+``ctx.sector``, and a data-out of that sector alone into ``slot``. A retry read
+is one read at row ``rowsel`` with read kind ``RK_RETRY``. A soft read is 3 or 5
+reads at rows ``SOFT_BASE`` + i modulo 16 with ``RK_SOFT``, the last one
+``RK_CENTRE``, and ``o_strm_soft`` names the soft slot and read index from sof
+to eof. The sequencer never reserves or frees a re-read slot.
+
+A taken re-read ends exactly once: with the syndrome result of its last read
+(``RK_RETRY`` or ``RK_CENTRE``), or on ``rr_drop`` (valid/ready) with
+``ST_CHANNEL_RESET`` at a channel reset, ``ST_ABORTED`` when its queue is
+aborting as one of its reads starts, or ``ST_NAND_TIMEOUT`` after a die
+timeout, which is followed by the die reset program. A die with a drop
+waiting takes no new re-read. Only the centre read of a soft set leaves a
+syndrome result.
 
 Soft slots and the soft store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

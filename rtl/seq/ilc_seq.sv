@@ -1,332 +1,409 @@
-// Channel sequencer: per-die job state, program scheduling, slot reservation and job ends.
+// Channel sequencer: program scheduling, slot reservation, data-out decisions and re-read intake.
 module ilc_seq
   import ilc_pkg::*;
+  import ilc_seq_pkg::*;
 #(
-  parameter int CHAN = 0
+    parameter int CHAN = 0
 ) (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
-  input  logic                     i_chan_rst,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_chan_rst,
 
-  // CONFIGURATION
-  input  logic                     i_ucode_we,
-  input  logic [UADDR_W-1:0]       i_ucode_addr,
-  input  logic [31:0]              i_ucode_wdata,
-  input  ucode_entry_t             i_ucode_entry,
-  input  retry_row_t               i_retry [NUM_PTYPES][RETRY_ROWS],
-  input  logic [31:0]              i_die_timeout,
-  input  logic [NUM_QUEUES-1:0]    i_q_aborting,
+    // CONFIGURATION
+    input logic                          i_ucode_we,
+    input logic         [   UADDR_W-1:0] i_ucode_addr,
+    input logic         [          31:0] i_ucode_wdata,
+    input ucode_entry_t                  i_ucode_entry,
+    input retry_row_t                    i_retry      [NUM_PTYPES][RETRY_ROWS],
+    input logic         [          31:0] i_die_timeout,
+    input logic         [NUM_QUEUES-1:0] i_q_aborting,
 
-  // DISPATCH AND JOB END
-  input  logic                     i_disp_valid,
-  output logic                     o_disp_ready,
-  input  disp_t                    i_disp,
-  output logic [DIES_PER_CHAN-1:0] o_die_idle,
-  output logic                     o_jobend_valid,
-  input  logic                     i_jobend_ready,
-  output jobend_t                  o_jobend,
+    // DISPATCH AND JOB END
+    input  logic                        i_disp_valid,
+    output logic                        o_disp_ready,
+    input  disp_t                       i_disp,
+    output logic    [DIES_PER_CHAN-1:0] o_die_idle,
+    output logic                        o_jobend_valid,
+    input  logic                        i_jobend_ready,
+    output jobend_t                     o_jobend,
 
-  // SLOTS
-  output logic                     o_alloc_req,
-  output sect_ctx_t                o_alloc_ctx,
-  input  logic                     i_alloc_ack,
-  input  logic                     i_alloc_ok,
-  input  logic [SLOT_W-1:0]        i_alloc_slot,
-  output logic                     o_free_valid,
-  output logic [SLOT_W-1:0]        o_free_slot,
+    // RE-READS
+    input  logic    [DIES_PER_CHAN-1:0] i_rr_pend,
+    output logic    [DIES_PER_CHAN-1:0] o_rr_open,
+    input  logic                        i_rr_valid,
+    input  reread_t                     i_rr,
+    output logic                        o_rr_take,
+    output logic                        o_rr_drop_valid,
+    input  logic                        i_rr_drop_ready,
+    output logic    [       SLOT_W-1:0] o_rr_drop_slot,
+    output status_e                     o_rr_drop_status,
 
-  // PHY
-  output logic                     o_step_valid,
-  input  logic                     i_step_ready,
-  output phy_step_t                o_step,
-  input  logic [DIES_PER_CHAN-1:0] i_rb_n,
-  input  logic                     i_rd_valid,
-  input  logic [2:0]               i_rd_nbytes,
-  input  logic [31:0]              i_rd_data,
+    // SLOTS
+    output logic                   o_alloc_req,
+    output sect_ctx_t              o_alloc_ctx,
+    input  logic                   i_alloc_ack,
+    input  logic                   i_alloc_ok,
+    input  logic      [SLOT_W-1:0] i_alloc_slot,
+    output logic                   o_free_valid,
+    output logic      [SLOT_W-1:0] o_free_slot,
 
-  // STREAM
-  output stream_t                  o_strm,
-  output sect_ctx_t                o_strm_ctx,
+    // PHY
+    output logic                          o_step_valid,
+    input  logic                          i_step_ready,
+    output phy_step_t                     o_step,
+    input  logic      [DIES_PER_CHAN-1:0] i_rb_n,
+    input  logic                          i_rd_valid,
+    input  logic      [              2:0] i_rd_nbytes,
+    input  logic      [             31:0] i_rd_data,
 
-  output logic                     o_busy,
-  output logic                     o_rst_busy
+    // STREAM
+    output stream_t   o_strm,
+    output sect_ctx_t o_strm_ctx,
+    output soft_tag_t o_strm_soft,
+
+    output logic o_busy,
+    output logic o_rst_busy
 );
 
   localparam int NDIE = DIES_PER_CHAN;
-  localparam int BACKOFF = 48;
-  localparam int BACKOFF_W = $clog2(BACKOFF + 1);
-  localparam int COL_W = 16;
 
-  typedef enum logic [3:0] {
-    PH_IDLE,  // no job
-    PH_RST,   // die reset program to run
-    PH_LOAD,  // job taken, start column being computed
-    PH_READ,  // array read to run, set offset first if needed
-    PH_DOUT,  // page loaded, data-out program to run
-    PH_PARK,  // parked at a sector boundary after a refused slot
-    PH_RUN,   // program on the engine
-    PH_SUSP,  // program suspended in WAIT_RDY
-    PH_FIN    // job over, waiting for its last sector to leave the stream
-  } phase_e;
+  // DIE STATE
+  phase_e                    phase          [NDIE];
+  prog_e                     prog           [NDIE];
+  logic       [ UADDR_W-1:0] pc             [NDIE];
+  disp_t                     job            [NDIE];
+  logic       [SECLEN_W-1:0] len            [NDIE];
+  logic       [ COUNT_W-1:0] next           [NDIE];
+  logic       [   COL_W-1:0] col            [NDIE];
+  logic       [    NDIE-1:0] rr_act;
+  reread_t                   rr             [NDIE];
+  logic       [         2:0] rr_idx         [NDIE];
+  logic       [   COL_W-1:0] rr_col         [NDIE];
+  retry_row_t                tgt_ofs        [NDIE];
+  logic       [    NDIE-1:0] need_ofs;
+  logic       [    NDIE-1:0] aborting;
+  logic       [    NDIE-1:0] rr_abort;
+  logic       [    NDIE-1:0] rr_pend;
+  logic       [    NDIE-1:0] ready;
+  logic       [    NDIE-1:0] meta_job;
+  logic       [    NDIE-1:0] backoff_done;
+  logic       [    NDIE-1:0] hold_valid;
+  logic       [  SLOT_W-1:0] hold_slot      [NDIE];
+  logic       [    NDIE-1:0] hold_drop;
+  logic       [    NDIE-1:0] refused;
+  logic       [    NDIE-1:0] die_idle;
+  logic       [    NDIE-1:0] open;
+  logic       [    NDIE-1:0] end_pend;
+  status_e                   end_status     [NDIE];
+  logic       [ COUNT_W-1:0] end_from       [NDIE];
+  logic       [    NDIE-1:0] drop_pend;
+  status_e                   drop_status    [NDIE];
+  logic       [    NDIE-1:0] pass;
 
-  typedef enum logic [1:0] {
-    PG_READ,
-    PG_DOUT,
-    PG_SETOFS,
-    PG_RESET
-  } prog_e;
-
-  // PER-DIE STATE
-  phase_e                 phase_r [NDIE];
-  phase_e                 phase_nxt [NDIE];
-  disp_t                  job_r [NDIE];
-  logic [COUNT_W-1:0]     next_r [NDIE];
-  logic [COUNT_W-1:0]     next_nxt [NDIE];
-  logic [COL_W-1:0]       col_r [NDIE];
-  logic [COL_W-1:0]       col_nxt [NDIE];
-  logic [SECLEN_W-1:0]    len_r [NDIE];
-  prog_e                  prog_r [NDIE];
-  prog_e                  prog_nxt [NDIE];
-  logic [UADDR_W-1:0]     pc_r [NDIE];
-  logic [UADDR_W-1:0]     pc_nxt [NDIE];
-  retry_row_t             ofs_r [NDIE];
-  retry_row_t             ofs_nxt [NDIE];
-  logic [NDIE-1:0]        need_ofs_r;
-  logic [31:0]            wait_cnt_r [NDIE];
-  logic [NDIE-1:0]        expired_r;
-  logic [BACKOFF_W-1:0]   backoff_r [NDIE];
-  logic [BACKOFF_W-1:0]   backoff_nxt [NDIE];
-  logic [NDIE-1:0]        hold_valid_r;
-  logic [NDIE-1:0]        hold_valid_nxt;
-  logic [SLOT_W-1:0]      hold_slot_r [NDIE];
-  logic [NDIE-1:0]        refused_r;
-  logic [NDIE-1:0]        refused_nxt;
-  logic [NDIE-1:0]        end_pend_r;
-  logic [NDIE-1:0]        end_pend_nxt;
-  status_e                end_status_r [NDIE];
-  status_e                end_status_nxt [NDIE];
-  logic [COUNT_W-1:0]     end_from_r [NDIE];
-  logic [COUNT_W-1:0]     end_from_nxt [NDIE];
-  logic [NDIE-1:0]        rst_after_r;
-  logic [NDIE-1:0]        rst_after_nxt;
-  logic [NDIE-1:0]        dead_r;
-  logic [NDIE-1:0]        dead_nxt;
-  logic [NDIE-1:0]        pass_r;
-  logic [NDIE-1:0]        pass_nxt;
-
-  // INPUT REGISTERS
-  logic [NDIE-1:0]        rb_r;
-  logic [NUM_QUEUES-1:0]  q_aborting_r;
-
-  // DIE CONDITIONS
-  logic [NDIE-1:0]        aborting;
-  logic [NDIE-1:0]        ready;
-  logic [NDIE-1:0]        streaming;
-  logic [NDIE-1:0]        keeps_hold;
-  logic [NDIE-1:0]        has_job;
-  logic [NDIE-1:0]        die_idle;
-  logic [NDIE-1:0]        quiet;
-  logic [NDIE-1:0]        meta_job;
+  // NEW WORK
+  logic                      disp_take;
+  logic                      rr_take;
+  logic                      jcol_valid;
+  logic       [   DIE_W-1:0] jcol_die;
+  logic       [   COL_W-1:0] jcol;
+  logic                      rcol_valid;
+  logic       [   DIE_W-1:0] rcol_die;
+  logic       [   COL_W-1:0] rcol;
 
   // RUNNING PROGRAM
-  logic [DIE_W-1:0]       run_die_r;
-  prog_e                  run_prog_r;
-  logic [COL_W-1:0]       run_col_r;
-  logic [ROW_W-1:0]       run_row_r;
-  retry_row_t             run_ofs_r;
-  logic [SECLEN_W-1:0]    run_len_r;
-  logic [SECLEN_W-1:0]    run_dout_len_r;
-  logic                   run_meta_r;
-  logic                   run_issued_r;
-  logic                   run_loop;
-  logic                   eng_run;
-  logic                   eng_end;
-  logic                   eng_susp;
-  logic [UADDR_W-1:0]     eng_susp_pc;
-  logic                   eng_dout_at;
-  logic                   eng_dout_free;
-  logic                   eng_take;
-  logic                   run_more;
-  logic                   dout_issue;
-  logic                   dout_skip;
-  logic                   stop_abort;
-  logic                   stop_park;
-  logic [COL_W-1:0]       col_step;
+  logic       [   DIE_W-1:0] run_die_r;
+  prog_e                     run_prog_r;
+  logic                      run_reread_r;
+  logic                      run_started_r;
+  logic       [   COL_W-1:0] run_col_r;
+  logic       [   ROW_W-1:0] run_row_r;
+  retry_row_t                run_ofs_r;
+  logic       [SECLEN_W-1:0] run_len_r;
+  logic       [SECLEN_W-1:0] run_dout_len_r;
+  logic                      run_once_r;
+  logic                      run_issued_r;
+  logic                      run_loop;
+  logic                      run_more;
+  logic                      run_job;
+  logic       [   COL_W-1:0] col_step;
+  logic                      eng_run;
+  logic                      eng_end;
+  logic                      eng_susp;
+  logic       [ UADDR_W-1:0] eng_susp_pc;
+  logic                      eng_dout_at;
+  logic                      eng_dout_free;
+  logic                      eng_take;
+  logic       [    NDIE-1:0] quiet;
+  logic                      dout_issue;
+  logic                      dout_skip;
+  logic                      stop_abort;
+  logic                      stop_park;
+  logic                      park_now;
+  logic                      issue_ok;
 
   // SCHEDULER
-  logic [NDIE-1:0]        cand_resume;
-  logic [NDIE-1:0]        cand_reset;
-  logic [NDIE-1:0]        cand_read;
-  logic [NDIE-1:0]        cand_dout;
-  logic [NDIE-1:0]        cand;
-  logic                   start;
-  logic [DIE_W-1:0]       start_die;
-  prog_e                  start_prog;
-  logic [UADDR_W-1:0]     start_pc;
-  retry_row_t             start_ofs;
-  logic [DIE_W-1:0]       rr_r;
+  logic       [    NDIE-1:0] cand_resume;
+  logic       [    NDIE-1:0] cand_reset;
+  logic       [    NDIE-1:0] cand_read;
+  logic       [    NDIE-1:0] cand_dout;
+  logic       [    NDIE-1:0] cand;
+  logic                      start;
+  logic                      load_run;
+  logic       [   DIE_W-1:0] start_die;
+  prog_e                     start_prog;
+  logic       [ UADDR_W-1:0] start_pc;
+  prog_e                     die_prog       [NDIE];
+  logic       [ UADDR_W-1:0] die_pc         [NDIE];
+  logic       [   DIE_W-1:0] rr_ptr_r;
 
   // DATA-OUT STEP WAITING IN THE STEP REGISTER
-  logic                   pend_valid_r;
-  logic [SLOT_W-1:0]      pend_slot_r;
-  sect_ctx_t              pend_ctx_r;
-  logic                   dout_take;
+  logic                      pend_valid_r;
+  logic       [  SLOT_W-1:0] pend_slot_r;
+  sect_ctx_t                 pend_ctx_r;
+  soft_tag_t                 pend_soft_r;
+  logic                      pend_reread;
+  logic                      dout_take;
 
   // STREAM
-  logic                   strm_active;
-  logic [DIE_W-1:0]       strm_die;
-  logic [SECT_W-1:0]      strm_rel;
-  logic [SLOT_W-1:0]      strm_slot;
-
-  // START COLUMN
-  logic                   mul0_valid_r;
-  logic [DIE_W-1:0]       mul0_die_r;
-  logic [SECT_W-1:0]      mul0_first_r;
-  logic [SECLEN_W-1:0]    mul0_len_r;
-  logic                   mul0_meta_r;
-  logic [SECLEN_W-1:0]    mul0_code_r;
-  logic                   mul1_valid_r;
-  logic [DIE_W-1:0]       mul1_die_r;
-  logic [COL_W-1:0]       mul1_part_r [3];
-  logic [COL_W-1:0]       mul_col;
-  logic                   disp_take;
+  logic                      act;
+  logic       [   DIE_W-1:0] act_die;
+  logic                      act_reread;
+  logic       [  SECT_W-1:0] act_rel;
+  logic       [  SLOT_W-1:0] act_slot;
+  logic                      tail;
+  logic       [   DIE_W-1:0] tail_die;
+  logic                      tail_reread;
+  logic       [  SECT_W-1:0] tail_rel;
+  logic       [  SLOT_W-1:0] tail_slot;
+  logic       [    NDIE-1:0] strm_job;
+  logic       [    NDIE-1:0] strm_rr;
+  logic       [  SECT_W-1:0] cut_rel        [NDIE];
 
   // SLOT RESERVATION
-  logic                   alloc_busy_r;
-  logic [DIE_W-1:0]       alloc_die_r;
-  sect_ctx_t              alloc_ctx_r;
-  logic                   alloc_ack;
-  logic                   alloc_new;
-  logic [DIE_W-1:0]       alloc_new_die;
-  logic [NDIE-1:0]        park_req;
-  logic [NDIE-1:0]        dout_req;
-  logic [NDIE-1:0]        wait_req;
+  logic                      alloc_busy_r;
+  logic                      alloc_ask_r;
+  logic       [   DIE_W-1:0] alloc_die_r;
+  sect_ctx_t                 alloc_ctx_r;
+  logic                      alloc_ack;
+  logic                      alloc_new;
+  logic       [   DIE_W-1:0] alloc_new_die;
+  logic       [    NDIE-1:0] park_req;
+  logic       [    NDIE-1:0] dout_req;
+  logic       [    NDIE-1:0] wait_req;
 
-  // FREES
-  logic [1:0]             cut_valid_r;
-  logic [SLOT_W-1:0]      cut_slot_r [2];
-  logic [NDIE-1:0]        hold_drop;
-  logic                   free_valid_r;
-  logic [SLOT_W-1:0]      free_slot_r;
-  logic                   free_cut0;
-  logic                   free_cut1;
-  logic                   free_hold;
-  logic [DIE_W-1:0]       free_die;
-
-  // JOB END OUTPUT
-  logic                   jobend_valid_r;
-  jobend_t                jobend_r;
-  logic                   jobend_load;
-  logic [DIE_W-1:0]       jobend_die;
-  logic [DIE_W-1:0]       jobend_rr_r;
-
-  // Lowest set bit at or after ptr, wrapping.
-  function automatic logic [DIE_W-1:0] pick(logic [NDIE-1:0] req, logic [DIE_W-1:0] ptr);
-    logic [DIE_W-1:0] idx;
-    logic [DIE_W-1:0] at;
-    idx = ptr;
-    for (int k = NDIE - 1; k >= 0; k--) begin
-      at = ptr + k[DIE_W-1:0];
-      if (req[at]) idx = at;
-    end
-    return idx;
-  endfunction
-
-  function automatic logic [MAX_SECTORS-1:0] low_mask(logic [COUNT_W-1:0] n);
-    logic [MAX_SECTORS-1:0] m;
-    for (int i = 0; i < MAX_SECTORS; i++) m[i] = i < int'(n);
-    return m;
-  endfunction
+  // ENDS AND FREES
+  logic                      jobend_load;
+  logic       [   DIE_W-1:0] jobend_die;
+  logic                      drop_load;
+  logic                      drop_busy;
+  logic       [   DIE_W-1:0] drop_busy_die;
+  logic       [   DIE_W-1:0] drop_die;
+  logic                      free_hold;
+  logic       [   DIE_W-1:0] free_die;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic sect_ctx_t make_ctx(disp_t job, logic [DIE_W-1:0] die, logic [COUNT_W-1:0] rel);
+  function automatic sect_ctx_t make_ctx(disp_t j, logic [DIE_W-1:0] die, logic [COUNT_W-1:0] rel);
     sect_ctx_t c;
-    c.job = job.job;
-    c.queue = job.queue;
+    c.job = j.job;
+    c.queue = j.queue;
     c.chan = CHAN_W'(CHAN);
     c.die = die;
-    c.ptype = job.ptype;
-    c.row = job.row;
-    c.sector = job.first + rel[SECT_W-1:0];
+    c.ptype = j.ptype;
+    c.row = j.row;
+    c.sector = j.first + rel[SECT_W-1:0];
     c.rel = rel[SECT_W-1:0];
-    c.mode = job.mode;
+    c.mode = j.mode;
     c.rkind = RK_NORMAL;
     return c;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // INPUT REGISTERS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rb_r <= '0;
-      q_aborting_r <= '0;
-    end else begin
-      rb_r <= i_rb_n;
-      q_aborting_r <= i_q_aborting;
-    end
-  end
+  function automatic sect_ctx_t reread_ctx(reread_t r, logic [2:0] idx);
+    sect_ctx_t c;
+    c = r.ctx;
+    if (!r.soft_read) c.rkind = RK_RETRY;
+    else if (idx == reread_count(r) - 3'd1) c.rkind = RK_CENTRE;
+    else c.rkind = RK_SOFT;
+    return c;
+  endfunction
 
-  // DIE CONDITIONS
-  always_comb begin
-    for (int d = 0; d < NDIE; d++) begin
-      aborting[d] = q_aborting_r[job_r[d].queue];
-      meta_job[d] = job_r[d].mode.kind == KIND_META;
-      ready[d] = quiet[d] && rb_r[d];
-      streaming[d] = (pend_valid_r && int'(pend_ctx_r.die) == d) || (strm_active && int'(strm_die) == d);
-      has_job[d] = phase_r[d] inside {PH_LOAD, PH_READ, PH_DOUT, PH_PARK, PH_FIN}
-                   || (phase_r[d] inside {PH_RUN, PH_SUSP} && prog_r[d] != PG_RESET);
-      keeps_hold[d] = phase_r[d] inside {PH_READ, PH_DOUT}
-                      || (phase_r[d] inside {PH_RUN, PH_SUSP} && prog_r[d] != PG_RESET);
-      hold_drop[d] = hold_valid_r[d] && !keeps_hold[d];
-      die_idle[d] = phase_r[d] == PH_IDLE && !end_pend_r[d] && !hold_valid_r[d]
-                    && !(alloc_busy_r && int'(alloc_die_r) == d);
+  function automatic soft_tag_t reread_tag(reread_t r, logic [2:0] idx);
+    soft_tag_t t;
+    t = '0;
+    if (r.soft_read) begin
+      t.valid = 1'b1;
+      t.soft_slot = r.soft_slot;
+      t.idx = idx;
+      t.centre = idx == reread_count(r) - 3'd1;
     end
-  end
+    return t;
+  endfunction
 
+  // PER-DIE STATE
+  ilc_seq_die u_die (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_chan_rst     (i_chan_rst),
+      .i_retry        (i_retry),
+      .i_die_timeout  (i_die_timeout),
+      .i_q_aborting   (i_q_aborting),
+      .i_rb_n         (i_rb_n),
+      .i_rr_pend      (i_rr_pend),
+      .i_disp_take    (disp_take),
+      .i_disp         (i_disp),
+      .i_rr_take      (rr_take),
+      .i_rr           (i_rr),
+      .i_jcol_valid   (jcol_valid),
+      .i_jcol_die     (jcol_die),
+      .i_jcol         (jcol),
+      .i_rcol_valid   (rcol_valid),
+      .i_rcol_die     (rcol_die),
+      .i_rcol         (rcol),
+      .i_start        (start),
+      .i_start_die    (start_die),
+      .i_start_prog   (start_prog),
+      .i_run_die      (run_die_r),
+      .i_run_prog     (run_prog_r),
+      .i_run_started  (run_started_r),
+      .i_run_loop     (run_loop),
+      .i_run_more     (run_more),
+      .i_run_issued   (run_issued_r),
+      .i_col_step     (col_step),
+      .i_eng_susp     (eng_susp),
+      .i_eng_susp_pc  (eng_susp_pc),
+      .i_eng_end      (eng_end),
+      .i_quiet        (quiet),
+      .i_dout_issue   (dout_issue),
+      .i_stop_abort   (stop_abort),
+      .i_stop_park    (stop_park),
+      .i_alloc_busy   (alloc_busy_r),
+      .i_alloc_die    (alloc_die_r),
+      .i_alloc_ack    (alloc_ack),
+      .i_alloc_ok     (i_alloc_ok),
+      .i_alloc_slot   (i_alloc_slot),
+      .i_free_hold    (free_hold),
+      .i_free_die     (free_die),
+      .i_jobend_load  (jobend_load),
+      .i_jobend_die   (jobend_die),
+      .i_drop_load    (drop_load),
+      .i_drop_busy    (drop_busy),
+      .i_drop_busy_die(drop_busy_die),
+      .i_drop_die     (drop_die),
+      .i_strm_job     (strm_job),
+      .i_strm_rr      (strm_rr),
+      .i_cut_rel      (cut_rel),
+      .o_phase        (phase),
+      .o_prog         (prog),
+      .o_pc           (pc),
+      .o_job          (job),
+      .o_len          (len),
+      .o_next         (next),
+      .o_col          (col),
+      .o_rr_act       (rr_act),
+      .o_rr           (rr),
+      .o_rr_idx       (rr_idx),
+      .o_rr_col       (rr_col),
+      .o_tgt_ofs      (tgt_ofs),
+      .o_need_ofs     (need_ofs),
+      .o_aborting     (aborting),
+      .o_rr_abort     (rr_abort),
+      .o_rr_pend      (rr_pend),
+      .o_ready        (ready),
+      .o_meta_job     (meta_job),
+      .o_backoff_done (backoff_done),
+      .o_hold_valid   (hold_valid),
+      .o_hold_slot    (hold_slot),
+      .o_hold_drop    (hold_drop),
+      .o_refused      (refused),
+      .o_die_idle     (die_idle),
+      .o_open         (open),
+      .o_end_pend     (end_pend),
+      .o_end_status   (end_status),
+      .o_end_from     (end_from),
+      .o_drop_pend    (drop_pend),
+      .o_drop_status  (drop_status),
+      .o_pass         (pass)
+  );
+
+  // DISPATCH AND RE-READ TAKE
   assign o_die_idle = die_idle;
   assign o_disp_ready = i_rst_n && !i_chan_rst && die_idle[i_disp.die];
   assign disp_take = i_disp_valid && o_disp_ready;
+  assign o_rr_open = open;
+  assign o_rr_take = i_rst_n && !i_chan_rst && i_rr_valid && open[i_rr.ctx.die];
+  assign rr_take = o_rr_take;
+
+  // START COLUMNS
+  ilc_seq_col u_jcol (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (disp_take),
+      .i_die   (i_disp.die),
+      .i_sector(i_disp.first),
+      .i_mode  (i_disp.mode),
+      .o_valid (jcol_valid),
+      .o_die   (jcol_die),
+      .o_col   (jcol)
+  );
+
+  ilc_seq_col u_rcol (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (rr_take),
+      .i_die   (i_rr.ctx.die),
+      .i_sector(i_rr.ctx.sector),
+      .i_mode  (i_rr.ctx.mode),
+      .o_valid (rcol_valid),
+      .o_die   (rcol_die),
+      .o_col   (rcol)
+  );
 
   // ENGINE
   ilc_seq_eng u_eng (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_flush       (i_chan_rst),
-    .i_ucode_we    (i_ucode_we),
-    .i_ucode_addr  (i_ucode_addr),
-    .i_ucode_wdata (i_ucode_wdata),
-    .i_start       (start),
-    .i_start_pc    (start_pc),
-    .i_die         (run_die_r),
-    .i_col         (run_col_r),
-    .i_row         (run_row_r),
-    .i_ofs         (run_ofs_r),
-    .i_len         (run_dout_len_r),
-    .o_run         (eng_run),
-    .o_end         (eng_end),
-    .o_susp        (eng_susp),
-    .o_susp_pc     (eng_susp_pc),
-    .o_dout_at     (eng_dout_at),
-    .o_dout_free   (eng_dout_free),
-    .i_dout_issue  (dout_issue),
-    .i_dout_skip   (dout_skip),
-    .i_dout_once   (run_meta_r),
-    .i_stop        (stop_abort || stop_park),
-    .o_step_valid  (o_step_valid),
-    .i_step_ready  (i_step_ready),
-    .o_step        (o_step),
-    .o_take        (eng_take),
-    .o_quiet       (quiet)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_chan_rst),
+      .i_ucode_we   (i_ucode_we),
+      .i_ucode_addr (i_ucode_addr),
+      .i_ucode_wdata(i_ucode_wdata),
+      .i_start      (start),
+      .i_start_pc   (start_pc),
+      .i_die        (run_die_r),
+      .i_col        (run_col_r),
+      .i_row        (run_row_r),
+      .i_ofs        (run_ofs_r),
+      .i_len        (run_dout_len_r),
+      .o_run        (eng_run),
+      .o_end        (eng_end),
+      .o_susp       (eng_susp),
+      .o_susp_pc    (eng_susp_pc),
+      .o_dout_at    (eng_dout_at),
+      .o_dout_free  (eng_dout_free),
+      .i_dout_issue (dout_issue),
+      .i_dout_skip  (dout_skip),
+      .i_dout_once  (run_once_r),
+      .i_stop       (stop_abort || stop_park),
+      .o_step_valid (o_step_valid),
+      .i_step_ready (i_step_ready),
+      .o_step       (o_step),
+      .o_take       (eng_take),
+      .o_quiet      (quiet)
   );
 
   // DATA-OUT DECISIONS
-  // Each sector is a boundary: abort first, then a refused slot parks the job.
-  assign run_more = next_r[run_die_r] < job_r[run_die_r].count;
+  // Each sector of a job is a boundary: abort first, then a refused slot or a
+  // waiting re-read parks the job. A re-read sends its one sector into the
+  // slot it already holds.
+  assign run_job = !run_reread_r;
+  assign run_more = run_reread_r ? !run_issued_r : next[run_die_r] < job[run_die_r].count;
   assign dout_skip = eng_dout_at && !run_more;
-  assign stop_abort = eng_dout_at && run_more && aborting[run_die_r];
-  assign stop_park = eng_dout_at && run_more && !aborting[run_die_r] && !hold_valid_r[run_die_r]
-                     && refused_r[run_die_r];
-  assign dout_issue = eng_dout_free && run_more && !aborting[run_die_r] && hold_valid_r[run_die_r];
+  assign stop_abort = eng_dout_at && run_more && run_job && aborting[run_die_r];
+  assign park_now = (!hold_valid[run_die_r] && refused[run_die_r])
+      || (rr_pend[run_die_r] && !run_once_r);
+  assign stop_park = eng_dout_at && run_more && run_job && !aborting[run_die_r] && park_now;
+  assign issue_ok = !aborting[run_die_r] && hold_valid[run_die_r]
+      && (!rr_pend[run_die_r] || run_once_r);
+  assign dout_issue = eng_dout_free && run_more && (run_reread_r || issue_ok);
   assign col_step = run_col_r + COL_W'(run_len_r);
   assign dout_take = eng_take && o_step.op == STEP_DOUT;
 
@@ -335,67 +412,91 @@ module ilc_seq
   // data-outs, so more dies have their tR running while the bus streams.
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
-      cand_resume[d] = phase_r[d] == PH_SUSP && ready[d];
-      cand_reset[d] = phase_r[d] == PH_RST;
-      cand_read[d] = phase_r[d] == PH_READ && !aborting[d];
-      cand_dout[d] = phase_r[d] == PH_DOUT && !aborting[d] && (!meta_job[d] || hold_valid_r[d]);
+      cand_resume[d] = phase[d] == PH_SUSP && ready[d];
+      cand_reset[d] = phase[d] == PH_RST;
+      cand_read[d] = phase[d] == PH_READ
+                     && (rr_act[d] ? !rr_abort[d] : !aborting[d] && !rr_pend[d]);
+      cand_dout[d] = phase[d] == PH_DOUT
+                     && (rr_act[d] || (!aborting[d] && !rr_pend[d] && (!meta_job[d] || hold_valid[d])));
     end
     if (|cand_resume) cand = cand_resume;
     else if (|cand_reset) cand = cand_reset;
     else if (|cand_read) cand = cand_read;
     else cand = cand_dout;
-    start = !eng_run && !i_chan_rst && |cand;
-    start_die = pick(cand, rr_r);
-    start_ofs = ofs_r[start_die];
-    if (|cand_resume) begin
-      start_prog = prog_r[start_die];
-      start_pc = pc_r[start_die];
-    end else if (|cand_reset) begin
-      start_prog = PG_RESET;
-      start_pc = i_ucode_entry.reset;
-      start_ofs = '0;
-    end else if (|cand_read && need_ofs_r[start_die]) begin
-      start_prog = PG_SETOFS;
-      start_pc = i_ucode_entry.set_offset;
-      start_ofs = i_retry[job_r[start_die].ptype][0];
-    end else if (|cand_read) begin
-      start_prog = PG_READ;
-      start_pc = i_ucode_entry.read;
-    end else begin
-      start_prog = PG_DOUT;
-      start_pc = i_ucode_entry.dout;
+    load_run = !eng_run && |cand;
+    start = load_run && !i_chan_rst;
+    start_die = pick(cand, rr_ptr_r);
+    start_prog = die_prog[start_die];
+    start_pc = die_pc[start_die];
+  end
+
+  // Each die's program follows from its own phase, ahead of the choice of die.
+  always_comb begin
+    for (int d = 0; d < NDIE; d++) begin
+      if (phase[d] == PH_SUSP) begin
+        die_prog[d] = prog[d];
+        die_pc[d]   = pc[d];
+      end else if (phase[d] == PH_RST) begin
+        die_prog[d] = PG_RESET;
+        die_pc[d]   = i_ucode_entry.reset;
+      end else if (phase[d] == PH_READ && need_ofs[d]) begin
+        die_prog[d] = PG_SETOFS;
+        die_pc[d]   = i_ucode_entry.set_offset;
+      end else if (phase[d] == PH_READ) begin
+        die_prog[d] = PG_READ;
+        die_pc[d]   = i_ucode_entry.read;
+      end else begin
+        die_prog[d] = PG_DOUT;
+        die_pc[d]   = i_ucode_entry.dout;
+      end
     end
   end
 
+  // The run registers load whenever the engine is free with a candidate, so
+  // the channel reset input stays off their enables; a load that starts
+  // nothing is harmless because every use waits for the engine to run.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_r <= '0;
+      rr_ptr_r <= '0;
       run_die_r <= '0;
       run_prog_r <= PG_RESET;
-    end else if (start) begin
-      rr_r <= start_die + DIE_W'(1'b1);
-      run_die_r <= start_die;
-      run_prog_r <= start_prog;
+      run_reread_r <= 1'b0;
+      run_started_r <= 1'b0;
+    end else begin
+      run_started_r <= start;
+      if (start) rr_ptr_r <= start_die + DIE_W'(1'b1);
+      if (load_run) begin
+        run_die_r <= start_die;
+        run_prog_r <= start_prog;
+        run_reread_r <= rr_act[start_die];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (start) begin
-      run_col_r <= col_r[start_die];
-      run_row_r <= job_r[start_die].row;
-      run_ofs_r <= start_ofs;
-      run_len_r <= len_r[start_die];
-      run_dout_len_r <= meta_job[start_die] ? SECLEN_W'(META_BYTES) : len_r[start_die];
-      run_meta_r <= meta_job[start_die];
+    if (load_run) begin
+      run_col_r <= rr_act[start_die] ? rr_col[start_die] : col[start_die];
+      run_row_r <= rr_act[start_die] ? rr[start_die].ctx.row : job[start_die].row;
+      run_len_r <= len[start_die];
+      if (rr_act[start_die]) run_dout_len_r <= flash_bytes(rr[start_die].ctx.mode);
+      else if (meta_job[start_die]) run_dout_len_r <= SECLEN_W'(META_BYTES);
+      else run_dout_len_r <= len[start_die];
+      run_once_r <= rr_act[start_die] || meta_job[start_die];
     end else if (dout_issue) begin
       run_col_r <= col_step;
     end
   end
 
+  // The offsets are needed only by the DIN steps, several cycles after the
+  // start, so they are taken from the running die's target a cycle late.
+  always_ff @(posedge i_clk) begin
+    if (run_started_r) run_ofs_r <= tgt_ofs[run_die_r];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_issued_r <= 1'b0;
-    end else if (start) begin
+    end else if (load_run) begin
       run_issued_r <= 1'b0;
     end else if (dout_issue) begin
       run_issued_r <= 1'b1;
@@ -403,39 +504,7 @@ module ilc_seq
   end
 
   // A metadata-only job runs the data-out program once per sector.
-  assign run_loop = run_meta_r && run_issued_r && run_more;
-
-  // START COLUMN
-  // k L for the job's first sector, by shifted partial products over two
-  // cycles, plus S + P for a metadata-only job.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mul0_valid_r <= 1'b0;
-      mul1_valid_r <= 1'b0;
-    end else begin
-      mul0_valid_r <= disp_take;
-      mul1_valid_r <= mul0_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (disp_take) begin
-      mul0_die_r <= i_disp.die;
-      mul0_first_r <= i_disp.first;
-      mul0_len_r <= flash_bytes(i_disp.mode);
-      mul0_meta_r <= i_disp.mode.kind == KIND_META;
-      mul0_code_r <= code_bytes(i_disp.mode);
-    end
-    mul1_die_r <= mul0_die_r;
-    mul1_part_r[0] <= (mul0_first_r[0] ? COL_W'(mul0_len_r) : '0)
-                      + (mul0_first_r[1] ? COL_W'(mul0_len_r) << 1 : '0);
-    mul1_part_r[1] <= (mul0_first_r[2] ? COL_W'(mul0_len_r) << 2 : '0)
-                      + (mul0_first_r[3] ? COL_W'(mul0_len_r) << 3 : '0);
-    mul1_part_r[2] <= (mul0_first_r[4] ? COL_W'(mul0_len_r) << 4 : '0)
-                      + (mul0_meta_r ? COL_W'(mul0_code_r) : '0);
-  end
-
-  assign mul_col = mul1_part_r[0] + mul1_part_r[1] + mul1_part_r[2];
+  assign run_loop = run_once_r && run_issued_r && run_more;
 
   // SLOT RESERVATION
   // The running data-out asks for its next sector's slot while the current
@@ -443,16 +512,18 @@ module ilc_seq
   // metadata-only job waiting for its next data-out asks before it runs.
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
-      park_req[d] = phase_r[d] == PH_PARK && backoff_r[d] == '0 && !aborting[d] && !hold_valid_r[d];
-      dout_req[d] = phase_r[d] == PH_DOUT && meta_job[d] && !aborting[d] && !hold_valid_r[d]
-                    && !refused_r[d];
+      park_req[d] = phase[d] == PH_PARK && !rr_act[d] && backoff_done[d] && !aborting[d] && !hold_valid[d]
+                    && !rr_pend[d];
+      dout_req[d] = phase[d] == PH_DOUT && !rr_act[d] && meta_job[d] && !aborting[d] && !hold_valid[d]
+                    && !refused[d] && !rr_pend[d];
     end
     wait_req = park_req | dout_req;
     alloc_new = 1'b0;
     alloc_new_die = pick(wait_req, '0);
     if (!alloc_busy_r && !i_chan_rst) begin
-      if (eng_run && run_prog_r == PG_DOUT && phase_r[run_die_r] == PH_RUN && run_more
-          && !hold_valid_r[run_die_r] && !refused_r[run_die_r] && !aborting[run_die_r]) begin
+      if (eng_run && run_job && run_prog_r == PG_DOUT && phase[run_die_r] == PH_RUN && run_more
+          && !hold_valid[run_die_r] && !refused[run_die_r] && !aborting[run_die_r]
+          && !rr_pend[run_die_r]) begin
         alloc_new = 1'b1;
         alloc_new_die = run_die_r;
       end else if (|wait_req) begin
@@ -461,27 +532,35 @@ module ilc_seq
     end
   end
 
-  assign alloc_ack = alloc_busy_r && i_alloc_ack;
+  assign alloc_ack = alloc_ask_r && i_alloc_ack;
 
+  // The request goes out a cycle after the choice of die, with the context
+  // read from the registered die. The sector and job of that die cannot
+  // change meanwhile, because the die holds no slot for its next sector.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_busy_r <= 1'b0;
-      alloc_die_r <= '0;
-    end else if (alloc_new) begin
-      alloc_busy_r <= 1'b1;
-      alloc_die_r <= alloc_new_die;
-    end else if (alloc_ack) begin
-      alloc_busy_r <= 1'b0;
+      alloc_ask_r  <= 1'b0;
+      alloc_die_r  <= '0;
+    end else begin
+      alloc_ask_r <= (alloc_busy_r && !alloc_ask_r) || (alloc_ask_r && !alloc_ack);
+      if (alloc_new) begin
+        alloc_busy_r <= 1'b1;
+        alloc_die_r  <= alloc_new_die;
+      end else if (alloc_ack) begin
+        alloc_busy_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc_new) alloc_ctx_r <= make_ctx(job_r[alloc_new_die], alloc_new_die, next_r[alloc_new_die]);
+    if (alloc_busy_r && !alloc_ask_r)
+      alloc_ctx_r <= make_ctx(job[alloc_die_r], alloc_die_r, next[alloc_die_r]);
   end
 
   // A request holds until its answer, also across a channel reset; a slot
   // granted to a job that is gone is freed again.
-  assign o_alloc_req = alloc_busy_r;
+  assign o_alloc_req = alloc_ask_r;
   assign o_alloc_ctx = alloc_ctx_r;
 
   // DATA-OUT STEP REGISTER
@@ -497,382 +576,208 @@ module ilc_seq
 
   always_ff @(posedge i_clk) begin
     if (dout_issue) begin
-      pend_slot_r <= hold_slot_r[run_die_r];
-      pend_ctx_r <= make_ctx(job_r[run_die_r], run_die_r, next_r[run_die_r]);
+      if (run_reread_r) begin
+        pend_slot_r <= rr[run_die_r].slot;
+        pend_ctx_r  <= reread_ctx(rr[run_die_r], rr_idx[run_die_r]);
+        pend_soft_r <= reread_tag(rr[run_die_r], rr_idx[run_die_r]);
+      end else begin
+        pend_slot_r <= hold_slot[run_die_r];
+        pend_ctx_r  <= make_ctx(job[run_die_r], run_die_r, next[run_die_r]);
+        pend_soft_r <= '0;
+      end
     end
   end
+
+  assign pend_reread = pend_ctx_r.rkind != RK_NORMAL;
 
   // STREAM
   ilc_seq_strm u_strm (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_flush     (i_chan_rst),
-    .i_step_take (eng_take),
-    .i_dout_take (dout_take),
-    .i_slot      (pend_slot_r),
-    .i_ctx       (pend_ctx_r),
-    .i_rd_valid  (i_rd_valid),
-    .i_rd_nbytes (i_rd_nbytes),
-    .i_rd_data   (i_rd_data),
-    .o_strm      (o_strm),
-    .o_strm_ctx  (o_strm_ctx),
-    .o_active    (strm_active),
-    .o_die       (strm_die),
-    .o_rel       (strm_rel),
-    .o_slot      (strm_slot)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_chan_rst),
+      .i_step_take  (eng_take),
+      .i_dout_take  (dout_take),
+      .i_slot       (pend_slot_r),
+      .i_ctx        (pend_ctx_r),
+      .i_soft       (pend_soft_r),
+      .i_rd_valid   (i_rd_valid),
+      .i_rd_nbytes  (i_rd_nbytes),
+      .i_rd_data    (i_rd_data),
+      .o_strm       (o_strm),
+      .o_strm_ctx   (o_strm_ctx),
+      .o_strm_soft  (o_strm_soft),
+      .o_active     (act),
+      .o_die        (act_die),
+      .o_reread     (act_reread),
+      .o_rel        (act_rel),
+      .o_slot       (act_slot),
+      .o_tail       (tail),
+      .o_tail_die   (tail_die),
+      .o_tail_reread(tail_reread),
+      .o_tail_rel   (tail_rel),
+      .o_tail_slot  (tail_slot)
   );
 
-  // DIE STATE
+  // Sectors issued and not yet past eof, per die, oldest first for the cut.
   always_comb begin
-    logic [COUNT_W-1:0] cut_from;
-
-    cut_from = '0;
-
     for (int d = 0; d < NDIE; d++) begin
-      phase_nxt[d] = phase_r[d];
-      next_nxt[d] = next_r[d];
-      col_nxt[d] = col_r[d];
-      prog_nxt[d] = prog_r[d];
-      pc_nxt[d] = pc_r[d];
-      ofs_nxt[d] = ofs_r[d];
-      backoff_nxt[d] = backoff_r[d];
-      end_status_nxt[d] = end_status_r[d];
-      end_from_nxt[d] = end_from_r[d];
-    end
-    hold_valid_nxt = hold_valid_r;
-    refused_nxt = refused_r;
-    end_pend_nxt = end_pend_r;
-    rst_after_nxt = rst_after_r;
-    dead_nxt = dead_r;
-    pass_nxt = pass_r;
-
-    // Dispatch
-    if (disp_take) begin
-      phase_nxt[i_disp.die] = PH_LOAD;
-      next_nxt[i_disp.die] = '0;
-      refused_nxt[i_disp.die] = 1'b0;
-    end
-
-    // Start column ready; a die that timed out in its reset and is still
-    // busy fails the job without a read
-    if (mul1_valid_r && phase_r[mul1_die_r] == PH_LOAD) begin
-      col_nxt[mul1_die_r] = mul_col;
-      if (dead_r[mul1_die_r] && !rb_r[mul1_die_r]) begin
-        phase_nxt[mul1_die_r] = PH_FIN;
-        end_status_nxt[mul1_die_r] = ST_NAND_TIMEOUT;
-        end_from_nxt[mul1_die_r] = '0;
-      end else begin
-        phase_nxt[mul1_die_r] = PH_READ;
-        dead_nxt[mul1_die_r] = 1'b0;
-      end
-    end
-
-    // Program start
-    if (start) begin
-      phase_nxt[start_die] = PH_RUN;
-      prog_nxt[start_die] = start_prog;
-      ofs_nxt[start_die] = start_ofs;
-    end
-
-    // Engine events of the running die
-    if (eng_susp) begin
-      phase_nxt[run_die_r] = PH_SUSP;
-      pc_nxt[run_die_r] = eng_susp_pc;
-    end
-    if (eng_end) begin
-      case (run_prog_r)
-        PG_RESET: begin
-          phase_nxt[run_die_r] = PH_IDLE;
-          pass_nxt[run_die_r] = 1'b0;
-          dead_nxt[run_die_r] = 1'b0;
-        end
-        PG_SETOFS: phase_nxt[run_die_r] = PH_READ;
-        PG_READ:   phase_nxt[run_die_r] = PH_DOUT;
-        PG_DOUT: begin
-          if (run_loop) begin
-            phase_nxt[run_die_r] = PH_DOUT;
-          end else begin
-            phase_nxt[run_die_r] = PH_FIN;
-            end_status_nxt[run_die_r] = run_more ? ST_NAND_TIMEOUT : ST_OK;
-            end_from_nxt[run_die_r] = next_r[run_die_r];
-          end
-        end
-        default: ;
-      endcase
-    end
-    if (dout_issue) begin
-      next_nxt[run_die_r] = next_r[run_die_r] + COUNT_W'(1'b1);
-      col_nxt[run_die_r] = col_step;
-      hold_valid_nxt[run_die_r] = 1'b0;
-    end
-    if (stop_abort) begin
-      phase_nxt[run_die_r] = PH_FIN;
-      end_status_nxt[run_die_r] = ST_ABORTED;
-      end_from_nxt[run_die_r] = next_r[run_die_r];
-    end
-    if (stop_park) begin
-      phase_nxt[run_die_r] = PH_PARK;
-      backoff_nxt[run_die_r] = BACKOFF_W'(BACKOFF);
-      refused_nxt[run_die_r] = 1'b0;
-    end
-
-    // Slot answers
-    if (alloc_ack) begin
-      if (i_alloc_ok) begin
-        hold_valid_nxt[alloc_die_r] = 1'b1;
-        // A parked metadata-only job still has its page in the page register.
-        if (phase_r[alloc_die_r] == PH_PARK) begin
-          phase_nxt[alloc_die_r] = meta_job[alloc_die_r] ? PH_DOUT : PH_READ;
-        end
-      end else if (phase_r[alloc_die_r] == PH_PARK) begin
-        backoff_nxt[alloc_die_r] = BACKOFF_W'(BACKOFF);
-      end else if (phase_r[alloc_die_r] inside {PH_RUN, PH_DOUT}) begin
-        refused_nxt[alloc_die_r] = 1'b1;
-      end
-    end
-    if (hold_valid_r[free_die] && free_hold) hold_valid_nxt[free_die] = 1'b0;
-
-    // Waiting dies: back-off, abort, timeout, finish
-    for (int d = 0; d < NDIE; d++) begin
-      if (phase_r[d] == PH_PARK && backoff_r[d] != '0) backoff_nxt[d] = backoff_r[d] - BACKOFF_W'(1'b1);
-
-      if (phase_r[d] == PH_DOUT && meta_job[d] && refused_r[d] && !aborting[d]) begin
-        phase_nxt[d] = PH_PARK;
-        backoff_nxt[d] = BACKOFF_W'(BACKOFF);
-        refused_nxt[d] = 1'b0;
-      end
-
-      if (phase_r[d] inside {PH_READ, PH_DOUT, PH_PARK} && aborting[d]
-          && !(alloc_busy_r && int'(alloc_die_r) == d)) begin
-        phase_nxt[d] = PH_FIN;
-        end_status_nxt[d] = ST_ABORTED;
-        end_from_nxt[d] = next_r[d];
-      end
-
-      if (phase_r[d] == PH_SUSP && expired_r[d] && !ready[d]) begin
-        if (prog_r[d] == PG_RESET) begin
-          phase_nxt[d] = PH_IDLE;
-          pass_nxt[d] = 1'b0;
-          dead_nxt[d] = 1'b1;
-        end else begin
-          phase_nxt[d] = PH_FIN;
-          end_status_nxt[d] = ST_NAND_TIMEOUT;
-          end_from_nxt[d] = next_r[d];
-          rst_after_nxt[d] = 1'b1;
-        end
-      end
-
-      // The job end waits until its last sector has left the stream, so a
-      // channel reset can still count that sector as unread.
-      if (phase_r[d] == PH_FIN && !streaming[d]) begin
-        end_pend_nxt[d] = 1'b1;
-        phase_nxt[d] = rst_after_r[d] ? PH_RST : PH_IDLE;
-        rst_after_nxt[d] = 1'b0;
-      end
-    end
-
-    if (jobend_load) end_pend_nxt[jobend_die] = 1'b0;
-
-    // Channel reset ends every job; the sector in flight, if any, is unread
-    for (int d = 0; d < NDIE; d++) begin
-      if (i_chan_rst) begin
-        if (has_job[d]) begin
-          cut_from = phase_r[d] == PH_FIN ? end_from_r[d] : next_r[d];
-          if (strm_active && int'(strm_die) == d) cut_from = COUNT_W'(strm_rel);
-          else if (pend_valid_r && int'(pend_ctx_r.die) == d) cut_from = COUNT_W'(pend_ctx_r.rel);
-          end_pend_nxt[d] = 1'b1;
-          end_from_nxt[d] = cut_from;
-          end_status_nxt[d] = (phase_r[d] == PH_FIN && end_status_r[d] == ST_ABORTED)
-                              ? ST_ABORTED : ST_CHANNEL_RESET;
-        end
-        phase_nxt[d] = PH_RST;
-        pass_nxt[d] = 1'b1;
-        rst_after_nxt[d] = 1'b0;
-        refused_nxt[d] = 1'b0;
-      end
+      strm_job[d] = (pend_valid_r && !pend_reread && int'(pend_ctx_r.die) == d)
+                    || (act && !act_reread && int'(act_die) == d)
+                    || (tail && !tail_reread && int'(tail_die) == d);
+      strm_rr[d] = (pend_valid_r && pend_reread && int'(pend_ctx_r.die) == d)
+                   || (act && act_reread && int'(act_die) == d)
+                   || (tail && tail_reread && int'(tail_die) == d);
+      if (tail && !tail_reread && int'(tail_die) == d) cut_rel[d] = tail_rel;
+      else if (act && !act_reread && int'(act_die) == d) cut_rel[d] = act_rel;
+      else cut_rel[d] = pend_ctx_r.rel;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int d = 0; d < NDIE; d++) begin
-        phase_r[d] <= PH_RST;
-        prog_r[d] <= PG_RESET;
-        ofs_r[d] <= '0;
-        backoff_r[d] <= '0;
-        next_r[d] <= '0;
-        end_status_r[d] <= ST_OK;
-        end_from_r[d] <= '0;
-      end
-      hold_valid_r <= '0;
-      refused_r <= '0;
-      end_pend_r <= '0;
-      rst_after_r <= '0;
-      dead_r <= '0;
-      pass_r <= '1;
-    end else begin
-      for (int d = 0; d < NDIE; d++) begin
-        phase_r[d] <= phase_nxt[d];
-        prog_r[d] <= prog_nxt[d];
-        ofs_r[d] <= ofs_nxt[d];
-        backoff_r[d] <= backoff_nxt[d];
-        next_r[d] <= next_nxt[d];
-        end_status_r[d] <= end_status_nxt[d];
-        end_from_r[d] <= end_from_nxt[d];
-      end
-      hold_valid_r <= hold_valid_nxt;
-      refused_r <= refused_nxt;
-      end_pend_r <= end_pend_nxt;
-      rst_after_r <= rst_after_nxt;
-      dead_r <= dead_nxt;
-      pass_r <= pass_nxt;
-    end
-  end
-
-  // Job fields, columns and saved PCs are written before they are used.
-  always_ff @(posedge i_clk) begin
-    for (int d = 0; d < NDIE; d++) begin
-      col_r[d] <= col_nxt[d];
-      pc_r[d] <= pc_nxt[d];
-    end
-    if (disp_take) begin
-      job_r[i_disp.die] <= i_disp;
-      len_r[i_disp.die] <= flash_bytes(i_disp.mode);
-    end
-    if (alloc_ack && i_alloc_ok) hold_slot_r[alloc_die_r] <= i_alloc_slot;
-  end
-
-  // OFFSET COMPARE AND WAIT TIMERS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      need_ofs_r <= '0;
-      expired_r <= '0;
-      for (int d = 0; d < NDIE; d++) wait_cnt_r[d] <= '0;
-    end else begin
-      for (int d = 0; d < NDIE; d++) begin
-        need_ofs_r[d] <= i_retry[job_r[d].ptype][0] != ofs_r[d];
-        if (phase_r[d] != PH_SUSP) wait_cnt_r[d] <= '0;
-        else if (!ready[d]) wait_cnt_r[d] <= wait_cnt_r[d] + 32'd1;
-        expired_r[d] <= phase_r[d] == PH_SUSP && wait_cnt_r[d] >= i_die_timeout;
-      end
-    end
-  end
-
-  // SLOT FREES
-  // Slots cut at a channel reset go first, then slots held by dies whose
-  // job is gone.
-  assign free_cut0 = cut_valid_r[0];
-  assign free_cut1 = !cut_valid_r[0] && cut_valid_r[1];
-  assign free_hold = !cut_valid_r[0] && !cut_valid_r[1] && |hold_drop;
-  assign free_die = pick(hold_drop, '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cut_valid_r <= '0;
-      free_valid_r <= 1'b0;
-    end else begin
-      if (i_chan_rst && pend_valid_r) cut_valid_r[0] <= 1'b1;
-      else if (free_cut0) cut_valid_r[0] <= 1'b0;
-      if (i_chan_rst && strm_active) cut_valid_r[1] <= 1'b1;
-      else if (free_cut1) cut_valid_r[1] <= 1'b0;
-      free_valid_r <= free_cut0 || free_cut1 || free_hold;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_chan_rst && pend_valid_r) cut_slot_r[0] <= pend_slot_r;
-    if (i_chan_rst && strm_active) cut_slot_r[1] <= strm_slot;
-    if (free_cut0) free_slot_r <= cut_slot_r[0];
-    else if (free_cut1) free_slot_r <= cut_slot_r[1];
-    else free_slot_r <= hold_slot_r[free_die];
-  end
-
-  assign o_free_valid = free_valid_r;
-  assign o_free_slot = free_slot_r;
-
-  // JOB END OUTPUT
-  assign jobend_load = (!jobend_valid_r || i_jobend_ready) && |end_pend_r;
-  assign jobend_die = pick(end_pend_r, jobend_rr_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      jobend_valid_r <= 1'b0;
-      jobend_rr_r <= '0;
-    end else if (jobend_load) begin
-      jobend_valid_r <= 1'b1;
-      jobend_rr_r <= jobend_die + DIE_W'(1'b1);
-    end else if (i_jobend_ready) begin
-      jobend_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [MAX_SECTORS-1:0] unread;
-    unread = low_mask(job_r[jobend_die].count) & ~low_mask(end_from_r[jobend_die]);
-    if (jobend_load) begin
-      jobend_r.job <= job_r[jobend_die].job;
-      jobend_r.unread <= unread;
-      jobend_r.status <= (unread == '0) ? ST_OK : end_status_r[jobend_die];
-    end
-  end
-
-  assign o_jobend_valid = jobend_valid_r;
-  assign o_jobend = jobend_r;
+  // ENDS AND FREES
+  ilc_seq_out u_out (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_chan_rst     (i_chan_rst),
+      .i_job          (job),
+      .i_end_pend     (end_pend),
+      .i_end_status   (end_status),
+      .i_end_from     (end_from),
+      .i_rr           (rr),
+      .i_drop_pend    (drop_pend),
+      .i_drop_status  (drop_status),
+      .i_hold_drop    (hold_drop),
+      .i_hold_slot    (hold_slot),
+      .i_pend_cut     (pend_valid_r && !pend_reread),
+      .i_pend_slot    (pend_slot_r),
+      .i_act_cut      (act && !act_reread),
+      .i_act_slot     (act_slot),
+      .i_tail_cut     (tail && !tail_reread),
+      .i_tail_slot    (tail_slot),
+      .o_jobend_valid (o_jobend_valid),
+      .i_jobend_ready (i_jobend_ready),
+      .o_jobend       (o_jobend),
+      .o_jobend_load  (jobend_load),
+      .o_jobend_die   (jobend_die),
+      .o_drop_valid   (o_rr_drop_valid),
+      .i_drop_ready   (i_rr_drop_ready),
+      .o_drop_slot    (o_rr_drop_slot),
+      .o_drop_status  (o_rr_drop_status),
+      .o_drop_load    (drop_load),
+      .o_drop_die     (drop_die),
+      .o_drop_busy    (drop_busy),
+      .o_drop_busy_die(drop_busy_die),
+      .o_free_valid   (o_free_valid),
+      .o_free_slot    (o_free_slot),
+      .o_free_hold    (free_hold),
+      .o_free_die     (free_die)
+  );
 
   // STATUS
   always_comb begin
     o_busy = eng_run;
     for (int d = 0; d < NDIE; d++) begin
-      if (phase_r[d] == PH_SUSP) o_busy = 1'b1;
+      if (phase[d] == PH_SUSP) o_busy = 1'b1;
     end
   end
 
-  assign o_rst_busy = |pass_r;
+  assign o_rst_busy = |pass;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [NUM_JOBS-1:0] open_jobs_r;
+  logic [ NUM_JOBS-1:0] open_jobs_r;
+  logic [NUM_SLOTS-1:0] job_slot_r;  // job slots reserved and not yet past eof or freed
+  logic [NUM_SLOTS-1:0] rr_slot_r;  // re-read slots taken and not yet ended
+  logic                 rr_last_eof;
+  logic [ SECLEN_W-1:0] pend_len;
+  logic [         15:0] dout_len_want;
+  logic [ SECLEN_W-1:0] sof_offset_want;
+  logic                 strm_held;
+  logic                 strm_soft_kind;
+
+  assign rr_last_eof = o_strm.valid && o_strm.eof && o_strm_ctx.rkind inside {RK_RETRY, RK_CENTRE};
+  assign pend_len = flash_bytes(pend_ctx_r.mode);
+  assign dout_len_want = (pend_ctx_r.mode.kind == KIND_META) ? 16'(META_BYTES) : 16'(pend_len);
+  assign sof_offset_want = (o_strm_ctx.mode.kind == KIND_META) ? code_bytes(o_strm_ctx.mode) : '0;
+  assign strm_held = (o_strm_ctx.rkind == RK_NORMAL) ? job_slot_r[o_strm.slot] : rr_slot_r[o_strm.slot];
+  assign strm_soft_kind = o_strm_ctx.rkind inside {RK_SOFT, RK_CENTRE};
+
+  // Last cycle's request, for the hold check
+  logic      alloc_wait_r;
+  sect_ctx_t alloc_ctx_q;
+
+  always_ff @(posedge i_clk) begin
+    alloc_wait_r <= i_rst_n && o_alloc_req && !i_alloc_ack;
+    alloc_ctx_q  <= o_alloc_ctx;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_jobs_r <= '0;
+      job_slot_r  <= '0;
+      rr_slot_r   <= '0;
     end else begin
       if (disp_take) open_jobs_r[i_disp.job] <= 1'b1;
       if (o_jobend_valid && i_jobend_ready) open_jobs_r[o_jobend.job] <= 1'b0;
+      if (o_strm.valid && o_strm.eof && o_strm_ctx.rkind == RK_NORMAL)
+        job_slot_r[o_strm.slot] <= 1'b0;
+      if (o_free_valid) job_slot_r[o_free_slot] <= 1'b0;
+      if (alloc_ack && i_alloc_ok) job_slot_r[i_alloc_slot] <= 1'b1;
+      if (rr_last_eof) rr_slot_r[o_strm.slot] <= 1'b0;
+      if (o_rr_drop_valid && i_rr_drop_ready) rr_slot_r[o_rr_drop_slot] <= 1'b0;
+      if (o_rr_take) rr_slot_r[i_rr.slot] <= 1'b1;
     end
   end
 
-  a_disp_new_job: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                   disp_take |-> !open_jobs_r[i_disp.job])
-    else $error("ilc_seq: job dispatched twice");
-  a_jobend_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                  o_jobend_valid && i_jobend_ready |-> open_jobs_r[o_jobend.job])
-    else $error("ilc_seq: job end for a job that is not open");
-  a_jobend_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                    o_jobend_valid && !i_jobend_ready |=> o_jobend_valid && $stable(o_jobend))
-    else $error("ilc_seq: job end changed before its handshake");
-  a_alloc_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                   o_alloc_req && !i_alloc_ack |=> o_alloc_req && $stable(o_alloc_ctx))
-    else $error("ilc_seq: slot request changed before its answer");
-  a_dout_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
-                                o_step_valid && o_step.op == STEP_DOUT |-> pend_valid_r)
-    else $error("ilc_seq: data-out step without a held slot");
-  a_issue_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                 dout_issue |-> hold_valid_r[run_die_r] && (!pend_valid_r || dout_take))
-    else $error("ilc_seq: data-out issued without a reserved slot");
-  a_dout_len: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
-                               o_step_valid && o_step.op == STEP_DOUT
-                               |-> o_step.arg == ((pend_ctx_r.mode.kind == KIND_META)
-                                                  ? 16'(META_BYTES) : 16'(flash_bytes(pend_ctx_r.mode))))
-    else $error("ilc_seq: data-out length is not the sector length");
-  a_disp_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                disp_take |-> phase_r[i_disp.die] == PH_IDLE)
-    else $error("ilc_seq: dispatch into a busy die");
-  a_strm_sof_ctx: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
-                                   o_strm.valid && o_strm.sof
-                                   |-> o_strm.offset == ((o_strm_ctx.mode.kind == KIND_META)
-                                                         ? code_bytes(o_strm_ctx.mode) : '0))
-    else $error("ilc_seq: sof beat not at the sector's first byte");
+  a_disp_new_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_take |-> !open_jobs_r[i_disp.job])
+  else $error("ilc_seq: job dispatched twice");
+  a_jobend_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_jobend_valid && i_jobend_ready |-> open_jobs_r[o_jobend.job])
+  else $error("ilc_seq: job end for a job that is not open");
+  a_alloc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_wait_r |-> o_alloc_req && o_alloc_ctx == alloc_ctx_q)
+  else $error("ilc_seq: slot request changed before its answer");
+  a_dout_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
+      o_step_valid && o_step.op == STEP_DOUT |-> pend_valid_r)
+  else $error("ilc_seq: data-out step without a held slot");
+  a_issue_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dout_issue |-> (run_reread_r || hold_valid[run_die_r])
+      && (!pend_valid_r || dout_take))
+  else $error("ilc_seq: data-out issued without a reserved slot");
+  a_dout_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
+      o_step_valid && o_step.op == STEP_DOUT |-> o_step.arg == dout_len_want)
+  else $error("ilc_seq: data-out length is not the sector length");
+  a_strm_sof_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
+      o_strm.valid && o_strm.sof |-> o_strm.offset == sof_offset_want)
+  else $error("ilc_seq: sof beat not at the sector's first byte");
+  a_take_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rr_take |-> o_rr_open[i_rr.ctx.die] && i_rr.ctx.chan == CHAN_W'(CHAN))
+  else $error("ilc_seq: re-read taken for a die that is not open or another channel");
+  a_take_new_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rr_take |-> !rr_slot_r[i_rr.slot] && !job_slot_r[i_rr.slot])
+  else $error("ilc_seq: re-read taken for a slot with a re-read or a job sector open");
+  a_drop_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rr_drop_valid && i_rr_drop_ready |-> rr_slot_r[o_rr_drop_slot])
+  else $error("ilc_seq: re-read dropped twice or never taken");
+  a_strm_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst) o_strm.valid |-> strm_held)
+  else $error("ilc_seq: stream into a slot that is not held for it");
+  a_free_job_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> !rr_slot_r[o_free_slot])
+  else $error("ilc_seq: re-read slot freed by the sequencer");
+  a_soft_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
+      o_strm.valid |-> o_strm_soft.valid == strm_soft_kind)
+  else $error("ilc_seq: soft tag does not match the read kind");
 `endif
 
 endmodule

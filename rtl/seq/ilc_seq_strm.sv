@@ -11,6 +11,7 @@ module ilc_seq_strm
   input  logic              i_dout_take,
   input  logic [SLOT_W-1:0] i_slot,
   input  sect_ctx_t         i_ctx,
+  input  soft_tag_t         i_soft,
 
   // PHY READ DATA
   input  logic              i_rd_valid,
@@ -20,12 +21,19 @@ module ilc_seq_strm
   // STREAM
   output stream_t           o_strm,
   output sect_ctx_t         o_strm_ctx,
+  output soft_tag_t         o_strm_soft,
 
-  // SECTOR IN FLIGHT
+  // SECTOR IN FLIGHT AND SECTOR WHOSE EOF IS IN THE OUTPUT REGISTER
   output logic              o_active,
   output logic [DIE_W-1:0]  o_die,
+  output logic              o_reread,
   output logic [SECT_W-1:0] o_rel,
-  output logic [SLOT_W-1:0] o_slot
+  output logic [SLOT_W-1:0] o_slot,
+  output logic              o_tail,
+  output logic [DIE_W-1:0]  o_tail_die,
+  output logic              o_tail_reread,
+  output logic [SECT_W-1:0] o_tail_rel,
+  output logic [SLOT_W-1:0] o_tail_slot
 );
 
   localparam logic [SECLEN_W-1:0] CHECK0_OFS = 11'd8;
@@ -38,6 +46,7 @@ module ilc_seq_strm
   logic                first_r;      // next beat is the sector's first
   logic [SLOT_W-1:0]   slot_r;
   sect_ctx_t           ctx_r;
+  soft_tag_t           soft_r;
   logic [SECLEN_W-1:0] off_r;
   logic [SECLEN_W-1:0] par_start_r;  // S
   logic [SECLEN_W-1:0] meta_start_r; // S + P
@@ -56,6 +65,10 @@ module ilc_seq_strm
   // OUTPUT
   stream_t             strm_r;
   sect_ctx_t           strm_ctx_r;
+  soft_tag_t           strm_soft_r;
+  logic [DIE_W-1:0]    tail_die_r;
+  logic                tail_reread_r;
+  logic [SECT_W-1:0]   tail_rel_r;
 
   // Beats that arrive after a channel reset belong to a step issued before
   // it, so they are dropped until this sequencer's first step is taken.
@@ -101,6 +114,7 @@ module ilc_seq_strm
     if (i_dout_take) begin
       slot_r <= i_slot;
       ctx_r <= i_ctx;
+      soft_r <= i_soft;
       off_r <= (i_ctx.mode.kind == KIND_META) ? meta_start : '0;
       par_start_r <= data_bytes(i_ctx.mode.sect_1k);
       meta_start_r <= meta_start;
@@ -134,18 +148,45 @@ module ilc_seq_strm
     if (beat && first_r) strm_ctx_r <= ctx_r;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (beat && last) begin
+      tail_die_r <= ctx_r.die;
+      tail_reread_r <= ctx_r.rkind != RK_NORMAL;
+      tail_rel_r <= ctx_r.rel;
+    end
+  end
+
+  // The soft tag is valid from the sof beat to the eof beat of its read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      strm_soft_r <= '0;
+    end else if (beat && first_r) begin
+      strm_soft_r <= soft_r;
+    end else if (strm_r.valid && strm_r.eof) begin
+      strm_soft_r <= '0;
+    end
+  end
+
   // A beat still in the output register is lost if the channel reset
-  // arrives now, so the sector counts as in flight until its eof leaves.
+  // arrives now, so a sector counts as in flight until its eof leaves. The
+  // next sector can already be active while that eof waits.
   always_comb begin
     o_strm = strm_r;
     o_strm.valid = strm_r.valid && !i_flush;
   end
 
   assign o_strm_ctx = strm_ctx_r;
-  assign o_active = act_r || (strm_r.valid && strm_r.eof);
+  assign o_strm_soft = strm_soft_r;
+  assign o_reread = ctx_r.rkind != RK_NORMAL;
+  assign o_active = act_r;
   assign o_die = ctx_r.die;
   assign o_rel = ctx_r.rel;
   assign o_slot = slot_r;
+  assign o_tail = strm_r.valid && strm_r.eof;
+  assign o_tail_die = tail_die_r;
+  assign o_tail_reread = tail_reread_r;
+  assign o_tail_rel = tail_rel_r;
+  assign o_tail_slot = strm_r.slot;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -158,6 +199,9 @@ module ilc_seq_strm
   a_take_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
                                 i_dout_take |-> !act_r || (beat && last))
     else $error("ilc_seq_strm: data-out taken while a sector streams");
+  a_soft_span: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                                o_strm.valid && !o_strm.sof |-> $stable(o_strm_soft))
+    else $error("ilc_seq_strm: soft tag changed inside a read");
 `endif
 
 endmodule

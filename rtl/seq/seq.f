@@ -1,3 +1,7 @@
+ilc_seq_pkg.sv
+ilc_seq_col.sv
 ilc_seq_eng.sv
 ilc_seq_strm.sv
+ilc_seq_die.sv
+ilc_seq_out.sv
 ilc_seq.sv

@@ -44,6 +44,16 @@ module tb_seq;
   logic [31:0]           rd_data;
   stream_t               strm;
   sect_ctx_t             strm_ctx;
+  soft_tag_t             strm_soft;
+  logic [NDIE-1:0]       rr_pend;
+  logic [NDIE-1:0]       rr_open;
+  logic                  rr_valid;
+  reread_t               rr_offer;
+  logic                  rr_take;
+  logic                  rr_drop_valid;
+  logic                  rr_drop_ready;
+  logic [SLOT_W-1:0]     rr_drop_slot;
+  status_e               rr_drop_status;
   logic                  busy;
   logic                  rst_busy;
 
@@ -67,6 +77,15 @@ module tb_seq;
     .o_jobend_valid (jobend_valid),
     .i_jobend_ready (jobend_ready),
     .o_jobend       (jobend),
+    .i_rr_pend         (rr_pend),
+    .o_rr_open         (rr_open),
+    .i_rr_valid        (rr_valid),
+    .i_rr              (rr_offer),
+    .o_rr_take         (rr_take),
+    .o_rr_drop_valid   (rr_drop_valid),
+    .i_rr_drop_ready   (rr_drop_ready),
+    .o_rr_drop_slot    (rr_drop_slot),
+    .o_rr_drop_status  (rr_drop_status),
     .o_alloc_req    (alloc_req),
     .o_alloc_ctx    (alloc_ctx),
     .i_alloc_ack    (alloc_ack),
@@ -83,6 +102,7 @@ module tb_seq;
     .i_rd_data      (rd_data),
     .o_strm         (strm),
     .o_strm_ctx     (strm_ctx),
+    .o_strm_soft    (strm_soft),
     .o_busy         (busy),
     .o_rst_busy     (rst_busy)
   );
@@ -101,6 +121,12 @@ module tb_seq;
   int    watchdog;
   int    check_target;
   int    meta_pct;
+  int    rr_pct;           // job sectors that get a re-read
+  int    soft_pct;         // re-reads that are soft reads
+  int    spread;           // dispatch to the dies in turn
+  int    rr_slow;          // re-reads whose die never finishes the first array read
+  int    rst_gap;          // cycles at least between channel resets
+  int    inject;           // mean cycles between re-reads of made-up sectors, 0 for none
 
   // CHECK STATE
   int       errors;
@@ -110,6 +136,48 @@ module tb_seq;
   longint   phy_taken;
   longint   offer_cycle;     // cycle the offered step first showed
   bit       offer_open;
+
+  bit          chan_rst_prev;
+
+  // RE-READ STATE
+  typedef struct {
+    bit      queued;
+    bit      taken;
+    reread_t r;
+    int      reads;          // reads whose sof was seen
+    int      confirms;       // array reads started for it
+    bit      chan_seen;
+    bit      abort_seen;
+    bit      trouble_seen;
+    bit      job_read_seen;  // a job array read ran on the die meanwhile
+  } rr_rec_t;
+
+  rr_rec_t         rr_slot [NUM_SLOTS];
+  int              rr_list [$];        // queued slots, oldest first
+  int              rr_later [$];       // slots whose re-read is still being decided
+  longint          rr_due [NUM_SLOTS];
+  int              rr_die [NDIE];      // slot of the re-read taken on the die, or -1
+  longint          rr_since [NDIE];    // cycle since which the die has a queued re-read, or -1
+  int              page_owner [NDIE];  // job id, -2 - slot for a re-read, or -1
+  int              rr_open_count;
+  int              rr_taken_count;
+  int              rr_done_count;
+  int              rr_drop_count;
+  int              rr_kind_count [4];
+  int              rr_drop_by [16];
+  bit              strm_is_rr;
+  soft_tag_t       strm_soft_exp;
+  logic [31:0]     strm_rr_ofs;
+  int              rr_offer_slot;
+  logic [NDIE-1:0] open_before;
+  int              ofs_sets;
+  int              ofs_skips;          // read selection changed, bytes equal, no set-offset
+  int              last_sel [NDIE];
+  logic [31:0]     last_ofs [NDIE];
+  int              ofs_sets_at_read [NDIE];
+  int              job_resumes;        // job array reads after a re-read took the die
+  bit              rr_trouble [NDIE];  // a slow re-read read was set up on the die
+  bit              rr_rows_seen [NUM_PTYPES][RETRY_ROWS];
 
   function automatic void fail(string msg);
     errors++;
@@ -305,6 +373,8 @@ module tb_seq;
     d_feat[d][8*d_nbytes[d]+:8] = b;
     d_nbytes[d]++;
     if (d_nbytes[d] == 4) begin
+      if (d_feat[d] == d_ofs[d]) fail($sformatf("die %0d: set-offset sent the offsets %08h it already had", d, d_ofs[d]));
+      ofs_sets++;
       d_ofs[d] = d_feat[d];
       d_ofs_sets[d]++;
       d_state[d] = DS_IDLE;
@@ -320,6 +390,8 @@ module tb_seq;
   phy_step_t   phy_cur;
   longint      bus_data_cycles;
   longint      bus_window;
+  longint      bus_cmd_cycles;
+  longint      bus_idle_cycles;
   bit          measuring;
 
   function automatic int dout_beats(int nbytes);
@@ -373,6 +445,10 @@ module tb_seq;
 
   // Takes a step offered in this cycle, or runs the current one
   function automatic void phy_sample();
+    if (measuring && !rd_valid) begin
+      if (!step_ready || step_valid) bus_cmd_cycles++;
+      else bus_idle_cycles++;
+    end
     if (chan_rst && step_valid) fail("step offered during a channel reset");
     if (step_valid && !offer_open) begin
       offer_open = 1;
@@ -426,6 +502,7 @@ module tb_seq;
     int          douts;
     int          array_reads;
     int          col_sets;
+    int          preempts;
   } job_t;
 
   job_t        jobs [NUM_JOBS];
@@ -466,6 +543,9 @@ module tb_seq;
     return j;
   endfunction
 
+  int spread_next;
+  int jobs_on_die [NDIE];
+
   function automatic int free_job_id();
     int start;
     start = $urandom % NUM_JOBS;
@@ -483,10 +563,11 @@ module tb_seq;
       int start;
       id = free_job_id();
       d = -1;
-      start = $urandom % NDIE;
+      start = spread ? spread_next : $urandom % NDIE;
       for (int k = 0; k < NDIE; k++) begin
         if (d < 0 && die_idle[(start + k) % NDIE]) d = (start + k) % NDIE;
       end
+      if (d >= 0) spread_next = (d + 1) % NDIE;
       if (id >= 0 && d >= 0 && ($urandom % 4) != 0) begin
         pend = make_job(id, d);
         while (q_aborting[pend.queue]) pend.queue = QUEUE_W'($urandom);
@@ -509,11 +590,14 @@ module tb_seq;
       id = pend.job;
       if (jobs[id].open) fail($sformatf("job %0d dispatched while open", id));
       if (!die_idle[pend.die]) fail("dispatch taken by a die that is not idle");
+      if (rr_since[pend.die] >= 0 && cycle > rr_since[pend.die] + 2)
+        fail($sformatf("die %0d: job dispatched while a re-read waits", pend.die));
       jobs[id] = '{open: 1, d: pend, streamed: 0, next_rel: 0, alloc_rel: 0, chan_reset_seen: 0, abort_seen: 0,
                    trouble_seen: die_trouble[pend.die], sof_after_abort: 0, ofs: retry[pend.ptype][0],
-                   douts: 0, array_reads: 0, col_sets: 0};
+                   douts: 0, array_reads: 0, col_sets: 0, preempts: 0};
       pend_valid = 0;
       jobs_made++;
+      jobs_on_die[pend.die]++;
     end
   endfunction
 
@@ -546,7 +630,7 @@ module tb_seq;
       // A metadata-only job reads the array once and runs the data-out
       // program once for each sector it streams.
       if (jobs[id].d.mode.kind == KIND_META) begin
-        if (jobs[id].array_reads > 1)
+        if (jobs[id].array_reads > 1 + jobs[id].preempts)
           fail($sformatf("job %0d: %0d array reads for a metadata-only job", id, jobs[id].array_reads));
         if (!jobs[id].chan_reset_seen && !jobs[id].abort_seen && !jobs[id].trouble_seen
             && jobs[id].col_sets != $countones(jobs[id].streamed))
@@ -565,7 +649,8 @@ module tb_seq;
     SL_FREE,
     SL_ALLOC,
     SL_FILLING,
-    SL_FILLED
+    SL_FILLED,
+    SL_RR         // held by recovery for a re-read
   } slot_state_e;
 
   slot_state_e slot_state [NUM_SLOTS];
@@ -635,6 +720,11 @@ module tb_seq;
       if (!(slot_state[free_slot] inside {SL_ALLOC, SL_FILLING}))
         fail($sformatf("free of slot %0d in state %0d", free_slot, slot_state[free_slot]));
       else begin
+        // a reserved slot given back before its sector streamed is asked for again
+        if (slot_state[free_slot] == SL_ALLOC && jobs[slot_ctx[free_slot].job].open
+            && !jobs[slot_ctx[free_slot].job].chan_reset_seen
+            && int'(slot_ctx[free_slot].rel) == jobs[slot_ctx[free_slot].job].alloc_rel - 1)
+          jobs[slot_ctx[free_slot].job].alloc_rel--;
         slot_state[free_slot] = SL_FREE;
         slots_held--;
         seq_frees++;
@@ -654,9 +744,20 @@ module tb_seq;
     int len;
     int s_bytes;
     int p_bytes;
+    soft_idle_check();
     if (!strm.valid) return;
+    if (strm.sof && strm_ctx.rkind != RK_NORMAL) begin
+      rr_sof(strm.slot);
+      return;
+    end
+    if (strm_is_rr) begin
+      rr_beat();
+      return;
+    end
     if (strm.sof) begin
       if (strm_slot_cur >= 0) fail("sof inside a sector");
+      if (strm_soft.valid) fail("soft tag on a normal read");
+      check_prio_sof(int'(strm_ctx.die));
       if (slot_state[strm.slot] != SL_ALLOC) fail($sformatf("sof into slot %0d, which is not reserved", strm.slot));
       if (strm_ctx != slot_ctx[strm.slot]) fail("stream context differs from the slot's context");
       c = slot_ctx[strm.slot];
@@ -702,12 +803,390 @@ module tb_seq;
     if (strm.eof) begin
       slot_state[strm_slot_cur] = SL_FILLED;
       slot_release[strm_slot_cur] = cycle + release_min + ($urandom % (release_min + 1));
+      if (c.mode.kind == KIND_NORMAL && int'($urandom % 100) < rr_pct) rr_queue(strm_slot_cur);
       jobs[id].streamed[c.rel] = 1'b1;
       jobs[id].next_rel++;
       strm_slot_cur = -1;
       sectors_streamed++;
       if (c.mode.kind == KIND_META) meta_sectors++;
     end
+  endfunction
+
+
+  // RE-READS
+  // Recovery stand-in: a streamed sector of a normal read may get a re-read
+  // of its slot. Rows, offsets, read kinds and soft tags are expected from
+  // the retry and soft-read rules.
+  function automatic int rr_n(reread_t r);
+    if (!r.soft_read) return 1;
+    return r.ctx.mode.soft5 ? 5 : 3;
+  endfunction
+
+  function automatic int rr_row(reread_t r, int i);
+    if (!r.soft_read) return int'(r.rowsel);
+    return (int'(r.ctx.mode.soft_base) + i) % RETRY_ROWS;
+  endfunction
+
+  function automatic void rr_queue(int s);
+    reread_t r;
+    sect_ctx_t c;
+    c = slot_ctx[s];
+    if (chan_rst || q_aborting[c.queue]) return;
+    r.slot = SLOT_W'(s);
+    r.ctx = c;
+    r.ctx.rkind = rkind_e'($urandom);
+    // the sequencer takes the page type from the re-read, never from the die's job
+    if ($urandom % 2) r.ctx.ptype = PTYPE_W'($urandom);
+    r.ctx.mode.soft5 = 1'($urandom);
+    r.ctx.mode.soft_base = ROWSEL_W'(1 + $urandom % (RETRY_ROWS - 1));
+    r.soft_read = int'($urandom % 100) < soft_pct;
+    r.rowsel = ROWSEL_W'(1 + $urandom % (RETRY_ROWS - 1));
+    r.soft_slot = SOFT_W'($urandom);
+    slot_state[s] = SL_RR;
+    rr_slot[s] = '{queued: 1, taken: 0, r: r, reads: 0, confirms: 0, chan_seen: 0, abort_seen: 0, trouble_seen: 0,
+                   job_read_seen: 0};
+    rr_due[s] = cycle + longint'($urandom % 4000);
+    rr_later.push_back(s);
+  endfunction
+
+  // A re-read of a sector of some earlier job, made up, into a free slot; it
+  // lands on a die whatever job that die runs now.
+  function automatic void rr_inject();
+    int s;
+    int start;
+    sect_ctx_t c;
+    if (inject == 0 || chan_rst || jobs_made >= num_jobs || ($urandom % inject) != 0 || slots_held >= slot_cap) return;
+    s = -1;
+    start = $urandom % NUM_SLOTS;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      if (s < 0 && slot_state[(start + k) % NUM_SLOTS] == SL_FREE) s = (start + k) % NUM_SLOTS;
+    end
+    if (s < 0) return;
+    c = '0;
+    c.job = JOB_W'($urandom);
+    c.queue = QUEUE_W'($urandom);
+    c.chan = CHAN_W'(CHAN);
+    c.die = DIE_W'($urandom);
+    c.ptype = PTYPE_W'($urandom);
+    c.row = ROW_W'($urandom);
+    c.mode.sect_1k = ($urandom % 4) == 0;
+    c.mode.tsel = tsel_e'($urandom % 6);
+    c.sector = SECT_W'($urandom % (c.mode.sect_1k ? 16 : 32));
+    if (q_aborting[c.queue]) return;
+    slot_ctx[s] = c;
+    slot_state[s] = SL_RR;
+    slots_held++;
+    rr_queue(s);
+    rr_due[s] = cycle;
+  endfunction
+
+  // A re-read is offered once its decode has failed, some time after the
+  // sector's first read.
+  function automatic void rr_ripen();
+    int keep [$];
+    foreach (rr_later[i]) begin
+      int s;
+      s = rr_later[i];
+      if (cycle >= rr_due[s]) begin
+        rr_list.push_back(s);
+        if (rr_since[rr_slot[s].r.ctx.die] < 0) rr_since[rr_slot[s].r.ctx.die] = cycle;
+      end else begin
+        keep.push_back(s);
+      end
+    end
+    rr_later = keep;
+  endfunction
+
+  function automatic void rr_release(int s);
+    slot_state[s] = SL_FILLED;
+    slot_release[s] = cycle + release_min;
+  endfunction
+
+  function automatic void rr_refresh_since();
+    longint first [NDIE];
+    for (int d = 0; d < NDIE; d++) first[d] = -1;
+    foreach (rr_list[i]) begin
+      int d;
+      d = rr_slot[rr_list[i]].r.ctx.die;
+      if (first[d] < 0) first[d] = rr_since[d] >= 0 ? rr_since[d] : cycle;
+    end
+    for (int d = 0; d < NDIE; d++) rr_since[d] = first[d];
+  endfunction
+
+  // Recovery ends queued re-reads itself on a channel reset or an abort.
+  function automatic void rr_drive();
+    int keep [$];
+    rr_inject();
+    rr_ripen();
+    foreach (rr_list[i]) begin
+      int s;
+      s = rr_list[i];
+      if (chan_rst || q_aborting[rr_slot[s].r.ctx.queue]) begin
+        rr_slot[s].queued = 0;
+        rr_release(s);
+      end else begin
+        keep.push_back(s);
+      end
+    end
+    rr_list = keep;
+    keep = {};
+    foreach (rr_later[i]) begin
+      int s;
+      s = rr_later[i];
+      if (chan_rst || q_aborting[rr_slot[s].r.ctx.queue]) begin
+        rr_slot[s].queued = 0;
+        rr_release(s);
+      end else begin
+        keep.push_back(s);
+      end
+    end
+    rr_later = keep;
+    rr_refresh_since();
+    rr_pend = '0;
+    foreach (rr_list[i]) rr_pend[rr_slot[rr_list[i]].r.ctx.die] = 1'b1;
+    open_before = rr_open;
+    rr_valid = 0;
+    rr_offer_slot = -1;
+    begin
+      logic [$bits(reread_t)+31:0] junk;
+      junk = {$urandom, $urandom, $urandom, $urandom};
+      rr_offer = reread_t'(junk[$bits(reread_t)-1:0]);
+    end
+    if (rr_list.size() > 0 && ($urandom % 4) != 0) begin
+      int d;
+      d = rr_slot[rr_list[$urandom % rr_list.size()]].r.ctx.die;
+      if (rr_open[d] || ($urandom % 8) == 0) begin
+        foreach (rr_list[i]) begin
+          if (rr_offer_slot < 0 && int'(rr_slot[rr_list[i]].r.ctx.die) == d) rr_offer_slot = rr_list[i];
+        end
+        rr_valid = 1;
+        rr_offer = rr_slot[rr_offer_slot].r;
+      end
+    end
+    rr_drop_ready = ($urandom % 3) != 0;
+  endfunction
+
+  function automatic void rr_end(int s, bit dropped);
+    int d;
+    d = rr_slot[s].r.ctx.die;
+    rr_slot[s].taken = 0;
+    rr_open_count--;
+    if (rr_die[d] == s) rr_die[d] = -1;
+    if (rr_trouble[d] && !d_slow[d]) rr_trouble[d] = 0;
+    if (dropped) rr_drop_count++;
+    else rr_done_count++;
+    if (!dropped && rr_slot[s].job_read_seen) fail($sformatf("die %0d: a job array read ran inside a re-read", d));
+    rr_release(s);
+  endfunction
+
+  function automatic void rr_sample();
+    if (rr_open !== open_before) fail("re-read open bits changed with the offer");
+    if (rr_take) begin
+      int s;
+      int d;
+      int id;
+      int keep [$];
+      s = rr_offer_slot;
+      if (!rr_valid || s < 0) begin
+        fail("re-read taken without an offer");
+        return;
+      end
+      d = rr_offer.ctx.die;
+      if (!open_before[d]) fail($sformatf("die %0d: re-read taken while not open", d));
+      if (rr_die[d] >= 0) fail($sformatf("die %0d: second re-read taken before the first ended", d));
+      foreach (rr_list[i]) if (rr_list[i] != s) keep.push_back(rr_list[i]);
+      rr_list = keep;
+      rr_since[d] = -1;
+      rr_refresh_since();
+      rr_slot[s].queued = 0;
+      rr_slot[s].taken = 1;
+      rr_die[d] = s;
+      rr_open_count++;
+      rr_taken_count++;
+      id = die_job(d);
+      if (id >= 0) jobs[id].preempts++;
+      if (int'($urandom % 100) < rr_slow && !d_slow[d] && !d_dead[d]) begin
+        d_slow[d] = 1;
+        rr_trouble[d] = 1;
+      end
+    end
+    if (rr_drop_valid && rr_drop_ready) begin
+      int s;
+      s = rr_drop_slot;
+      if (!rr_slot[s].taken) begin
+        fail($sformatf("drop of slot %0d, which has no open re-read", s));
+      end else begin
+        case (rr_drop_status)
+          ST_CHANNEL_RESET: if (!rr_slot[s].chan_seen) fail($sformatf("slot %0d: unexpected CHANNEL_RESET drop", s));
+          ST_ABORTED: if (!rr_slot[s].abort_seen) fail($sformatf("slot %0d: unexpected ABORTED drop", s));
+          ST_NAND_TIMEOUT: if (!rr_slot[s].trouble_seen) fail($sformatf("slot %0d: unexpected NAND_TIMEOUT drop", s));
+          default: fail($sformatf("slot %0d: drop status %0d", s, rr_drop_status));
+        endcase
+        rr_drop_by[rr_drop_status]++;
+        rr_end(s, 1);
+      end
+    end
+  endfunction
+
+  function automatic void rr_mark_events();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (!rr_slot[s].taken) continue;
+      if (chan_rst) rr_slot[s].chan_seen = 1;
+      if (q_aborting[rr_slot[s].r.ctx.queue]) rr_slot[s].abort_seen = 1;
+      if (die_trouble[rr_slot[s].r.ctx.die] || rr_trouble[rr_slot[s].r.ctx.die]) rr_slot[s].trouble_seen = 1;
+    end
+  endfunction
+
+  // Read i of a re-read streams its one sector into the re-read's slot with
+  // the read kind and soft tag of i.
+  function automatic void rr_sof(int s);
+    reread_t r;
+    sect_ctx_t want;
+    int i;
+    int n;
+    if (strm_slot_cur >= 0) fail("sof inside a sector");
+    if (!rr_slot[s].taken || slot_state[s] != SL_RR) begin
+      fail($sformatf("re-read sof into slot %0d, which has no open re-read", s));
+      return;
+    end
+    r = rr_slot[s].r;
+    i = rr_slot[s].reads;
+    n = rr_n(r);
+    if (i >= n) fail($sformatf("slot %0d: read %0d of a re-read of %0d reads", s, i, n));
+    want = r.ctx;
+    want.rkind = !r.soft_read ? RK_RETRY : (i == n - 1) ? RK_CENTRE : RK_SOFT;
+    if (strm_ctx !== want) fail($sformatf("slot %0d: re-read %0d context wrong, read kind %0d expected %0d", s, i,
+                                          strm_ctx.rkind, want.rkind));
+    strm_soft_exp = '0;
+    if (r.soft_read) begin
+      strm_soft_exp.valid = 1;
+      strm_soft_exp.soft_slot = r.soft_slot;
+      strm_soft_exp.idx = 3'(i);
+      strm_soft_exp.centre = i == n - 1;
+    end
+    strm_rr_ofs = retry[r.ctx.ptype][rr_row(r, i)];
+    rr_kind_count[want.rkind]++;
+    strm_is_rr = 1;
+    strm_slot_cur = s;
+    strm_off = 0;
+    rr_beat();
+  endfunction
+
+  function automatic void rr_beat();
+    sect_ctx_t c;
+    int s;
+    int len;
+    int s_bytes;
+    int p_bytes;
+    s = strm_slot_cur;
+    if (strm.slot != SLOT_W'(s)) begin
+      fail("re-read beat with another slot");
+      return;
+    end
+    c = rr_slot[s].r.ctx;
+    if (strm_soft.valid !== strm_soft_exp.valid || (strm_soft_exp.valid && strm_soft !== strm_soft_exp)) fail($sformatf("slot %0d: soft tag %p, expected %p", s, strm_soft, strm_soft_exp));
+    len = flash_len(c.mode);
+    s_bytes = int'(data_bytes(c.mode.sect_1k));
+    p_bytes = int'(parity_bytes(c.mode.tsel));
+    if (int'(strm.offset) != strm_off) fail($sformatf("re-read beat offset %0d, expected %0d", strm.offset, strm_off));
+    for (int k = 0; k < int'(strm.nbytes); k++) begin
+      int o;
+      logic [7:0] b;
+      o = strm_off + k;
+      b = page_byte(int'(c.die), int'(c.row), strm_rr_ofs, int'(c.sector) * len + o);
+      if ((o >= s_bytes && o < s_bytes + p_bytes) || o == s_bytes + p_bytes + 8 || o == s_bytes + p_bytes + 17)
+        b = ~b;
+      if (strm.data[8*k+:8] !== b)
+        fail($sformatf("slot %0d re-read %0d byte %0d: %02h, expected %02h", s, rr_slot[s].reads, o,
+                       strm.data[8*k+:8], b));
+    end
+    strm_off += int'(strm.nbytes);
+    if (strm.eof != (strm_off == len)) fail($sformatf("re-read eof %0b at offset %0d of %0d", strm.eof, strm_off, len));
+    if (strm.eof) begin
+      strm_slot_cur = -1;
+      strm_is_rr = 0;
+      rr_slot[s].reads++;
+      if (rr_slot[s].reads == rr_n(rr_slot[s].r)) rr_end(s, 0);
+    end
+  endfunction
+
+  function automatic void rr_dout_check(int d, int nbytes);
+    int s;
+    int len;
+    s = -2 - page_owner[d];
+    if (!rr_slot[s].taken) begin
+      fail($sformatf("die %0d: re-read data-out for slot %0d, which has no open re-read", d, s));
+      return;
+    end
+    len = flash_len(rr_slot[s].r.ctx.mode);
+    if (nbytes != len) fail($sformatf("slot %0d: re-read data-out of %0d bytes, expected %0d", s, nbytes, len));
+    if (d_col[d] != int'(rr_slot[s].r.ctx.sector) * len)
+      fail($sformatf("slot %0d: re-read data-out at column %0d, expected %0d", s, d_col[d],
+                     int'(rr_slot[s].r.ctx.sector) * len));
+  endfunction
+
+  function automatic void soft_idle_check();
+    if (!chan_rst && !chan_rst_prev && strm_slot_cur < 0 && !strm.valid && strm_soft.valid)
+      fail("soft tag valid outside a read");
+  endfunction
+
+  // Array read confirm: the page is the re-read's when the row and column
+  // match its sector, else the job's next sector. The die must hold the
+  // offsets of the read's row by then.
+  function automatic void read_confirm(int d, int id);
+    int s;
+    int row;
+    int col;
+    int sel;
+    logic [31:0] want;
+    s = rr_die[d];
+    row = int'(d_addr[d][39:16]);
+    col = int'(d_addr[d][15:0]);
+    if (s >= 0 && row == int'(rr_slot[s].r.ctx.row)
+        && col == int'(rr_slot[s].r.ctx.sector) * flash_len(rr_slot[s].r.ctx.mode)
+        && rr_slot[s].confirms < rr_n(rr_slot[s].r)) begin
+      reread_t r;
+      int i;
+      r = rr_slot[s].r;
+      i = rr_slot[s].confirms;
+      want = retry[r.ctx.ptype][rr_row(r, i)];
+      sel = int'(r.ctx.ptype) * RETRY_ROWS + rr_row(r, i);
+      rr_rows_seen[r.ctx.ptype][rr_row(r, i)] = 1;
+      rr_slot[s].confirms++;
+      page_owner[d] = -2 - s;
+    end else begin
+      int want_col;
+      if (id < 0) begin
+        fail($sformatf("die %0d: array read for neither a job nor a re-read", d));
+        page_owner[d] = -1;
+        return;
+      end
+      if (s >= 0) rr_slot[s].job_read_seen = 1;
+      if (rr_since[d] >= 0 && cycle > rr_since[d] + 1000)
+        fail($sformatf("job %0d: array read while a re-read waits on die %0d", id, d));
+      if (jobs[id].array_reads > 0 && jobs[id].preempts > 0) job_resumes++;
+      jobs[id].array_reads++;
+      want = jobs[id].ofs;
+      sel = int'(jobs[id].d.ptype) * RETRY_ROWS;
+      page_owner[d] = id;
+      want_col = (int'(jobs[id].d.first) + jobs[id].douts) * flash_len(jobs[id].d.mode);
+      if (jobs[id].d.mode.kind == KIND_META) want_col += int'(code_bytes(jobs[id].d.mode));
+      if (row != int'(jobs[id].d.row) || col != want_col)
+        fail($sformatf("job %0d: array read of row %0h column %0d, expected row %0h column %0d", id, row, col,
+                       jobs[id].d.row, want_col));
+    end
+    if (d_ofs[d] !== want) fail($sformatf("die %0d: array read with offsets %08h, expected %08h", d, d_ofs[d], want));
+    if (last_sel[d] >= 0 && last_sel[d] != sel && last_ofs[d] == want && ofs_sets_at_read[d] == d_ofs_sets[d]) ofs_skips++;
+    last_sel[d] = sel;
+    last_ofs[d] = want;
+    ofs_sets_at_read[d] = d_ofs_sets[d];
+  endfunction
+
+  // A job streaming on a die parks at its next sector boundary once a
+  // re-read waits there.
+  function automatic void check_prio_sof(int d);
+    if (rr_since[d] >= 0 && cycle > rr_since[d] + 2000)
+      fail($sformatf("die %0d: job sectors keep streaming while a re-read waits", d));
   endfunction
 
   // STEP LOG
@@ -723,9 +1202,9 @@ module tb_seq;
   function automatic void step_log_cmd(int d, logic [7:0] cmd);
     int id;
     id = die_job(d);
-    if (cmd == 8'h00 && id < 0) fail($sformatf("die %0d: array read without a job", d));
-    if (id >= 0 && cmd == 8'h30) jobs[id].array_reads++;
-    if (id >= 0 && cmd == 8'h05) jobs[id].col_sets++;
+    if (cmd == 8'h00 && id < 0 && rr_die[d] < 0) fail($sformatf("die %0d: array read without a job", d));
+    if (cmd == 8'h30) read_confirm(d, id);
+    if (id >= 0 && cmd == 8'h05 && page_owner[d] == id) jobs[id].col_sets++;
   endfunction
 
   // Data-out step k of a job reads sector FIRST + k: L bytes from k L, or for
@@ -735,7 +1214,12 @@ module tb_seq;
     int len;
     int col;
     int want;
+    if (page_owner[d] <= -2) begin
+      rr_dout_check(d, nbytes);
+      return;
+    end
     id = die_job(d);
+    if (id >= 0 && page_owner[d] != id) fail($sformatf("job %0d: data-out from a page it did not read", id));
     if (id < 0) begin
       fail($sformatf("die %0d: data-out without a job", d));
       return;
@@ -759,7 +1243,8 @@ module tb_seq;
   function automatic void check_abort_start();
     if (u_dut.start && !(|u_dut.cand_resume) && (int'(u_dut.start_prog) == 0 || int'(u_dut.start_prog) == 2)) begin
       for (int j = 0; j < NUM_JOBS; j++) begin
-        if (jobs[j].open && int'(jobs[j].d.die) == int'(u_dut.start_die) && q_aborting[jobs[j].d.queue]
+        if (jobs[j].open && int'(jobs[j].d.die) == int'(u_dut.start_die) && !u_dut.rr_act[u_dut.start_die]
+            && q_aborting[jobs[j].d.queue]
             && cycle > abort_rise[jobs[j].d.queue] + 2)
           fail($sformatf("job %0d: array read started after its queue aborted", j));
       end
@@ -771,7 +1256,7 @@ module tb_seq;
       if (!jobs[j].open) continue;
       if (chan_rst) jobs[j].chan_reset_seen = 1;
       if (q_aborting[jobs[j].d.queue]) jobs[j].abort_seen = 1;
-      if (die_trouble[jobs[j].d.die]) jobs[j].trouble_seen = 1;
+      if (die_trouble[jobs[j].d.die] || rr_trouble[jobs[j].d.die]) jobs[j].trouble_seen = 1;
     end
   endfunction
 
@@ -780,7 +1265,6 @@ module tb_seq;
   // the handshakes of that cycle are evaluated.
   bit          chan_rst_nxt;
   logic [NUM_QUEUES-1:0] abort_nxt;
-  bit          chan_rst_prev;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -792,7 +1276,10 @@ module tb_seq;
       end
       chan_rst_prev = chan_rst;
       // a sector cut by the channel reset is never finished
-      if (chan_rst) strm_slot_cur = -1;
+      if (chan_rst) begin
+        strm_slot_cur = -1;
+        strm_is_rr = 0;
+      end
       chan_rst = chan_rst_nxt;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (abort_nxt[q] && !q_aborting[q]) abort_rise[q] = cycle;
@@ -800,13 +1287,16 @@ module tb_seq;
       q_aborting = abort_nxt;
       phy_drive();
       alloc_drive();
+      rr_drive();
       disp_drive();
       jobend_ready = ($urandom % 3) != 0;
       #1;
       mark_events();
+      rr_mark_events();
       phy_sample();
       strm_sample();
       alloc_sample();
+      rr_sample();
       disp_sample();
       jobend_sample();
       check_die_idle();
@@ -835,12 +1325,13 @@ module tb_seq;
   task automatic wait_drain(input int limit);
     int n;
     n = 0;
-    while ((jobs_ended < jobs_made || pend_valid || busy || rst_busy || slots_held > 0) && n < limit) begin
+    while ((jobs_ended < jobs_made || pend_valid || busy || rst_busy || slots_held > 0 || rr_list.size() > 0
+            || rr_later.size() > 0 || rr_open_count > 0) && n < limit) begin
       @(negedge clk);
       n++;
     end
-    if (n >= limit) fail($sformatf("no drain: %0d of %0d jobs ended, %0d slots held", jobs_ended, jobs_made,
-                                   slots_held));
+    if (n >= limit) fail($sformatf("no drain: %0d of %0d jobs ended, %0d slots held, %0d re-reads queued, %0d open",
+                                   jobs_ended, jobs_made, slots_held, rr_list.size(), rr_open_count));
   endtask
 
   task automatic run_jobs(input int n);
@@ -875,13 +1366,22 @@ module tb_seq;
     measuring = 0;
     wait_drain(400000);
     total = 0;
-    $display("bus data cycles %0d of %0d", bus_data_cycles, bus_window);
+    $display("bus data cycles %0d of %0d, step cycles %0d, idle cycles %0d", bus_data_cycles, bus_window,
+             bus_cmd_cycles, bus_idle_cycles);
     if (bus_window > 0) begin
       real bus_use;
       bus_use = 100.0 * real'(bus_data_cycles) / real'(bus_window);
-      if (check_target) $display("TARGET seq_bus_use %0.1f%% 95%% %s", bus_use, bus_use >= 95.0 ? "MET" : "MISSED");
-      else $display("bus use %0.1f%%", bus_use);
-      if (check_target && bus_use < 95.0) fail("bus use below 95%");
+      // The command, address and wait steps the programs need bound the use
+      // even with no idle cycle at all.
+      $display("bus use with every idle cycle removed %0.1f%%",
+               100.0 * real'(bus_data_cycles) / real'(bus_data_cycles + bus_cmd_cycles));
+      if (check_target > 0) begin
+        $display("TARGET seq_bus_use %0.1f%% %0d%% %s", bus_use, check_target,
+                 bus_use >= real'(check_target) ? "MET" : "MISSED");
+        if (bus_use < real'(check_target)) fail($sformatf("bus use below %0d%%", check_target));
+      end else begin
+        $display("bus use %0.1f%%", bus_use);
+      end
     end
   endtask
 
@@ -943,6 +1443,47 @@ module tb_seq;
     if (status_count[ST_NAND_TIMEOUT] == 0) fail("no job timed out");
   endtask
 
+  // Re-reads between jobs: retry and soft reads at random rows and page
+  // types, preempting jobs that stream on their die.
+  task automatic scenario_rr();
+    for (int k = 0; k < 4; k++) begin
+      run_jobs(num_jobs_main() / 4);
+      wait_drain(400000);
+      if (test_name == "rr_ptype") shared_retry();
+      else randomize_retry(30);
+    end
+    if (rr_taken_count == 0) fail("no re-read was taken");
+    if (soft_pct < 100 && rr_kind_count[RK_RETRY] == 0) fail("no retry read streamed");
+    if (soft_pct > 0 && (rr_kind_count[RK_SOFT] == 0 || rr_kind_count[RK_CENTRE] == 0)) fail("no soft read streamed");
+    if (test_name == "rr_ptype" && (ofs_skips == 0 || ofs_sets == 0))
+      fail($sformatf("page types sharing offsets not exercised: %0d skips, %0d set-offsets", ofs_skips, ofs_sets));
+    if (count_min >= 16 && job_resumes == 0) fail("no job resumed after a re-read took its die");
+    begin
+      int rows;
+      int ptypes;
+      rows = 0;
+      ptypes = 0;
+      for (int p = 0; p < NUM_PTYPES; p++) begin
+        int n;
+        n = 0;
+        for (int r = 0; r < RETRY_ROWS; r++) n += int'(rr_rows_seen[p][r]);
+        rows += n;
+        if (n > 0) ptypes++;
+      end
+      if (rows < 8 || ptypes < 2) fail($sformatf("re-reads used only %0d rows of %0d page types", rows, ptypes));
+    end
+  endtask
+
+  // Page types 0 and 2 share every row, 1 and 3 share the even rows with
+  // them, and row 0 is common to all four.
+  function automatic void shared_retry();
+    for (int r = 0; r < RETRY_ROWS; r++) begin
+      logic [31:0] base;
+      base = $urandom;
+      for (int p = 0; p < NUM_PTYPES; p++) retry[p][r] = (r % 2 == 0 || p % 2 == 0) ? base : $urandom;
+    end
+  endfunction
+
   task automatic scenario_meta();
     run_jobs(num_jobs_main());
     wait_drain(400000);
@@ -954,7 +1495,7 @@ module tb_seq;
       fork
         run_jobs(8);
         begin
-          wait_cycles(1000 + $urandom % 9000);
+          wait_cycles(rst_gap + $urandom % 9000);
           pulse_chan_rst(1 + $urandom % 40);
         end
       join
@@ -996,8 +1537,14 @@ module tb_seq;
     if (!$value$plusargs("release=%d", release_min)) release_min = 50;
     if (!$value$plusargs("early=%d", early_ready)) early_ready = $urandom % 2;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3_000_000;
-    if (!$value$plusargs("target=%d", check_target)) check_target = test_name == "basic";
+    if (!$value$plusargs("target=%d", check_target)) check_target = (test_name == "basic") ? 95 : 0;
     if (!$value$plusargs("meta_pct=%d", meta_pct)) meta_pct = 0;
+    if (!$value$plusargs("rr=%d", rr_pct)) rr_pct = 0;
+    if (!$value$plusargs("soft_pct=%d", soft_pct)) soft_pct = 50;
+    if (!$value$plusargs("spread=%d", spread)) spread = 0;
+    if (!$value$plusargs("rr_slow=%d", rr_slow)) rr_slow = 0;
+    if (!$value$plusargs("rst_gap=%d", rst_gap)) rst_gap = 1000;
+    if (!$value$plusargs("inject=%d", inject)) inject = 0;
 
     chan_rst = 0;
     chan_rst_nxt = 0;
@@ -1019,12 +1566,21 @@ module tb_seq;
     rd_valid = 0;
     rd_nbytes = 0;
     rd_data = 0;
-    randomize_retry(test_name == "ofs" ? 40 : 70);
+    rr_pend = 0;
+    rr_valid = 0;
+    rr_offer = '0;
+    rr_drop_ready = 0;
+    if (test_name == "rr_ptype") shared_retry();
+    else randomize_retry(test_name == "ofs" ? 40 : 70);
     for (int d = 0; d < NDIE; d++) begin
       d_state[d] = DS_IDLE;
       d_busy_until[d] = 0;
       d_ofs[d] = 0;
       d_page_valid[d] = 0;
+      rr_die[d] = -1;
+      rr_since[d] = -1;
+      page_owner[d] = -1;
+      last_sel[d] = -1;
     end
     foreach (slot_state[s]) slot_state[s] = SL_FREE;
     ack_wait = -1;
@@ -1055,6 +1611,7 @@ module tb_seq;
       "chanrst": scenario_chanrst();
       "abort":   scenario_abort();
       "meta":    scenario_meta();
+      "rr", "rr_ptype": scenario_rr();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1066,6 +1623,14 @@ module tb_seq;
     $display("jobs %0d, sectors %0d, slots %0d, refusals %0d, sequencer frees %0d", jobs_ended,
              sectors_streamed, allocs, refusals, seq_frees);
     if (meta_pct > 0) $display("metadata-only jobs %0d, sectors %0d", meta_jobs_ended, meta_sectors);
+    if (spread) begin
+      for (int d = 0; d < NDIE; d++) if (jobs_on_die[d] == 0) fail($sformatf("no job ran on die %0d", d));
+    end
+    if (rr_pct > 0)
+      $display("re-reads %0d: %0d complete, %0d dropped (reset %0d, aborted %0d, timeout %0d); reads retry %0d soft %0d centre %0d; job resumes %0d; set-offsets %0d, skips on equal offsets %0d",
+               rr_taken_count, rr_done_count, rr_drop_count, rr_drop_by[ST_CHANNEL_RESET], rr_drop_by[ST_ABORTED],
+               rr_drop_by[ST_NAND_TIMEOUT], rr_kind_count[RK_RETRY], rr_kind_count[RK_SOFT],
+               rr_kind_count[RK_CENTRE], job_resumes, ofs_sets, ofs_skips);
     $display("status counts: ok %0d timeout %0d reset %0d aborted %0d", status_count[ST_OK],
              status_count[ST_NAND_TIMEOUT], status_count[ST_CHANNEL_RESET], status_count[ST_ABORTED]);
     if (errors == 0) $display("TEST PASSED");

@@ -1,0 +1,637 @@
+// Per-die state of a channel sequencer: job and re-read records, phases, offset records and wait timers.
+module ilc_seq_die
+  import ilc_pkg::*;
+  import ilc_seq_pkg::*;
+(
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_chan_rst,
+    input retry_row_t                     i_retry      [NUM_PTYPES][RETRY_ROWS],
+    input logic       [             31:0] i_die_timeout,
+    input logic       [   NUM_QUEUES-1:0] i_q_aborting,
+    input logic       [DIES_PER_CHAN-1:0] i_rb_n,
+    input logic       [DIES_PER_CHAN-1:0] i_rr_pend,
+
+    // NEW WORK
+    input logic                i_disp_take,
+    input disp_t               i_disp,
+    input logic                i_rr_take,
+    input reread_t             i_rr,
+    input logic                i_jcol_valid,
+    input logic    [DIE_W-1:0] i_jcol_die,
+    input logic    [COL_W-1:0] i_jcol,
+    input logic                i_rcol_valid,
+    input logic    [DIE_W-1:0] i_rcol_die,
+    input logic    [COL_W-1:0] i_rcol,
+
+    // PROGRAMS
+    input logic                      i_start,
+    input logic  [        DIE_W-1:0] i_start_die,
+    input prog_e                     i_start_prog,
+    input logic  [        DIE_W-1:0] i_run_die,
+    input prog_e                     i_run_prog,
+    input logic                      i_run_started,  // first cycle after a start
+    input logic                      i_run_loop,
+    input logic                      i_run_more,
+    input logic                      i_run_issued,
+    input logic  [        COL_W-1:0] i_col_step,
+    input logic                      i_eng_susp,
+    input logic  [      UADDR_W-1:0] i_eng_susp_pc,
+    input logic                      i_eng_end,
+    input logic  [DIES_PER_CHAN-1:0] i_quiet,
+    input logic                      i_dout_issue,
+    input logic                      i_stop_abort,
+    input logic                      i_stop_park,
+
+    // SLOTS
+    input logic              i_alloc_busy,
+    input logic [ DIE_W-1:0] i_alloc_die,
+    input logic              i_alloc_ack,
+    input logic              i_alloc_ok,
+    input logic [SLOT_W-1:0] i_alloc_slot,
+    input logic              i_free_hold,
+    input logic [ DIE_W-1:0] i_free_die,
+
+    // ENDS
+    input logic             i_jobend_load,
+    input logic [DIE_W-1:0] i_jobend_die,
+    input logic             i_drop_load,
+    input logic             i_drop_busy,
+    input logic [DIE_W-1:0] i_drop_busy_die,
+    input logic [DIE_W-1:0] i_drop_die,
+
+    // SECTORS IN FLIGHT
+    input  logic [DIES_PER_CHAN-1:0] i_strm_job,     // a job sector of the die is issued and not past eof
+    input logic [DIES_PER_CHAN-1:0] i_strm_rr,  // the same for a re-read sector
+    input logic [SECT_W-1:0] i_cut_rel[DIES_PER_CHAN],
+
+    // DIE STATE
+    output phase_e                         o_phase       [DIES_PER_CHAN],
+    output prog_e                          o_prog        [DIES_PER_CHAN],
+    output logic       [      UADDR_W-1:0] o_pc          [DIES_PER_CHAN],
+    output disp_t                          o_job         [DIES_PER_CHAN],
+    output logic       [     SECLEN_W-1:0] o_len         [DIES_PER_CHAN],
+    output logic       [      COUNT_W-1:0] o_next        [DIES_PER_CHAN],
+    output logic       [        COL_W-1:0] o_col         [DIES_PER_CHAN],
+    output logic       [DIES_PER_CHAN-1:0] o_rr_act,
+    output reread_t                        o_rr          [DIES_PER_CHAN],
+    output logic       [              2:0] o_rr_idx      [DIES_PER_CHAN],
+    output logic       [        COL_W-1:0] o_rr_col      [DIES_PER_CHAN],
+    output retry_row_t                     o_tgt_ofs     [DIES_PER_CHAN],
+    output logic       [DIES_PER_CHAN-1:0] o_need_ofs,
+    output logic       [DIES_PER_CHAN-1:0] o_aborting,
+    output logic       [DIES_PER_CHAN-1:0] o_rr_abort,
+    output logic       [DIES_PER_CHAN-1:0] o_rr_pend,
+    output logic       [DIES_PER_CHAN-1:0] o_ready,
+    output logic       [DIES_PER_CHAN-1:0] o_meta_job,
+    output logic       [DIES_PER_CHAN-1:0] o_backoff_done,
+    output logic       [DIES_PER_CHAN-1:0] o_hold_valid,
+    output logic       [       SLOT_W-1:0] o_hold_slot   [DIES_PER_CHAN],
+    output logic       [DIES_PER_CHAN-1:0] o_hold_drop,
+    output logic       [DIES_PER_CHAN-1:0] o_refused,
+    output logic       [DIES_PER_CHAN-1:0] o_die_idle,
+    output logic       [DIES_PER_CHAN-1:0] o_open,
+    output logic       [DIES_PER_CHAN-1:0] o_end_pend,
+    output status_e                        o_end_status  [DIES_PER_CHAN],
+    output logic       [      COUNT_W-1:0] o_end_from    [DIES_PER_CHAN],
+    output logic       [DIES_PER_CHAN-1:0] o_drop_pend,
+    output status_e                        o_drop_status [DIES_PER_CHAN],
+    output logic       [DIES_PER_CHAN-1:0] o_pass
+);
+
+  localparam int NDIE = DIES_PER_CHAN;
+
+  // JOB STATE
+  phase_e                     phase_r                                                  [NDIE];
+  phase_e                     phase_nxt                                                [NDIE];
+  disp_t                      job_r                                                    [NDIE];
+  logic       [ SECLEN_W-1:0] len_r                                                    [NDIE];
+  logic       [  COUNT_W-1:0] next_r                                                   [NDIE];
+  logic       [  COUNT_W-1:0] next_nxt                                                 [NDIE];
+  logic       [    COL_W-1:0] col_r                                                    [NDIE];
+  logic       [    COL_W-1:0] col_nxt                                                  [NDIE];
+  prog_e                      prog_r                                                   [NDIE];
+  prog_e                      prog_nxt                                                 [NDIE];
+  logic       [  UADDR_W-1:0] pc_r                                                     [NDIE];
+  logic       [  UADDR_W-1:0] pc_nxt                                                   [NDIE];
+  logic       [BACKOFF_W-1:0] backoff_r                                                [NDIE];
+  logic       [BACKOFF_W-1:0] backoff_nxt                                              [NDIE];
+  logic       [     NDIE-1:0] hold_valid_r;
+  logic       [     NDIE-1:0] hold_valid_nxt;
+  logic       [   SLOT_W-1:0] hold_slot_r                                              [NDIE];
+  logic       [     NDIE-1:0] refused_r;
+  logic       [     NDIE-1:0] refused_nxt;
+  logic       [     NDIE-1:0] end_pend_r;
+  logic       [     NDIE-1:0] end_pend_nxt;
+  status_e                    end_status_r                                             [NDIE];
+  status_e                    end_status_nxt                                           [NDIE];
+  logic       [  COUNT_W-1:0] end_from_r                                               [NDIE];
+  logic       [  COUNT_W-1:0] end_from_nxt                                             [NDIE];
+  logic       [     NDIE-1:0] rst_after_r;
+  logic       [     NDIE-1:0] rst_after_nxt;
+  logic       [     NDIE-1:0] dead_r;
+  logic       [     NDIE-1:0] dead_nxt;
+  logic       [     NDIE-1:0] pass_r;
+  logic       [     NDIE-1:0] pass_nxt;
+
+  // RE-READ STATE
+  logic       [     NDIE-1:0] rr_act_r;
+  logic       [     NDIE-1:0] rr_act_nxt;
+  reread_t                    rr_r                                                     [NDIE];
+  logic       [          2:0] rr_idx_r                                                 [NDIE];
+  logic       [          2:0] rr_idx_nxt                                               [NDIE];
+  logic       [    COL_W-1:0] rr_col_r                                                 [NDIE];
+  logic       [     NDIE-1:0] rr_fail_r;
+  logic       [     NDIE-1:0] rr_fail_nxt;
+  status_e                    rr_status_r                                              [NDIE];
+  status_e                    rr_status_nxt                                            [NDIE];
+  logic       [     NDIE-1:0] under_r;  // a parked job waits beneath the re-read
+  logic       [     NDIE-1:0] under_nxt;
+  logic       [     NDIE-1:0] reload_r;  // the parked job's page was overwritten
+  logic       [     NDIE-1:0] reload_nxt;
+  logic       [     NDIE-1:0] drop_pend_r;
+  logic       [     NDIE-1:0] drop_pend_nxt;
+
+  // OFFSETS AND TIMERS
+  retry_row_t                 ofs_r                                                    [NDIE];
+  retry_row_t                 ofs_nxt                                                  [NDIE];
+  retry_row_t                 tgt_ofs_r                                                [NDIE];
+  logic       [         31:0] wait_cnt_r                                               [NDIE];
+  logic       [     NDIE-1:0] expired_r;
+
+  // INPUT REGISTERS
+  logic       [     NDIE-1:0] rb_r;
+  logic       [     NDIE-1:0] rr_pend_r;
+  logic       [     NDIE-1:0] aborting_r;
+  logic       [     NDIE-1:0] rr_abort_r;
+
+  // DIE CONDITIONS
+  logic       [     NDIE-1:0] aborting;
+  logic       [     NDIE-1:0] rr_abort;
+  logic       [     NDIE-1:0] meta_job;
+  logic       [     NDIE-1:0] ready;
+  logic       [     NDIE-1:0] has_job;
+  logic       [     NDIE-1:0] keeps_hold;
+  logic       [     NDIE-1:0] alloc_here;
+  logic       [     NDIE-1:0] rr_done;
+  logic       [     NDIE-1:0] under_end;  // the job beneath ends for its queue's abort
+  logic       [     NDIE-1:0] under_stay;
+
+  // The abort of each die's own queue is registered per die, so no queue
+  // lookup sits in front of the scheduler.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_r <= '0;
+      rr_pend_r <= '0;
+      aborting_r <= '0;
+      rr_abort_r <= '0;
+    end else begin
+      rb_r <= i_rb_n;
+      rr_pend_r <= i_rr_pend;
+      for (int d = 0; d < NDIE; d++) begin
+        aborting_r[d] <= i_q_aborting[job_r[d].queue];
+        rr_abort_r[d] <= i_q_aborting[rr_r[d].ctx.queue];
+      end
+    end
+  end
+
+  // DIE CONDITIONS
+  always_comb begin
+    for (int d = 0; d < NDIE; d++) begin
+      aborting[d] = aborting_r[d];
+      rr_abort[d] = rr_abort_r[d];
+      meta_job[d] = job_r[d].mode.kind == KIND_META;
+      ready[d] = i_quiet[d] && rb_r[d];
+      alloc_here[d] = i_alloc_busy && int'(i_alloc_die) == d;
+      has_job[d] = under_r[d]
+                   || (!rr_act_r[d] && (phase_r[d] inside {PH_LOAD, PH_READ, PH_DOUT, PH_PARK, PH_FIN}
+                                        || (phase_r[d] inside {PH_RUN, PH_SUSP} && prog_r[d] != PG_RESET)));
+      keeps_hold[d] = !rr_act_r[d]
+                      && (phase_r[d] inside {PH_READ, PH_DOUT}
+                          || (phase_r[d] inside {PH_RUN, PH_SUSP} && prog_r[d] != PG_RESET));
+      rr_done[d] = rr_act_r[d] && phase_r[d] == PH_FIN && !i_strm_rr[d];
+      under_end[d] = under_r[d] && aborting[d] && !i_strm_job[d];
+      under_stay[d] = under_r[d] && !under_end[d];
+      o_hold_drop[d] = hold_valid_r[d] && !keeps_hold[d];
+      o_die_idle[d] = phase_r[d] == PH_IDLE && !rr_act_r[d] && !rr_pend_r[d] && !end_pend_r[d]
+                      && !hold_valid_r[d] && !alloc_here[d];
+      o_open[d] = rr_pend_r[d] && !rr_act_r[d] && !drop_pend_r[d] && !alloc_here[d]
+          && !(i_drop_busy && int'(i_drop_busy_die) == d)
+          && (phase_r[d] == PH_IDLE || (phase_r[d] == PH_PARK && !aborting[d]));
+      o_need_ofs[d] = tgt_ofs_r[d] != ofs_r[d];
+      o_backoff_done[d] = backoff_r[d] == '0;
+    end
+  end
+
+  // NEXT STATE
+  always_comb begin
+    logic [COUNT_W-1:0] cut_from;
+
+    cut_from = '0;
+    for (int d = 0; d < NDIE; d++) begin
+      phase_nxt[d] = phase_r[d];
+      next_nxt[d] = next_r[d];
+      col_nxt[d] = col_r[d];
+      prog_nxt[d] = prog_r[d];
+      pc_nxt[d] = pc_r[d];
+      ofs_nxt[d] = ofs_r[d];
+      backoff_nxt[d] = backoff_r[d];
+      end_status_nxt[d] = end_status_r[d];
+      end_from_nxt[d] = end_from_r[d];
+      rr_idx_nxt[d] = rr_idx_r[d];
+      rr_status_nxt[d] = rr_status_r[d];
+    end
+    hold_valid_nxt = hold_valid_r;
+    refused_nxt = refused_r;
+    end_pend_nxt = end_pend_r;
+    rst_after_nxt = rst_after_r;
+    dead_nxt = dead_r;
+    pass_nxt = pass_r;
+    rr_act_nxt = rr_act_r;
+    rr_fail_nxt = rr_fail_r;
+    under_nxt = under_r;
+    reload_nxt = reload_r;
+    drop_pend_nxt = drop_pend_r;
+
+    // Start columns; a die that timed out in its reset and is still busy
+    // fails the work without a read
+    if (i_jcol_valid && !rr_act_r[i_jcol_die] && phase_r[i_jcol_die] == PH_LOAD) begin
+      col_nxt[i_jcol_die] = i_jcol;
+      if (dead_r[i_jcol_die] && !rb_r[i_jcol_die]) begin
+        phase_nxt[i_jcol_die] = PH_FIN;
+        end_status_nxt[i_jcol_die] = ST_NAND_TIMEOUT;
+        end_from_nxt[i_jcol_die] = '0;
+      end else begin
+        phase_nxt[i_jcol_die] = PH_READ;
+        dead_nxt[i_jcol_die]  = 1'b0;
+      end
+    end
+    if (i_rcol_valid && rr_act_r[i_rcol_die] && phase_r[i_rcol_die] == PH_LOAD) begin
+      if (dead_r[i_rcol_die] && !rb_r[i_rcol_die]) begin
+        phase_nxt[i_rcol_die] = PH_FIN;
+        rr_fail_nxt[i_rcol_die] = 1'b1;
+        rr_status_nxt[i_rcol_die] = ST_NAND_TIMEOUT;
+      end else begin
+        phase_nxt[i_rcol_die] = PH_READ;
+        dead_nxt[i_rcol_die]  = 1'b0;
+      end
+    end
+
+    // Program start; the offset record follows a cycle later
+    if (i_start) begin
+      phase_nxt[i_start_die] = PH_RUN;
+      prog_nxt[i_start_die]  = i_start_prog;
+    end
+    if (i_run_started && i_run_prog == PG_SETOFS) ofs_nxt[i_run_die] = tgt_ofs_r[i_run_die];
+    if (i_run_started && i_run_prog == PG_RESET) ofs_nxt[i_run_die] = '0;
+
+    // Engine events of the running die
+    if (i_eng_susp) begin
+      phase_nxt[i_run_die] = PH_SUSP;
+      pc_nxt[i_run_die] = i_eng_susp_pc;
+    end
+    if (i_eng_end) begin
+      case (i_run_prog)
+        PG_RESET: begin
+          phase_nxt[i_run_die] = under_stay[i_run_die] ? PH_PARK : PH_IDLE;
+          under_nxt[i_run_die] = 1'b0;
+          pass_nxt[i_run_die]  = 1'b0;
+          dead_nxt[i_run_die]  = 1'b0;
+        end
+        PG_SETOFS: phase_nxt[i_run_die] = PH_READ;
+        PG_READ:   phase_nxt[i_run_die] = PH_DOUT;
+        PG_DOUT: begin
+          if (rr_act_r[i_run_die]) begin
+            if (!i_run_issued) begin
+              phase_nxt[i_run_die] = PH_FIN;
+              rr_fail_nxt[i_run_die] = 1'b1;
+              rr_status_nxt[i_run_die] = ST_NAND_TIMEOUT;
+            end else if (rr_idx_r[i_run_die] == reread_count(rr_r[i_run_die])) begin
+              phase_nxt[i_run_die] = PH_FIN;
+            end else begin
+              phase_nxt[i_run_die] = PH_READ;
+            end
+          end else if (i_run_loop) begin
+            phase_nxt[i_run_die] = PH_DOUT;
+          end else begin
+            phase_nxt[i_run_die] = PH_FIN;
+            end_status_nxt[i_run_die] = i_run_more ? ST_NAND_TIMEOUT : ST_OK;
+            end_from_nxt[i_run_die] = next_r[i_run_die];
+          end
+        end
+        default:   ;
+      endcase
+    end
+
+    // Data-out decisions of the running die
+    if (i_dout_issue) begin
+      if (rr_act_r[i_run_die]) begin
+        rr_idx_nxt[i_run_die] = rr_idx_r[i_run_die] + 3'd1;
+      end else begin
+        next_nxt[i_run_die] = next_r[i_run_die] + COUNT_W'(1'b1);
+        col_nxt[i_run_die] = i_col_step;
+        hold_valid_nxt[i_run_die] = 1'b0;
+      end
+    end
+    if (i_stop_abort) begin
+      phase_nxt[i_run_die] = PH_FIN;
+      end_status_nxt[i_run_die] = ST_ABORTED;
+      end_from_nxt[i_run_die] = next_r[i_run_die];
+    end
+    if (i_stop_park) begin
+      phase_nxt[i_run_die]   = PH_PARK;
+      backoff_nxt[i_run_die] = BACKOFF_W'(BACKOFF);
+      refused_nxt[i_run_die] = 1'b0;
+    end
+
+    // Slot answers; a parked job whose die has a re-read waiting stays parked
+    if (i_alloc_ack) begin
+      if (i_alloc_ok) begin
+        hold_valid_nxt[i_alloc_die] = 1'b1;
+        // A parked metadata-only job still has its page in the page register
+        // unless a re-read ran on the die meanwhile.
+        if (phase_r[i_alloc_die] == PH_PARK && !rr_pend_r[i_alloc_die]) begin
+          phase_nxt[i_alloc_die] = (meta_job[i_alloc_die] && !reload_r[i_alloc_die]) ? PH_DOUT : PH_READ;
+          reload_nxt[i_alloc_die] = 1'b0;
+        end
+      end else if (phase_r[i_alloc_die] == PH_PARK) begin
+        backoff_nxt[i_alloc_die] = BACKOFF_W'(BACKOFF);
+      end else if (phase_r[i_alloc_die] inside {PH_RUN, PH_DOUT}) begin
+        refused_nxt[i_alloc_die] = 1'b1;
+      end
+    end
+    if (hold_valid_r[i_free_die] && i_free_hold) hold_valid_nxt[i_free_die] = 1'b0;
+
+    // Waiting dies: back-off, abort, re-read priority, timeout, finish
+    for (int d = 0; d < NDIE; d++) begin
+      if (phase_r[d] == PH_PARK && backoff_r[d] != '0)
+        backoff_nxt[d] = backoff_r[d] - BACKOFF_W'(1'b1);
+
+      if (!rr_act_r[d]) begin
+        if (phase_r[d] == PH_DOUT && meta_job[d] && refused_r[d] && !aborting[d]) begin
+          phase_nxt[d]   = PH_PARK;
+          backoff_nxt[d] = BACKOFF_W'(BACKOFF);
+          refused_nxt[d] = 1'b0;
+        end
+        if (phase_r[d] inside {PH_READ, PH_DOUT, PH_PARK} && aborting[d] && !alloc_here[d]) begin
+          phase_nxt[d] = PH_FIN;
+          end_status_nxt[d] = ST_ABORTED;
+          end_from_nxt[d] = next_r[d];
+        end else if (phase_r[d] inside {PH_READ, PH_DOUT} && rr_pend_r[d] && !alloc_here[d]) begin
+          phase_nxt[d]   = PH_PARK;
+          backoff_nxt[d] = BACKOFF_W'(BACKOFF);
+          refused_nxt[d] = 1'b0;
+        end
+      end else if (phase_r[d] == PH_READ && rr_abort[d]) begin
+        phase_nxt[d] = PH_FIN;
+        rr_fail_nxt[d] = 1'b1;
+        rr_status_nxt[d] = ST_ABORTED;
+      end
+
+      if (phase_r[d] == PH_SUSP && expired_r[d] && !ready[d]) begin
+        if (prog_r[d] == PG_RESET) begin
+          phase_nxt[d] = under_stay[d] ? PH_PARK : PH_IDLE;
+          under_nxt[d] = 1'b0;
+          pass_nxt[d]  = 1'b0;
+          dead_nxt[d]  = 1'b1;
+        end else if (rr_act_r[d]) begin
+          phase_nxt[d] = PH_FIN;
+          rr_fail_nxt[d] = 1'b1;
+          rr_status_nxt[d] = ST_NAND_TIMEOUT;
+          rst_after_nxt[d] = 1'b1;
+        end else begin
+          phase_nxt[d] = PH_FIN;
+          end_status_nxt[d] = ST_NAND_TIMEOUT;
+          end_from_nxt[d] = next_r[d];
+          rst_after_nxt[d] = 1'b1;
+        end
+      end
+
+      // A parked job of an aborting queue ends beneath a re-read at once.
+      if (under_end[d]) begin
+        under_nxt[d] = 1'b0;
+        end_pend_nxt[d] = 1'b1;
+        end_status_nxt[d] = ST_ABORTED;
+        end_from_nxt[d] = next_r[d];
+      end
+
+      // An end waits until its last sector has left the stream, so a channel
+      // reset can still count that sector as unread.
+      if (rr_done[d]) begin
+        rr_act_nxt[d] = 1'b0;
+        if (rr_fail_r[d]) drop_pend_nxt[d] = 1'b1;
+        phase_nxt[d] = rst_after_r[d] ? PH_RST : under_stay[d] ? PH_PARK : PH_IDLE;
+        if (!rst_after_r[d]) under_nxt[d] = 1'b0;
+        rst_after_nxt[d] = 1'b0;
+      end else if (!rr_act_r[d] && phase_r[d] == PH_FIN && !i_strm_job[d]) begin
+        end_pend_nxt[d] = 1'b1;
+        phase_nxt[d] = rst_after_r[d] ? PH_RST : PH_IDLE;
+        rst_after_nxt[d] = 1'b0;
+      end
+    end
+
+    if (i_jobend_load) end_pend_nxt[i_jobend_die] = 1'b0;
+    if (i_drop_load) drop_pend_nxt[i_drop_die] = 1'b0;
+
+    // Dispatch and re-read take. Both find the die idle or parked, where no
+    // rule above applies, so they come last and the port timing stays short.
+    if (i_disp_take) begin
+      phase_nxt[i_disp.die] = PH_LOAD;
+      next_nxt[i_disp.die] = '0;
+      refused_nxt[i_disp.die] = 1'b0;
+      reload_nxt[i_disp.die] = 1'b0;
+    end
+    if (i_rr_take) begin
+      phase_nxt[i_rr.ctx.die]   = PH_LOAD;
+      rr_act_nxt[i_rr.ctx.die]  = 1'b1;
+      rr_idx_nxt[i_rr.ctx.die]  = '0;
+      rr_fail_nxt[i_rr.ctx.die] = 1'b0;
+      under_nxt[i_rr.ctx.die]   = phase_r[i_rr.ctx.die] == PH_PARK;
+      if (phase_r[i_rr.ctx.die] == PH_PARK) reload_nxt[i_rr.ctx.die] = 1'b1;
+    end
+
+    // Channel reset ends every job and every re-read not yet complete; the
+    // job sector in flight, if any, is unread
+    for (int d = 0; d < NDIE; d++) begin
+      if (i_chan_rst) begin
+        if (has_job[d]) begin
+          cut_from = (!rr_act_r[d] && phase_r[d] == PH_FIN) ? end_from_r[d] : next_r[d];
+          if (i_strm_job[d]) cut_from = COUNT_W'(i_cut_rel[d]);
+          end_pend_nxt[d] = 1'b1;
+          end_from_nxt[d] = cut_from;
+          end_status_nxt[d] = (!rr_act_r[d] && phase_r[d] == PH_FIN && end_status_r[d] == ST_ABORTED)
+                              ? ST_ABORTED : ST_CHANNEL_RESET;
+        end
+        if (rr_act_r[d] && !rr_done[d]) begin
+          drop_pend_nxt[d] = 1'b1;
+          if (!rr_fail_r[d]) rr_status_nxt[d] = ST_CHANNEL_RESET;
+        end
+        rr_act_nxt[d] = 1'b0;
+        under_nxt[d] = 1'b0;
+        phase_nxt[d] = PH_RST;
+        pass_nxt[d] = 1'b1;
+        rst_after_nxt[d] = 1'b0;
+        refused_nxt[d] = 1'b0;
+      end
+    end
+  end
+
+  // STATE REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int d = 0; d < NDIE; d++) begin
+        phase_r[d] <= PH_RST;
+        prog_r[d] <= PG_RESET;
+        ofs_r[d] <= '0;
+        backoff_r[d] <= '0;
+        next_r[d] <= '0;
+        end_status_r[d] <= ST_OK;
+        end_from_r[d] <= '0;
+        rr_idx_r[d] <= '0;
+        rr_status_r[d] <= ST_OK;
+      end
+      hold_valid_r <= '0;
+      refused_r <= '0;
+      end_pend_r <= '0;
+      rst_after_r <= '0;
+      dead_r <= '0;
+      pass_r <= '1;
+      rr_act_r <= '0;
+      rr_fail_r <= '0;
+      under_r <= '0;
+      reload_r <= '0;
+      drop_pend_r <= '0;
+    end else begin
+      for (int d = 0; d < NDIE; d++) begin
+        phase_r[d] <= phase_nxt[d];
+        prog_r[d] <= prog_nxt[d];
+        ofs_r[d] <= ofs_nxt[d];
+        backoff_r[d] <= backoff_nxt[d];
+        next_r[d] <= next_nxt[d];
+        end_status_r[d] <= end_status_nxt[d];
+        end_from_r[d] <= end_from_nxt[d];
+        rr_idx_r[d] <= rr_idx_nxt[d];
+        rr_status_r[d] <= rr_status_nxt[d];
+      end
+      hold_valid_r <= hold_valid_nxt;
+      refused_r <= refused_nxt;
+      end_pend_r <= end_pend_nxt;
+      rst_after_r <= rst_after_nxt;
+      dead_r <= dead_nxt;
+      pass_r <= pass_nxt;
+      rr_act_r <= rr_act_nxt;
+      rr_fail_r <= rr_fail_nxt;
+      under_r <= under_nxt;
+      reload_r <= reload_nxt;
+      drop_pend_r <= drop_pend_nxt;
+    end
+  end
+
+  // Records, columns and saved PCs are written before they are used.
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < NDIE; d++) begin
+      col_r[d] <= col_nxt[d];
+      pc_r[d]  <= pc_nxt[d];
+    end
+    if (i_disp_take) begin
+      job_r[i_disp.die] <= i_disp;
+      len_r[i_disp.die] <= flash_bytes(i_disp.mode);
+    end
+    if (i_rr_take) rr_r[i_rr.ctx.die] <= i_rr;
+    if (i_rcol_valid) rr_col_r[i_rcol_die] <= i_rcol;
+    if (i_alloc_ack && i_alloc_ok) hold_slot_r[i_alloc_die] <= i_alloc_slot;
+  end
+
+  // OFFSET TARGETS
+  // The offsets each die needs next are looked up a cycle ahead from its own
+  // records, so no retry-table read follows the scheduler's choice of die.
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < NDIE; d++) begin
+      if (rr_act_r[d]) tgt_ofs_r[d] <= i_retry[rr_r[d].ctx.ptype][reread_row(rr_r[d], rr_idx_r[d])];
+      else tgt_ofs_r[d] <= i_retry[job_r[d].ptype][0];
+    end
+  end
+
+  // WAIT TIMERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expired_r <= '0;
+      for (int d = 0; d < NDIE; d++) wait_cnt_r[d] <= '0;
+    end else begin
+      for (int d = 0; d < NDIE; d++) begin
+        if (phase_r[d] != PH_SUSP) wait_cnt_r[d] <= '0;
+        else if (!ready[d]) wait_cnt_r[d] <= wait_cnt_r[d] + 32'd1;
+        expired_r[d] <= phase_r[d] == PH_SUSP && wait_cnt_r[d] >= i_die_timeout;
+      end
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    for (int d = 0; d < NDIE; d++) begin
+      o_phase[d] = phase_r[d];
+      o_prog[d] = prog_r[d];
+      o_pc[d] = pc_r[d];
+      o_job[d] = job_r[d];
+      o_len[d] = len_r[d];
+      o_next[d] = next_r[d];
+      o_col[d] = col_r[d];
+      o_rr[d] = rr_r[d];
+      o_rr_idx[d] = rr_idx_r[d];
+      o_rr_col[d] = rr_col_r[d];
+      o_tgt_ofs[d] = tgt_ofs_r[d];
+      o_hold_slot[d] = hold_slot_r[d];
+      o_end_status[d] = end_status_r[d];
+      o_end_from[d] = end_from_r[d];
+      o_drop_status[d] = rr_status_r[d];
+    end
+  end
+
+  assign o_rr_act = rr_act_r;
+  assign o_aborting = aborting;
+  assign o_rr_abort = rr_abort;
+  assign o_rr_pend = rr_pend_r;
+  assign o_ready = ready;
+  assign o_meta_job = meta_job;
+  assign o_hold_valid = hold_valid_r;
+  assign o_refused = refused_r;
+  assign o_end_pend = end_pend_r;
+  assign o_drop_pend = drop_pend_r;
+  assign o_pass = pass_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_take_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rr_take |-> o_open[i_rr.ctx.die])
+  else $error("ilc_seq_die: re-read taken for a die that is not open");
+  a_disp_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_take |-> o_die_idle[i_disp.die])
+  else $error("ilc_seq_die: dispatch into a busy die");
+  a_take_disp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_rr_take && i_disp_take && i_rr.ctx.die == i_disp.die))
+  else $error("ilc_seq_die: dispatch and re-read into one die in one cycle");
+  retry_row_t tgt_want;
+  logic [2:0] run_reads;
+
+  always_comb begin
+    if (rr_act_r[i_start_die]) begin
+      tgt_want = i_retry[rr_r[i_start_die].ctx.ptype][
+          reread_row(rr_r[i_start_die], rr_idx_r[i_start_die])];
+    end else begin
+      tgt_want = i_retry[job_r[i_start_die].ptype][0];
+    end
+    run_reads = reread_count(rr_r[i_run_die]);
+  end
+
+  a_start_ofs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && phase_r[i_start_die] == PH_READ |-> tgt_ofs_r[i_start_die] == tgt_want)
+  else $error("ilc_seq_die: offset target not settled at a read start");
+  a_rr_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dout_issue && rr_act_r[i_run_die] |-> rr_idx_r[i_run_die] < run_reads)
+  else $error("ilc_seq_die: re-read issued past its last read");
+`endif
+
+endmodule

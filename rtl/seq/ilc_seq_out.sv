@@ -1,0 +1,208 @@
+// Job ends, re-read drops and slot frees of a channel sequencer.
+module ilc_seq_out
+  import ilc_pkg::*;
+  import ilc_seq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_chan_rst,
+
+    // DIE STATE
+    input disp_t                       i_job        [DIES_PER_CHAN],
+    input logic    [DIES_PER_CHAN-1:0] i_end_pend,
+    input status_e                     i_end_status [DIES_PER_CHAN],
+    input logic    [      COUNT_W-1:0] i_end_from   [DIES_PER_CHAN],
+    input reread_t                     i_rr         [DIES_PER_CHAN],
+    input logic    [DIES_PER_CHAN-1:0] i_drop_pend,
+    input status_e                     i_drop_status[DIES_PER_CHAN],
+    input logic    [DIES_PER_CHAN-1:0] i_hold_drop,
+    input logic    [       SLOT_W-1:0] i_hold_slot  [DIES_PER_CHAN],
+
+    // JOB SECTORS CUT BY A CHANNEL RESET
+    input logic              i_pend_cut,
+    input logic [SLOT_W-1:0] i_pend_slot,
+    input logic              i_act_cut,
+    input logic [SLOT_W-1:0] i_act_slot,
+    input logic              i_tail_cut,
+    input logic [SLOT_W-1:0] i_tail_slot,
+
+    // JOB END
+    output logic                o_jobend_valid,
+    input  logic                i_jobend_ready,
+    output jobend_t             o_jobend,
+    output logic                o_jobend_load,
+    output logic    [DIE_W-1:0] o_jobend_die,
+
+    // RE-READ DROP
+    output logic                 o_drop_valid,
+    input  logic                 i_drop_ready,
+    output logic    [SLOT_W-1:0] o_drop_slot,
+    output status_e              o_drop_status,
+    output logic                 o_drop_load,
+    output logic    [ DIE_W-1:0] o_drop_die,
+    output logic                 o_drop_busy,     // a drop waits in the output register
+    output logic    [ DIE_W-1:0] o_drop_busy_die,
+
+    // FREES
+    output logic              o_free_valid,
+    output logic [SLOT_W-1:0] o_free_slot,
+    output logic              o_free_hold,
+    output logic [ DIE_W-1:0] o_free_die
+);
+
+  // JOB END
+  logic                      jobend_valid_r;
+  jobend_t                   jobend_r;
+  logic    [      DIE_W-1:0] jobend_rr_r;
+  logic    [MAX_SECTORS-1:0] unread         [DIES_PER_CHAN];
+  status_e                   end_status     [DIES_PER_CHAN];
+
+  // DROP
+  logic                      drop_valid_r;
+  logic    [     SLOT_W-1:0] drop_slot_r;
+  status_e                   drop_status_r;
+  logic    [      DIE_W-1:0] drop_rr_r;
+
+  // FREES
+  logic    [            2:0] cut_valid_r;
+  logic    [     SLOT_W-1:0] cut_slot_r     [            3];
+  logic                      free_valid_r;
+  logic    [     SLOT_W-1:0] free_slot_r;
+  logic    [            2:0] free_cut;
+
+  // JOB END
+  assign o_jobend_load = (!jobend_valid_r || i_jobend_ready) && |i_end_pend;
+  assign o_jobend_die  = pick(i_end_pend, jobend_rr_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jobend_valid_r <= 1'b0;
+      jobend_rr_r <= '0;
+    end else if (o_jobend_load) begin
+      jobend_valid_r <= 1'b1;
+      jobend_rr_r <= o_jobend_die + DIE_W'(1'b1);
+    end else if (i_jobend_ready) begin
+      jobend_valid_r <= 1'b0;
+    end
+  end
+
+  // Unread masks are formed for every die ahead of the choice of die.
+  always_comb begin
+    for (int d = 0; d < DIES_PER_CHAN; d++) begin
+      unread[d] = low_mask(i_job[d].count) & ~low_mask(i_end_from[d]);
+      end_status[d] = (unread[d] == '0) ? ST_OK : i_end_status[d];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_jobend_load) begin
+      jobend_r.job <= i_job[o_jobend_die].job;
+      jobend_r.unread <= unread[o_jobend_die];
+      jobend_r.status <= end_status[o_jobend_die];
+    end
+  end
+
+  assign o_jobend_valid = jobend_valid_r;
+  assign o_jobend = jobend_r;
+
+  // RE-READ DROP
+  assign o_drop_load = (!drop_valid_r || i_drop_ready) && |i_drop_pend;
+  assign o_drop_die = pick(i_drop_pend, drop_rr_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_valid_r <= 1'b0;
+      drop_rr_r <= '0;
+    end else if (o_drop_load) begin
+      drop_valid_r <= 1'b1;
+      drop_rr_r <= o_drop_die + DIE_W'(1'b1);
+    end else if (i_drop_ready) begin
+      drop_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_drop_load) begin
+      drop_slot_r   <= i_rr[o_drop_die].slot;
+      drop_status_r <= i_drop_status[o_drop_die];
+    end
+  end
+
+  // The pointer has moved past the die whose drop is in the output register.
+  assign o_drop_busy = drop_valid_r;
+  assign o_drop_busy_die = drop_rr_r - DIE_W'(1'b1);
+  assign o_drop_valid = drop_valid_r;
+  assign o_drop_slot = drop_slot_r;
+  assign o_drop_status = drop_status_r;
+
+  // SLOT FREES
+  // Job slots cut at a channel reset go first, then slots held by dies whose
+  // job is gone. Re-read slots belong to the recovery unit and are never
+  // freed here.
+  assign free_cut[0] = cut_valid_r[0];
+  assign free_cut[1] = !cut_valid_r[0] && cut_valid_r[1];
+  assign free_cut[2] = cut_valid_r[2:0] == 3'b100;
+  assign o_free_hold = cut_valid_r == '0 && |i_hold_drop;
+  assign o_free_die = pick(i_hold_drop, '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_valid_r  <= '0;
+      free_valid_r <= 1'b0;
+    end else begin
+      if (i_chan_rst && i_pend_cut) cut_valid_r[0] <= 1'b1;
+      else if (free_cut[0]) cut_valid_r[0] <= 1'b0;
+      if (i_chan_rst && i_act_cut) cut_valid_r[1] <= 1'b1;
+      else if (free_cut[1]) cut_valid_r[1] <= 1'b0;
+      if (i_chan_rst && i_tail_cut) cut_valid_r[2] <= 1'b1;
+      else if (free_cut[2]) cut_valid_r[2] <= 1'b0;
+      free_valid_r <= |free_cut || o_free_hold;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_chan_rst && i_pend_cut) cut_slot_r[0] <= i_pend_slot;
+    if (i_chan_rst && i_act_cut) cut_slot_r[1] <= i_act_slot;
+    if (i_chan_rst && i_tail_cut) cut_slot_r[2] <= i_tail_slot;
+    if (free_cut[0]) free_slot_r <= cut_slot_r[0];
+    else if (free_cut[1]) free_slot_r <= cut_slot_r[1];
+    else if (free_cut[2]) free_slot_r <= cut_slot_r[2];
+    else free_slot_r <= i_hold_slot[o_free_die];
+  end
+
+  assign o_free_valid = free_valid_r;
+  assign o_free_slot  = free_slot_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Last cycle's outputs, for the hold checks
+  logic                                 jobend_wait_r;
+  jobend_t                              jobend_q;
+  logic                                 drop_wait_r;
+  logic    [$bits(status_e)+SLOT_W-1:0] drop_word;
+  logic    [$bits(status_e)+SLOT_W-1:0] drop_word_q;
+
+  assign drop_word = {o_drop_slot, o_drop_status};
+
+  always_ff @(posedge i_clk) begin
+    jobend_wait_r <= i_rst_n && o_jobend_valid && !i_jobend_ready;
+    jobend_q <= o_jobend;
+    drop_wait_r <= i_rst_n && o_drop_valid && !i_drop_ready;
+    drop_word_q <= drop_word;
+  end
+
+  a_jobend_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      jobend_wait_r |-> o_jobend_valid && o_jobend == jobend_q)
+  else $error("ilc_seq_out: job end changed before its handshake");
+  a_drop_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_wait_r |-> o_drop_valid && drop_word == drop_word_q)
+  else $error("ilc_seq_out: re-read drop changed before its handshake");
+  a_drop_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drop_valid |-> o_drop_status inside {ST_CHANNEL_RESET, ST_ABORTED, ST_NAND_TIMEOUT})
+  else $error("ilc_seq_out: re-read drop with another status");
+`endif
+
+endmodule

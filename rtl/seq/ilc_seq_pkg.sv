@@ -1,0 +1,62 @@
+// Types and helpers shared by the modules of the channel sequencer.
+package ilc_seq_pkg;
+  import ilc_pkg::*;
+
+  localparam int COL_W = 16;
+  localparam int BACKOFF = 48;
+  localparam int BACKOFF_W = $clog2(BACKOFF + 1);
+
+  // A die's phase belongs to its re-read while one is active on it, and to
+  // its job otherwise.
+  typedef enum logic [3:0] {
+    PH_IDLE,  // nothing to run
+    PH_RST,   // die reset program to run
+    PH_LOAD,  // start column being computed
+    PH_READ,  // array read to run, set offset first if needed
+    PH_DOUT,  // page loaded, data-out program to run
+    PH_PARK,  // job parked at a sector boundary
+    PH_RUN,   // program on the engine
+    PH_SUSP,  // program suspended in WAIT_RDY
+    PH_FIN    // over, waiting for the last sector to leave the stream
+  } phase_e;
+
+  typedef enum logic [1:0] {
+    PG_READ,
+    PG_DOUT,
+    PG_SETOFS,
+    PG_RESET
+  } prog_e;
+
+  // Lowest set bit at or after ptr, wrapping.
+  function automatic logic [DIE_W-1:0] pick(logic [DIES_PER_CHAN-1:0] req, logic [DIE_W-1:0] ptr);
+    logic [DIE_W-1:0] idx;
+    logic [DIE_W-1:0] at;
+    idx = ptr;
+    for (int k = DIES_PER_CHAN - 1; k >= 0; k--) begin
+      at = ptr + k[DIE_W-1:0];
+      if (req[at]) idx = at;
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [MAX_SECTORS-1:0] low_mask(logic [COUNT_W-1:0] n);
+    logic [MAX_SECTORS-1:0] m;
+    for (int i = 0; i < MAX_SECTORS; i++) m[i] = i < int'(n);
+    return m;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reads of a re-read: one retry read, or three or five soft reads.
+  function automatic logic [2:0] reread_count(reread_t rr);
+    if (!rr.soft_read) return 3'd1;
+    return rr.ctx.mode.soft5 ? 3'd5 : 3'd3;
+  endfunction
+
+  // Retry row of read idx of a re-read.
+  function automatic logic [ROWSEL_W-1:0] reread_row(reread_t rr, logic [2:0] idx);
+    if (!rr.soft_read) return rr.rowsel;
+    return rr.ctx.mode.soft_base + ROWSEL_W'(idx);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
