@@ -1,0 +1,3 @@
+-F rtl/common/common.f
+-F rtl/soft/soft.f
+dv/unit/soft/tb_soft.sv
