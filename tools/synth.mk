@@ -31,15 +31,15 @@ SYNTH_CMD = mkdir -p $(SYN_OUT) && rm -f $(SYN_OUT)/summary.txt && \
 # The RAM wrappers with and without ILC_MACROS must give the same trace.
 SYN_RAM_CHECK_OUT  = $(BUILD)/synth/ram_check
 SYN_RAM_CHECK_SRC  = rtl/common/ilc_ram_1p.sv rtl/common/ilc_ram_1r1w.sv \
-                     -F rtl/macros/macros.f rtl/macros/ilc_ram_tb.sv
+                     -F rtl/macros/macros.f dv/unit/ram/tb_ram.sv
 
 .PHONY: synth-ram-check
 synth-ram-check:
 	mkdir -p $(SYN_RAM_CHECK_OUT)
-	$(SIM_CMD) $(SIM_TOP) ilc_ram_tb $(SYN_RAM_CHECK_SRC) \
+	$(SIM_CMD) $(SIM_TOP) tb_ram $(SYN_RAM_CHECK_SRC) \
 	  +trace=$(SYN_RAM_CHECK_OUT)/flops.txt $(SIM_SEED) $(or $(SEED),1) \
 	  > $(SYN_RAM_CHECK_OUT)/flops.log 2>&1
-	$(SIM_CMD) $(SIM_TOP) ilc_ram_tb +define+ILC_MACROS $(SYN_RAM_CHECK_SRC) \
+	$(SIM_CMD) $(SIM_TOP) tb_ram +define+ILC_MACROS $(SYN_RAM_CHECK_SRC) \
 	  +trace=$(SYN_RAM_CHECK_OUT)/macros.txt $(SIM_SEED) $(or $(SEED),1) \
 	  > $(SYN_RAM_CHECK_OUT)/macros.log 2>&1
 	cmp $(SYN_RAM_CHECK_OUT)/flops.txt $(SYN_RAM_CHECK_OUT)/macros.txt
