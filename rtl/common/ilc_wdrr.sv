@@ -6,21 +6,28 @@ module ilc_wdrr #(
   localparam int IDX_W = $clog2(N),
   localparam int DEF_W = 8 + QSHIFT + COST_W + 1
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic [N-1:0]           i_req,
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+  input  logic [N-1:0]             i_req,
   input  logic [N-1:0][COST_W-1:0] i_cost,
-  input  logic [N-1:0][7:0]      i_weight,
-  output logic                   o_grant_valid,
-  output logic [IDX_W-1:0]       o_grant_idx,
-  input  logic                   i_grant_take
+  input  logic [N-1:0][7:0]        i_weight,
+  output logic                     o_grant_valid,
+  output logic [IDX_W-1:0]         o_grant_idx,
+  input  logic                     i_grant_take
 );
 
-  logic [IDX_W-1:0]            ptr_r;
-  logic [N-1:0][DEF_W-1:0]     deficit_r;
-  logic [IDX_W-1:0]            next_idx;
-  logic                        next_found;
-  logic                        can_serve;
+  logic [IDX_W-1:0]        ptr_r;
+  logic [N-1:0]            ptr_hot_r;  // ptr_r as a one-hot vector
+  logic [N-1:0][DEF_W-1:0] deficit_r;
+  logic [N-1:0][DEF_W-1:0] deficit_nxt;
+  logic [N-1:0][DEF_W-1:0] spent;
+  logic [N-1:0][DEF_W-1:0] topped;
+  logic [N-1:0]            enough;
+  logic [N-1:0]            above;
+  logic [N-1:0]            next_hot;
+  logic [IDX_W-1:0]        next_idx;
+  logic                    next_found;
+  logic                    can_serve;
 
   function automatic logic [DEF_W-1:0] quantum(logic [7:0] weight);
     logic [7:0] w;
@@ -28,44 +35,82 @@ module ilc_wdrr #(
     return DEF_W'(w) << QSHIFT;
   endfunction
 
-  assign can_serve = i_req[ptr_r] && (deficit_r[ptr_r] >= DEF_W'(i_cost[ptr_r]));
+  function automatic logic [N-1:0] lowest(logic [N-1:0] bits);
+    logic [N-1:0] hot;
+    logic         seen;
+    hot = '0;
+    seen = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      hot[i] = bits[i] && !seen;
+      seen = seen || bits[i];
+    end
+    return hot;
+  endfunction
+
+  // PER-REQUESTER ARITHMETIC
+  // Every requester's charge, top-up and cost test is formed from its own
+  // deficit, so the pointer only selects results and no adder sits behind
+  // the grant or the request wires.
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      spent[i] = deficit_r[i] - DEF_W'(i_cost[i]);
+      topped[i] = deficit_r[i] + quantum(i_weight[i]);
+      enough[i] = deficit_r[i] >= DEF_W'(i_cost[i]);
+    end
+  end
+
+  assign can_serve = |(ptr_hot_r & i_req & enough);
   assign o_grant_valid = can_serve;
   assign o_grant_idx = ptr_r;
 
   // NEXT REQUESTER AFTER THE POINTER
+  // The first requester above the pointer, else the lowest one, which is the
+  // pointer itself when it is the only requester.
   always_comb begin
-    next_idx = ptr_r;
-    next_found = 1'b0;
-    for (int k = 1; k <= N; k++) begin
-      logic [IDX_W-1:0] idx;
-      idx = ptr_r + IDX_W'(k);
-      if (!next_found && i_req[idx]) begin
-        next_idx = idx;
-        next_found = 1'b1;
-      end
+    logic past;
+    past = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      above[i] = i_req[i] && past;
+      past = past || ptr_hot_r[i];
+    end
+  end
+
+  assign next_hot = (|above) ? lowest(above) : lowest(i_req);
+  assign next_found = |i_req;
+
+  always_comb begin
+    next_idx = '0;
+    for (int i = 0; i < N; i++) begin
+      if (next_hot[i]) next_idx = next_idx | IDX_W'(i);
     end
   end
 
   // DEFICITS
-  // A requester that goes idle loses its deficit, as in plain DRR.
+  // A requester that goes idle loses its deficit, as in plain DRR. The
+  // pointer keeps its deficit while nobody requests.
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      deficit_nxt[i] = deficit_r[i];
+      if (can_serve && i_grant_take && ptr_hot_r[i]) begin
+        deficit_nxt[i] = spent[i];
+      end else if (!can_serve && next_hot[i]) begin
+        deficit_nxt[i] = topped[i];
+      end else if (!i_req[i] && (!ptr_hot_r[i] || next_found)) begin
+        deficit_nxt[i] = '0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ptr_r <= '0;
+      ptr_hot_r <= N'(1);
       deficit_r <= '0;
     end else begin
-      for (int i = 0; i < N; i++) begin
-        if (!i_req[i] && IDX_W'(i) != ptr_r) deficit_r[i] <= '0;
-      end
-      if (can_serve) begin
-        if (i_grant_take) deficit_r[ptr_r] <= deficit_r[ptr_r] - DEF_W'(i_cost[ptr_r]);
-      end else if (next_found) begin
+      deficit_r <= deficit_nxt;
+      if (!can_serve && next_found) begin
         ptr_r <= next_idx;
-        if (!i_req[ptr_r]) deficit_r[ptr_r] <= '0;
-        if (next_idx == ptr_r) begin
-          deficit_r[ptr_r] <= deficit_r[ptr_r] + quantum(i_weight[ptr_r]);
-        end else begin
-          deficit_r[next_idx] <= deficit_r[next_idx] + quantum(i_weight[next_idx]);
-        end
+        ptr_hot_r <= next_hot;
       end
     end
   end
@@ -78,6 +123,10 @@ module ilc_wdrr #(
 
   a_take_needs_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_take |-> o_grant_valid)
     else $error("ilc_wdrr: grant taken without a valid grant");
+  a_pointer_hot: assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_hot_r == (N'(1) << ptr_r))
+    else $error("ilc_wdrr: one-hot pointer differs from the pointer");
+  a_next_one: assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(next_hot) && (next_found == |next_hot))
+    else $error("ilc_wdrr: next requester not unique");
 `endif
 
 endmodule

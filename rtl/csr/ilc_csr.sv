@@ -62,6 +62,8 @@ module ilc_csr
   localparam logic [31:0] SIZE_MAX = 32'd1024;
   localparam int NUM_GLOB = 11;
   localparam int NUM_QREG = 15;
+  localparam int B_DEPTH = 2;                         // write responses owed at most
+  localparam int B_CNT_W = $clog2(B_DEPTH + 1);
 
   // Global register index, address bits [5:2]
   localparam int G_ID = 0;
@@ -114,16 +116,16 @@ module ilc_csr
 
   // WRITE CHANNEL STATE
   logic                  aw_full_r;
-  logic [CSR_AW-1:2]     aw_addr_r;
+  decode_t               wdec_r;
   logic                  w_full_r;
   logic [CSR_DW-1:0]     w_data_r;
   logic [CSR_DW/8-1:0]   w_strb_r;
-  logic                  bvalid_r;
+  logic [B_CNT_W-1:0]    b_count_r;
   logic                  rmw_r;
 
   // READ CHANNEL STATE
   logic                  ar_full_r;
-  logic [CSR_AW-1:2]     ar_addr_r;
+  decode_t               rdec_r;
   logic                  rd_ram_r;
   logic                  rvalid_r;
   logic [CSR_DW-1:0]     rdata_r;
@@ -176,10 +178,9 @@ module ilc_csr
   logic [31:0]           shadow;
 
   // WRITE DECODE
-  decode_t               wdec;
-  decode_t               rdec;
   logic                  wr_pend;
   logic                  b_free;
+  logic                  b_take;
   logic                  wr_do;
   logic                  wr_ucode;
   logic                  rmw_start;
@@ -260,22 +261,22 @@ module ilc_csr
   assign o_awready = i_rst_n && !aw_full_r;
   assign o_wready = i_rst_n && !w_full_r;
   assign o_arready = i_rst_n && !ar_full_r;
-  assign o_bvalid = i_rst_n && bvalid_r;
+  assign o_bvalid = i_rst_n && (b_count_r != '0);
   assign o_bresp = 2'b00;
   assign o_rvalid = i_rst_n && rvalid_r;
   assign o_rdata = rdata_r;
   assign o_rresp = 2'b00;
 
-  assign wdec = decode(aw_addr_r);
-  assign rdec = decode(ar_addr_r);
-
   // WRITE SEQUENCING
-  // A microcode write with a partial strobe reads the shadow first. It starts
-  // only when B is free, so the second cycle always completes.
+  // Up to two responses can be owed, so a write never waits for i_bready in
+  // its own cycle and the B handshake stays off the register enables. A
+  // microcode write with a partial strobe reads the shadow first. It starts
+  // only when a response can be owed, so the second cycle always completes.
   assign wr_pend = aw_full_r && w_full_r;
-  assign b_free = !bvalid_r || i_bready;
-  assign wr_ucode = wdec.region == REG_TABLE && wdec.ucode;
-  assign rmw_start = wr_pend && wr_ucode && w_strb_r != 4'hF && !rmw_r && b_free;
+  assign b_free = b_count_r < B_CNT_W'(B_DEPTH);
+  assign b_take = (b_count_r != '0) && i_bready;
+  assign wr_ucode = wdec_r.region == REG_TABLE && wdec_r.ucode;
+  assign rmw_start = wr_pend && wr_ucode && w_strb_r != 4'hF && !rmw_r && b_free && !ucode_we_r;
   assign wr_do = wr_pend && b_free && (!wr_ucode || w_strb_r == 4'hF || rmw_r);
 
   // The store reads as zero after reset; words not written since then are
@@ -289,23 +290,26 @@ module ilc_csr
 
   // READ SEQUENCING
   assign r_free = !rvalid_r || i_rready;
-  assign rd_reg = ar_full_r && r_free && !(rdec.region == REG_TABLE && rdec.ucode);
-  assign rd_ram_start = ar_full_r && r_free && rdec.region == REG_TABLE && rdec.ucode
-                        && !rd_ram_r && !rmw_start && !rmw_r && !(wr_do && wr_ucode);
+  assign rd_reg = ar_full_r && r_free && !(rdec_r.region == REG_TABLE && rdec_r.ucode);
+  assign rd_ram_start = ar_full_r && r_free && rdec_r.region == REG_TABLE && rdec_r.ucode
+                        && !rd_ram_r && !rmw_start && !rmw_r && !ucode_we_r;
 
   // SHADOW PORT
+  // The shadow is written one cycle after the write, from the registers that
+  // also broadcast the word, which keeps the write decision off the 4,096
+  // shadow flops. Shadow reads wait for that cycle, so they see the word.
   always_comb begin
     ram_en = 1'b0;
     ram_we = 1'b0;
-    ram_addr = rdec.uaddr;
-    ram_wdata = wr_value;
-    if (wr_do && wr_ucode) begin
+    ram_addr = rdec_r.uaddr;
+    ram_wdata = ucode_wdata_r;
+    if (ucode_we_r) begin
       ram_en = 1'b1;
       ram_we = 1'b1;
-      ram_addr = wdec.uaddr;
+      ram_addr = ucode_addr_r;
     end else if (rmw_start) begin
       ram_en = 1'b1;
-      ram_addr = wdec.uaddr;
+      ram_addr = wdec_r.uaddr;
     end else if (rd_ram_start) begin
       ram_en = 1'b1;
     end
@@ -340,7 +344,7 @@ module ilc_csr
     if (!i_rst_n) begin
       aw_full_r <= 1'b0;
       w_full_r <= 1'b0;
-      bvalid_r <= 1'b0;
+      b_count_r <= '0;
       rmw_r <= 1'b0;
       ar_full_r <= 1'b0;
       rd_ram_r <= 1'b0;
@@ -350,8 +354,7 @@ module ilc_csr
       else if (wr_do) aw_full_r <= 1'b0;
       if (o_wready && i_wvalid) w_full_r <= 1'b1;
       else if (wr_do) w_full_r <= 1'b0;
-      if (wr_do) bvalid_r <= 1'b1;
-      else if (i_bready) bvalid_r <= 1'b0;
+      b_count_r <= b_count_r + B_CNT_W'(wr_do) - B_CNT_W'(b_take);
       if (rmw_start) rmw_r <= 1'b1;
       else if (wr_do) rmw_r <= 1'b0;
 
@@ -363,14 +366,15 @@ module ilc_csr
     end
   end
 
-  // Payload registers need no reset; their valid flags guard them.
+  // Payload registers need no reset; their valid flags guard them. Addresses
+  // are decoded as they are taken, so the register updates start from flops.
   always_ff @(posedge i_clk) begin
-    if (o_awready && i_awvalid) aw_addr_r <= i_awaddr[CSR_AW-1:2];
+    if (o_awready && i_awvalid) wdec_r <= decode(i_awaddr[CSR_AW-1:2]);
     if (o_wready && i_wvalid) begin
       w_data_r <= i_wdata;
       w_strb_r <= i_wstrb;
     end
-    if (o_arready && i_arvalid) ar_addr_r <= i_araddr[CSR_AW-1:2];
+    if (o_arready && i_arvalid) rdec_r <= decode(i_araddr[CSR_AW-1:2]);
     if (rd_reg) rdata_r <= rd_value;
     else if (rd_ram_r) rdata_r <= shadow;
   end
@@ -378,9 +382,9 @@ module ilc_csr
   // READ MUX
   always_comb begin
     rd_value = '0;
-    case (rdec.region)
+    case (rdec_r.region)
       REG_GLOB: begin
-        case (int'(rdec.index))
+        case (int'(rdec_r.index))
           G_ID:          rd_value = ID_VALUE;
           G_IRQ_STATUS:  rd_value = 32'(irq_status_r);
           G_IRQ_MASK:    rd_value = 32'(irq_mask_r);
@@ -396,10 +400,10 @@ module ilc_csr
           default:       rd_value = '0;
         endcase
       end
-      REG_QUEUE: rd_value = queue_value(qcfg_r[rdec.qidx], i_qstat[rdec.qidx], int'(rdec.index));
+      REG_QUEUE: rd_value = queue_value(qcfg_r[rdec_r.qidx], i_qstat[rdec_r.qidx], int'(rdec_r.index));
       REG_TABLE: begin
-        if (rdec.mode) rd_value = 32'(mode_r[rdec.qidx][rdec.ptype]);
-        else if (rdec.retry) rd_value = retry_r[rdec.ptype][rdec.row];
+        if (rdec_r.mode) rd_value = 32'(mode_r[rdec_r.qidx][rdec_r.ptype]);
+        else if (rdec_r.retry) rd_value = retry_r[rdec_r.ptype][rdec_r.row];
       end
       REG_NONE: rd_value = '0;
       default: rd_value = '0;
@@ -415,7 +419,7 @@ module ilc_csr
     logic [IRQ_W-1:0] irq_set;
     logic [ERR_W-1:0] err_set;
 
-    glob_wr = wr_do && wdec.region == REG_GLOB;
+    glob_wr = wr_do && wdec_r.region == REG_GLOB;
     value = '0;
     irq_status_nxt = irq_status_r;
     irq_mask_nxt = irq_mask_r;
@@ -428,7 +432,7 @@ module ilc_csr
     entry_nxt = entry_r;
 
     if (glob_wr) begin
-      case (int'(wdec.index))
+      case (int'(wdec_r.index))
         G_IRQ_STATUS: irq_status_nxt = irq_status_r & ~IRQ_W'(merge('0, w_data_r, w_strb_r));
         G_IRQ_MASK: begin
           value = merge(32'(irq_mask_r), w_data_r, w_strb_r);
@@ -474,6 +478,7 @@ module ilc_csr
     logic [MBX_SUM_W-1:0] others;
     logic [31:0] value;
     logic [31:0] old;
+    logic [2:0] mbx_value;
     logic base_ok;
     logic start;
 
@@ -483,8 +488,9 @@ module ilc_csr
       q_start_nxt[q] = 1'b0;
       q_abort_nxt[q] = 1'b0;
       start = 1'b0;
-      old = queue_value(qcfg_r[q], i_qstat[q], int'(wdec.index));
+      old = queue_value(qcfg_r[q], i_qstat[q], int'(wdec_r.index));
       value = merge(old, w_data_r, w_strb_r);
+      mbx_value = w_strb_r[0] ? w_data_r[2:0] : qcfg_r[q].mbx_cap;
       base_ok = i_qstat[q].state == QS_DISABLED && !qcfg_r[q].enable;
 
       others = '0;
@@ -492,8 +498,8 @@ module ilc_csr
         if (k != q) others = others + MBX_SUM_W'(qcfg_r[k].mbx_cap);
       end
 
-      if (wr_do && wdec.region == REG_QUEUE && int'(wdec.qidx) == q) begin
-        case (int'(wdec.index))
+      if (wr_do && wdec_r.region == REG_QUEUE && int'(wdec_r.qidx) == q) begin
+        case (int'(wdec_r.index))
           R_SQ_BASE: if (base_ok) qcfg_nxt[q].sq_base = {value[31:5], 5'd0};
           R_SQ_SIZE: if (base_ok) qcfg_nxt[q].sq_size = clamp_size(value);
           R_CQ_BASE: if (base_ok) qcfg_nxt[q].cq_base = {value[31:5], 5'd0};
@@ -513,8 +519,8 @@ module ilc_csr
           R_SHARED_CAP: qcfg_nxt[q].shared_cap = value[5:0];
           R_SOFT_CAP:   qcfg_nxt[q].soft_cap = value[2:0];
           R_MBX_CAP: begin
-            if (others + MBX_SUM_W'(value[2:0]) > MBX_SUM_MAX) mbx_reject = 1'b1;
-            else qcfg_nxt[q].mbx_cap = value[2:0];
+            if (others + MBX_SUM_W'(mbx_value) > MBX_SUM_MAX) mbx_reject = 1'b1;
+            else qcfg_nxt[q].mbx_cap = mbx_value;
           end
           default: ;
         endcase
@@ -576,7 +582,7 @@ module ilc_csr
 
   always_ff @(posedge i_clk) begin
     if (wr_do && wr_ucode) begin
-      ucode_addr_r <= wdec.uaddr;
+      ucode_addr_r <= wdec_r.uaddr;
       ucode_wdata_r <= wr_value;
     end
   end
@@ -590,12 +596,12 @@ module ilc_csr
       for (int p = 0; p < NUM_PTYPES; p++) begin
         for (int r = 0; r < RETRY_ROWS; r++) retry_r[p][r] <= '0;
       end
-    end else if (wr_do && wdec.region == REG_TABLE) begin
-      if (wdec.mode) begin
-        mode_r[wdec.qidx][wdec.ptype] <=
-          MODE_W'(merge(32'(mode_r[wdec.qidx][wdec.ptype]), w_data_r, w_strb_r));
-      end else if (wdec.retry) begin
-        retry_r[wdec.ptype][wdec.row] <= merge(retry_r[wdec.ptype][wdec.row], w_data_r, w_strb_r);
+    end else if (wr_do && wdec_r.region == REG_TABLE) begin
+      if (wdec_r.mode) begin
+        mode_r[wdec_r.qidx][wdec_r.ptype] <=
+          MODE_W'(merge(32'(mode_r[wdec_r.qidx][wdec_r.ptype]), w_data_r, w_strb_r));
+      end else if (wdec_r.retry) begin
+        retry_r[wdec_r.ptype][wdec_r.row] <= merge(retry_r[wdec_r.ptype][wdec_r.row], w_data_r, w_strb_r);
       end
     end
   end
@@ -642,8 +648,10 @@ module ilc_csr
                                + 32'(qcfg_r[6].mbx_cap) + 32'(qcfg_r[7].mbx_cap)) <= 32'(MBX_SUM_MAX))
     else $error("ilc_csr: mailbox caps add up past the limit");
   a_ram_one_use: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                  !(rd_ram_start && (rmw_start || (wr_do && wr_ucode))))
+                                  !(ucode_we_r && (rd_ram_start || rmw_start)) && !(rd_ram_start && rmw_start))
     else $error("ilc_csr: shadow port used twice");
+  a_b_owed: assert property (@(posedge i_clk) disable iff (!i_rst_n) b_count_r <= B_CNT_W'(B_DEPTH))
+    else $error("ilc_csr: more write responses owed than held");
 `endif
 
 endmodule

@@ -617,6 +617,72 @@ module tb_csr;
     check_all();
   endtask
 
+  // BACK-TO-BACK WRITES
+  // Addresses and data are offered every cycle while B is held back, so
+  // responses are owed, and partial microcode writes follow full ones to the
+  // same word, so each read-modify-write must see the word written just
+  // before it.
+  task automatic test_stream();
+    logic [15:0] addr_q [$];
+    logic [31:0] data_q [$];
+    logic [3:0]  strb_q [$];
+    int          n_writes;
+    int          aw_sent;
+    int          w_sent;
+    int          b_got;
+    int          cycles;
+    for (int round = 0; round < 6; round++) begin
+      addr_q.delete();
+      data_q.delete();
+      strb_q.delete();
+      n_writes = 24 + $urandom % 24;
+      for (int i = 0; i < n_writes; i++) begin
+        case ($urandom % 4)
+          0: addr_q.push_back(16'h0010 + 16'(4 * ($urandom % 5)));
+          1: addr_q.push_back(16'h0400 + 16'(4 * ($urandom % 4)));
+          default: addr_q.push_back(16'h0800 + 16'(4 * ($urandom % 4)));
+        endcase
+        data_q.push_back($urandom);
+        strb_q.push_back(($urandom % 2) ? 4'hF : 4'($urandom));
+      end
+      aw_sent = 0;
+      w_sent = 0;
+      b_got = 0;
+      cycles = 0;
+      while (b_got < n_writes) begin
+        @(negedge clk);
+        awvalid = aw_sent < n_writes;
+        awaddr = awvalid ? addr_q[aw_sent] : 16'($urandom);
+        wvalid = w_sent < n_writes && (round % 2 == 0 || $urandom % 3 != 0);
+        wdata = wvalid ? data_q[w_sent] : $urandom;
+        wstrb = wvalid ? strb_q[w_sent] : 4'($urandom);
+        bready = cycles >= 8 && ($urandom % 3 != 0);
+        #1;
+        if (bvalid && bready) begin
+          if (bresp != 2'b00) fail("write response not OKAY");
+          b_got++;
+          if (b_got > aw_sent || b_got > w_sent) fail("write response before its address and data");
+        end
+        if (awvalid && awready) aw_sent++;
+        if (wvalid && wready) w_sent++;
+        if (++cycles > 40 * n_writes) begin
+          fail($sformatf("stream of %0d writes: %0d responses after %0d cycles", n_writes, b_got,
+                         cycles));
+          break;
+        end
+      end
+      @(negedge clk);
+      awvalid = 0;
+      wvalid = 0;
+      bready = 0;
+      #1;
+      if (bvalid) fail("more write responses than writes");
+      foreach (addr_q[i]) model_write(addr_q[i], data_q[i], strb_q[i]);
+      for (int k = 0; k < 4; k++) check_reg(16'h0800 + 16'(4 * k));
+      check_all();
+    end
+  endtask
+
   // Reset in the middle of accesses; an access offered in the first cycle
   // after reset must be taken in that cycle
   task automatic test_mid_reset();
@@ -736,6 +802,8 @@ module tb_csr;
     test_w1c_race();
     $display("%0t test_concurrent", $time);
     test_concurrent();
+    $display("%0t test_stream", $time);
+    test_stream();
     $display("%0t test_mid_reset", $time);
     test_mid_reset();
     $display("%0t test_random", $time);
