@@ -55,5 +55,10 @@ mutants:
 synth:
 	$(SYNTH_CMD)
 
+# RAM wrappers on flops and on the macro models, each checked against a word model
+.PHONY: ram-check
+ram-check:
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^unit\.ram\.'
+
 clean:
 	rm -rf $(BUILD)

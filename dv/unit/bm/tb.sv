@@ -1,5 +1,5 @@
 // Berlekamp-Massey engine against a textbook reference, every t, back-to-back starts.
-module tb;
+module tb_bm;
   import ilc_pkg::*;
 
   import "DPI-C" function void ref_clear();

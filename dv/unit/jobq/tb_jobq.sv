@@ -1,5 +1,5 @@
 // Job manager unit testbench: descriptor rings in a memory model, fake sequencers and a fake writer.
-module tb;
+module tb_jobq;
   import ilc_pkg::*;
 
   localparam int WATCHDOG = 1_500_000;
@@ -479,15 +479,19 @@ module tb;
   endtask
 
   // CSR STAND-IN
+  // Like the register block, it takes no event while reset is low, when the
+  // outputs still hold their power-up values.
   always @(posedge clk) begin
-    for (int q = 0; q < NQ; q++) begin
-      if (q_disable[q]) begin
-        qcfg[q].enable <= 1'b0;
-        m_disables[q]++;
+    if (rst_n) begin
+      for (int q = 0; q < NQ; q++) begin
+        if (q_disable[q]) begin
+          qcfg[q].enable <= 1'b0;
+          m_disables[q]++;
+        end
+        if (fetch_halt[q]) m_fetch_halts[q]++;
+        if (cq_halt[q]) m_cq_halts[q]++;
+        if (cpl_irq[q]) m_irqs[q]++;
       end
-      if (fetch_halt[q]) m_fetch_halts[q]++;
-      if (cq_halt[q]) m_cq_halts[q]++;
-      if (cpl_irq[q]) m_irqs[q]++;
     end
   end
 

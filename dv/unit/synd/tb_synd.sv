@@ -1,5 +1,5 @@
 // Testbench of ilc_synd: four channels checked against a bit-serial reference model.
-module tb;
+module tb_synd;
   import ilc_pkg::*;
 
   import "DPI-C" function void ref_set_byte(input int ch, input int idx, input int val);
@@ -14,6 +14,7 @@ module tb;
 
   typedef struct {
     int                   slot;
+    rkind_e               rkind;
     bit                   zero;
     bit                   pass;
     bit                   snap;
@@ -117,6 +118,7 @@ module tb;
   expect_t snap_q [NUM_CHAN][$];
   expect_t res_q [NUM_CHAN][$];
   longint  eof_q [NUM_CHAN][$];
+  bit      keep_q [NUM_CHAN][$];  // sector leaves outputs, in stream order
   int      meta_taken [NUM_CHAN];
   int      snap_taken [NUM_CHAN];
   int      res_seen [NUM_CHAN];
@@ -126,6 +128,7 @@ module tb;
   int      dirty_count = 0;
   int      dbl_count = 0;
   int      meta_only_count = 0;
+  int      soft_count = 0;
   bit      done [NUM_CHAN];
 
   // Builds one sector in the reference model and returns its flash bytes.
@@ -165,6 +168,7 @@ module tb;
 
     ref_syndromes(c, s_bytes + p_bytes);
     ex.slot = slot;
+    ex.rkind = plan.rkind;
     ex.synd = '0;
     ex.zero = 1'b1;
     for (int i = 0; i < NUM_SYND; i++) begin
@@ -178,8 +182,9 @@ module tb;
       ex.synd = '0;
     end
     // A metadata-only sector has no codeword, so it always passes to the writer.
+    // Re-reads of a normal sector go back to recovery even when clean.
     ex.snap = !ex.zero;
-    ex.pass = ex.zero && ((plan.mode.kind == KIND_NORMAL && plan.rkind != RK_SOFT)
+    ex.pass = ex.zero && ((plan.mode.kind == KIND_NORMAL && plan.rkind == RK_NORMAL)
                           || plan.mode.kind == KIND_META);
 
     // Metadata words with zero, one or two flipped bits.
@@ -247,13 +252,19 @@ module tb;
       build_sector(c, plan, slot, ex);
       last = int'(flash_bytes(plan.mode)) - 1;
       first = (plan.mode.kind == KIND_META) ? int'(code_bytes(plan.mode)) : 0;
-      meta_q[c].push_back(ex);
-      res_q[c].push_back(ex);
-      if (ex.snap) snap_q[c].push_back(ex);
-      if (plan.mode.kind == KIND_META) meta_only_count++;
+      // Soft reads before the centre read only feed the soft store, so they
+      // must leave no result, snapshot or metadata.
+      keep_q[c].push_back(plan.rkind != RK_SOFT);
+      if (plan.rkind != RK_SOFT) begin
+        meta_q[c].push_back(ex);
+        res_q[c].push_back(ex);
+        if (ex.snap) snap_q[c].push_back(ex);
+      end
+      if (plan.rkind == RK_SOFT) soft_count++;
+      else if (plan.mode.kind == KIND_META) meta_only_count++;
       else if (ex.zero) clean_count++;
       else dirty_count++;
-      if (ex.dbl) dbl_count++;
+      if (ex.dbl && plan.rkind != RK_SOFT) dbl_count++;
 
       pos = first;
       while (pos <= last) begin
@@ -294,7 +305,14 @@ module tb;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < NUM_CHAN; c++) begin
-        if (strm[c].valid && strm[c].eof) eof_q[c].push_back(cycle);
+        if (strm[c].valid && strm[c].eof) begin
+          if (keep_q[c].size() == 0) begin
+            $error("ch%0d: end of a sector that was not driven", c);
+            errors++;
+          end else if (keep_q[c].pop_front()) begin
+            eof_q[c].push_back(cycle);
+          end
+        end
 
         // Results come only after their metadata and snapshot were taken.
         if (res_valid[c]) begin
@@ -306,9 +324,11 @@ module tb;
           end else begin
             ex = res_q[c].pop_front();
             eof_cycle = eof_q[c].pop_front();
-            if (int'(res[c].slot) != ex.slot || res[c].zero != ex.zero || res[c].meta_dbl != ex.dbl) begin
-              $error("ch%0d: result slot %0d zero %0b dbl %0b, expected slot %0d zero %0b dbl %0b", c,
-                     res[c].slot, res[c].zero, res[c].meta_dbl, ex.slot, ex.zero, ex.dbl);
+            if (int'(res[c].slot) != ex.slot || res[c].zero != ex.zero || res[c].meta_dbl != ex.dbl
+                || res[c].rkind != ex.rkind) begin
+              $error("ch%0d: result slot %0d zero %0b dbl %0b rkind %s, expected slot %0d zero %0b dbl %0b rkind %s",
+                     c, res[c].slot, res[c].zero, res[c].meta_dbl, res[c].rkind.name(), ex.slot, ex.zero,
+                     ex.dbl, ex.rkind.name());
               errors++;
             end
             if (pass_valid[c] != ex.pass || (ex.pass && int'(pass_slot[c]) != ex.slot)) begin
@@ -430,8 +450,8 @@ module tb;
         errors++;
       end
     end
-    $display("sectors: %0d clean, %0d with errors, %0d metadata only, %0d double metadata errors",
-             clean_count, dirty_count, meta_only_count, dbl_count);
+    $display("sectors: %0d clean, %0d with errors, %0d metadata only, %0d soft, %0d double metadata errors",
+             clean_count, dirty_count, meta_only_count, soft_count, dbl_count);
     if (!meta_stall) begin
       string verdict;
       verdict = (pass_max <= PASS_LIMIT) ? "MET" : "MISSED";

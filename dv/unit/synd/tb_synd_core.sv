@@ -1,5 +1,5 @@
 // Testbench of ilc_synd_core at a chosen width against the bit-serial reference.
-module tb;
+module tb_synd_core;
   import ilc_pkg::*;
 
   import "DPI-C" function void ref_set_byte(input int ch, input int idx, input int val);

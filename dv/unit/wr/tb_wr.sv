@@ -1,5 +1,5 @@
 // Unit testbench of the AXI writer.
-module tb;
+module tb_wr;
 
   import ilc_pkg::*;
 
