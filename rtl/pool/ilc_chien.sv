@@ -10,6 +10,7 @@ module ilc_chien
   output logic                   o_ready,
   input  chien_op_e              i_op,
   input  logic [SLOT_W-1:0]      i_slot,
+  input  logic [TAG_W-1:0]       i_tag,
   input  mode_t                  i_mode,
   input  logic [LAMBDA_BITS-1:0] i_lambda,
   input  logic [6:0]             i_degree,
@@ -21,11 +22,14 @@ module ilc_chien
 
   output logic                   o_root_valid,
   output logic [GF_M-1:0]        o_root_pos,
+  output logic [TAG_W-1:0]       o_root_tag,
   output logic                   o_root_last,
 
   output logic                   o_res_valid,
   input  logic                   i_res_ready,
+  output chien_op_e              o_res_op,
   output logic [SLOT_W-1:0]      o_res_slot,
+  output logic [TAG_W-1:0]       o_res_tag,
   output logic                   o_res_ok,
   output logic [7:0]             o_res_count,
 
@@ -57,6 +61,7 @@ module ilc_chien
   fe_state_e           state_r;
   chien_op_e           op_r;
   logic [SLOT_W-1:0]   slot_r;
+  logic [TAG_W-1:0]    tag_r;
   mode_t               mode_r;
   logic [GF_M-1:0]     bits_r;
   logic                over_t_r;  // degree above t, the search can only fail
@@ -138,6 +143,7 @@ module ilc_chien
   always_ff @(posedge i_clk) begin
     if (start) begin
       slot_r <= i_slot;
+      tag_r <= i_tag;
       mode_r <= i_mode;
       bits_r <= code_bits(i_mode);
     end
@@ -179,6 +185,7 @@ module ilc_chien
   ilc_chien_search u_search (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
+    .i_load      (start),
     .i_start     (start && (i_op != CH_APPLY)),
     .i_lambda    (i_lambda),
     .i_last_block(last_block(i_mode)),
@@ -233,6 +240,7 @@ module ilc_chien
   assign job_push = (search_end && search_ok && keeps_roots) || pos_end;
   assign job_in.op = op_r;
   assign job_in.slot = slot_r;
+  assign job_in.tag = tag_r;
   assign job_in.mode = mode_r;
   assign job_in.entries = entries_r + STORE_W'(store_we || pos_keep);
   assign job_in.count = (state_r == FE_POS) ? found_r + RCOUNT_W'(pos_keep) : found_nxt;
@@ -271,6 +279,7 @@ module ilc_chien
     .o_store_rd_ptr(rd_ptr),
     .o_root_valid  (o_root_valid),
     .o_root_pos    (o_root_pos),
+    .o_root_tag    (o_root_tag),
     .o_root_last   (o_root_last),
     .o_fix_valid   (o_fix_valid),
     .i_fix_ready   (i_fix_ready),
@@ -341,7 +350,9 @@ module ilc_chien
   logic       take_search;
 
   assign sres_push = search_end && !(search_ok && keeps_roots);
+  assign sres_in.op = op_r;
   assign sres_in.slot = slot_r;
+  assign sres_in.tag = tag_r;
   assign sres_in.ok = search_ok;
   assign sres_in.count = found_nxt;
 
@@ -382,7 +393,9 @@ module ilc_chien
   end
 
   assign o_res_valid = res_valid_r;
+  assign o_res_op = res_r.op;
   assign o_res_slot = res_r.slot;
+  assign o_res_tag = res_r.tag;
   assign o_res_ok = res_r.ok;
   assign o_res_count = res_r.count;
 
@@ -402,7 +415,7 @@ module ilc_chien
     else $error("ilc_chien: more than t blocks of roots kept");
   a_res_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_res_valid && !i_res_ready) |=>
-      (o_res_valid && $stable({o_res_slot, o_res_ok, o_res_count})))
+      (o_res_valid && $stable({o_res_op, o_res_slot, o_res_tag, o_res_ok, o_res_count})))
     else $error("ilc_chien: result changed before it was taken");
   a_pos_state: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       search_valid |-> (state_r == FE_SEARCH))

@@ -17,6 +17,7 @@ module ilc_chien_fix
 
   output logic               o_root_valid,
   output logic [GF_M-1:0]    o_root_pos,
+  output logic [TAG_W-1:0]   o_root_tag,
   output logic               o_root_last,
 
   output logic               o_fix_valid,
@@ -76,6 +77,7 @@ module ilc_chien_fix
     if (job_take) begin
       job_r.op <= i_job.op;
       job_r.slot <= i_job.slot;
+      job_r.tag <= i_job.tag;
       job_r.mode <= i_job.mode;
       job_r.count <= i_job.count;
       top_byte_r <= KLO_W'(code_bytes(i_job.mode)) - KLO_W'(4);
@@ -264,6 +266,7 @@ module ilc_chien_fix
 
   // ROOT STREAM
   logic                ls_valid_r;
+  logic                ls_last_r;  // one root left in the mask
   logic [BLOCK_W-1:0]  ls_block_r;
   logic [LANES-1:0]    ls_mask_r;
   logic [RCOUNT_W-1:0] ls_sent_r;
@@ -272,18 +275,37 @@ module ilc_chien_fix
   logic                ls_load;
   logic                root_valid_r;
   logic [GF_M-1:0]     root_pos_r;
+  logic [TAG_W-1:0]    root_tag_r;
   logic                root_last_r;
+
+  // The last-root flag is kept with the mask, so the next entry is popped
+  // without waiting for the mask to be searched.
+  // Pairs are merged level by level: a pair has a root if either half has
+  // one, and two if both halves have one or either half has two.
+  function automatic logic one_or_none(logic [LANES-1:0] mask);
+    logic [LANES-1:0] any;
+    logic [LANES-1:0] two;
+    any = mask;
+    two = '0;
+    for (int width = LANES / 2; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        two[k] = two[2*k] || two[2*k+1] || (any[2*k] && any[2*k+1]);
+        any[k] = any[2*k] || any[2*k+1];
+      end
+    end
+    return !two[0];
+  endfunction
 
   always_comb begin
     ls_low = '0;
     for (int k = LANES - 1; k >= 0; k--) begin
       if (ls_mask_r[k]) ls_low = LANE_W'(k);
     end
-    ls_rest = ls_mask_r & ~(LANES'(1'b1) << ls_low);
+    ls_rest = ls_mask_r & (ls_mask_r - LANES'(1));
   end
 
   assign ls_load = (state_r == FX_RUN) && list_mode && !entry_empty &&
-                   (!ls_valid_r || (ls_rest == '0));
+                   (!ls_valid_r || ls_last_r);
   assign entry_pop = it_load || ls_load;
 
   always_ff @(posedge i_clk) begin
@@ -291,7 +313,7 @@ module ilc_chien_fix
       ls_valid_r <= 1'b0;
     end else if (ls_load) begin
       ls_valid_r <= 1'b1;
-    end else if (ls_valid_r && (ls_rest == '0)) begin
+    end else if (ls_valid_r && ls_last_r) begin
       ls_valid_r <= 1'b0;
     end
   end
@@ -300,8 +322,10 @@ module ilc_chien_fix
     if (ls_load) begin
       ls_block_r <= entry_head.block;
       ls_mask_r <= entry_head.roots;
+      ls_last_r <= one_or_none(entry_head.roots);
     end else begin
       ls_mask_r <= ls_rest;
+      ls_last_r <= one_or_none(ls_rest);
     end
   end
 
@@ -321,11 +345,13 @@ module ilc_chien_fix
 
   always_ff @(posedge i_clk) begin
     root_pos_r <= {ls_block_r, ls_low};
+    root_tag_r <= job_r.tag;
     root_last_r <= (ls_sent_r + RCOUNT_W'(1) == job_r.count);
   end
 
   assign o_root_valid = root_valid_r;
   assign o_root_pos = root_pos_r;
+  assign o_root_tag = root_tag_r;
   assign o_root_last = root_last_r;
 
   // READ-MODIFY-WRITE

@@ -23,6 +23,7 @@ package ilc_chien_pkg;
   typedef struct packed {
     chien_op_e            op;
     logic [SLOT_W-1:0]    slot;
+    logic [TAG_W-1:0]     tag;
     mode_t                mode;
     logic [STORE_W-1:0]   entries;
     logic [RCOUNT_W-1:0]  count;
@@ -31,12 +32,15 @@ package ilc_chien_pkg;
   typedef struct packed {
     chien_op_e            op;
     logic [SLOT_W-1:0]    slot;
+    logic [TAG_W-1:0]     tag;
     mode_t                mode;
     logic [RCOUNT_W-1:0]  count;
   } rc_job_t;
 
   typedef struct packed {
+    chien_op_e            op;
     logic [SLOT_W-1:0]    slot;
+    logic [TAG_W-1:0]     tag;
     logic                 ok;
     logic [RCOUNT_W-1:0]  count;
   } chien_res_t;

@@ -32,7 +32,9 @@ module ilc_chien_rc
 
   // JOB
   rc_state_e           state_r;
+  chien_op_e           op_r;
   logic [SLOT_W-1:0]   slot_r;
+  logic [TAG_W-1:0]    tag_r;
   tsel_e               tsel_r;
   logic [RCOUNT_W-1:0] count_r;
   logic [WORD_W-1:0]   last_word_r;
@@ -61,7 +63,9 @@ module ilc_chien_rc
 
   always_ff @(posedge i_clk) begin
     if (job_take) begin
+      op_r <= i_job.op;
       slot_r <= i_job.slot;
+      tag_r <= i_job.tag;
       tsel_r <= i_job.mode.tsel;
       count_r <= i_job.count;
       last_word_r <= last_word(i_job.mode);
@@ -184,7 +188,9 @@ module ilc_chien_rc
   end
 
   assign o_res_valid = (state_r == RC_RES);
+  assign o_res.op = op_r;
   assign o_res.slot = slot_r;
+  assign o_res.tag = tag_r;
   assign o_res.ok = res_ok_r;
   assign o_res.count = count_r;
 

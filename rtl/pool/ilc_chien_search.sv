@@ -7,7 +7,8 @@ module ilc_chien_search
 ) (
   input  logic                   i_clk,
   input  logic                   i_rst_n,
-  input  logic                   i_start,
+  input  logic                   i_load,    // take the locator; the engine is idle
+  input  logic                   i_start,   // and search it
   input  logic [LAMBDA_BITS-1:0] i_lambda,
   input  logic [BLOCK_W-1:0]     i_last_block,
   input  logic [LANES-1:0]       i_last_lanes,
@@ -44,8 +45,10 @@ module ilc_chien_search
     end
   end
 
+  // The locator is loaded on every start of the engine, apply jobs included,
+  // so the wide load does not wait for the job type.
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (i_load) begin
       block_r <= '0;
       last_block_r <= i_last_block;
       last_lanes_r <= i_last_lanes;
@@ -165,8 +168,12 @@ module ilc_chien_search
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_start_load: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_load)
+    else $error("ilc_chien_search: search started without a load");
   a_start_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
     else $error("ilc_chien_search: start while busy");
+  a_load_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !o_busy)
+    else $error("ilc_chien_search: locator loaded while busy");
   a_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
                             s3_valid_r |-> (int'(s3_count_r) == $countones(s3_roots_r)))
     else $error("ilc_chien_search: root count differs from the flags");

@@ -23,8 +23,25 @@ module ilc_pool
   output logic                          o_bg_grant,
   input  logic [SYND_BITS-1:0]          i_bg_synd,
   input  logic [SLOT_W-1:0]             i_bg_slot,
+  input  logic [TAG_W-1:0]              i_bg_tag,
+  output logic [1:0]                    o_bg_root_valid,
+  output logic [POS_W-1:0]              o_bg_root_pos [2],
+  output logic [TAG_W-1:0]              o_bg_root_tag [2],
   output logic                          o_bg_res_valid,
   output logic                          o_bg_res_ok,
+  output logic [TAG_W-1:0]              o_bg_res_tag,
+
+  // APPLY
+  input  logic                          i_apply_valid,
+  output logic                          o_apply_ready,
+  input  logic [SLOT_W-1:0]             i_apply_slot,
+  input  logic                          i_apply_pos_valid,
+  output logic                          o_apply_pos_ready,
+  input  logic [POS_W-1:0]              i_apply_pos,
+  input  logic                          i_apply_pos_last,
+  output logic                          o_apply_res_valid,
+  input  logic                          i_apply_res_ready,
+  output dec_res_t                      o_apply_res,
 
   // SYNDROME STORE
   output logic                          o_sread_valid,
@@ -87,12 +104,14 @@ module ilc_pool
   logic [NUM_BM-1:0]       eng_bg_r;
   logic [NUM_BM-1:0]       eng_pass_r;  // background granted while no foreground waited
   logic [SLOT_W-1:0]       eng_slot_r [NUM_BM];
+  logic [TAG_W-1:0]        eng_tag_r [NUM_BM];
   mode_t                   eng_mode_r [NUM_BM];
   logic                    wait_first_r;
 
   logic [NUM_BM-1:0]       eng_free;
   logic [NUM_BM-1:0]       eng_wait_fg;
   logic [NUM_BM-1:0]       eng_discard;
+  logic [NUM_BM-1:0]       eng_discard_r;   // a cycle late, to keep the port off the Chien start
 
   // Berlekamp-Massey engines
   logic [NUM_BM-1:0]       bm_start;
@@ -120,6 +139,7 @@ module ilc_pool
 
   // Background intake
   logic [4:0]              share;
+  logic [4:0]              share_r;         // a cycle behind the register, for the Chien side
   logic                    bg_seen_r;
   mode_t                   bg_mode;
   mode_t                   bg_mode_r;
@@ -134,24 +154,41 @@ module ilc_pool
   logic [CREDIT_W-1:0]     bg_scan_cost;
   logic                    bg_scan_pass;
 
+  // Apply intake
+  logic                    apl_busy_r;      // accepted, positions not all taken
+  logic                    apl_run_r;       // started on a Chien engine
+  logic                    apl_ch_r;
+  logic [SLOT_W-1:0]       apl_slot_r;
+  mode_t                   apl_mode_r;
+  mode_t                   apl_mode;
+  logic                    apl_take;
+  logic                    apl_start;
+  logic                    apl_ch;
+  logic                    apl_pos_end;
+
   // Chien engines
   logic [NUM_CH-1:0]       ch_ready_raw;
   logic [NUM_CH-1:0]       ch_ready;
   logic [NUM_CH-1:0]       ch_start;
+  logic [NUM_CH-1:0]       ch_apply;
+  logic [NUM_CH-1:0]       ch_pos_ready;
   logic                    ch_src [NUM_CH];
   chien_op_e               ch_op [NUM_CH];
   logic [NUM_CH-1:0]       ch_res_valid;
   logic [NUM_CH-1:0]       ch_res_ready;
   logic [SLOT_W-1:0]       ch_res_slot [NUM_CH];
+  chien_op_e               ch_res_op [NUM_CH];
+  logic [TAG_W-1:0]        ch_res_tag [NUM_CH];
   logic [NUM_CH-1:0]       ch_res_ok;
   logic [7:0]              ch_res_count [NUM_CH];
   logic [NUM_CH-1:0]       ch_res_bg;
+  logic [NUM_CH-1:0]       ch_res_apply;
   logic [NUM_CH-1:0]       ch_res_take;
   logic [NUM_BM-1:0]       eng_to_ch;
 
   // Jobs held by each Chien engine, looked up by slot because its results can overtake each other
   logic [INFLIGHT-1:0]     fl_valid_r [NUM_CH];
-  logic [INFLIGHT-1:0]     fl_bg_r [NUM_CH];
+  chien_op_e               fl_op_r [NUM_CH][INFLIGHT];
   logic [SLOT_W-1:0]       fl_slot_r [NUM_CH][INFLIGHT];
   logic [NUM_BM-1:0]       eng_in_flight;
 
@@ -168,8 +205,19 @@ module ilc_pool
   logic [NUM_BM-1:0]       eng_res_take;
   logic                    bg_res_valid_r;
   logic                    bg_res_ok_r;
+  logic [TAG_W-1:0]        bg_res_tag_r;
+  logic                    apl_res_full;
+  logic                    apl_res_empty;
+  logic                    apl_res_push;
+  logic                    apl_res_src;
+  dec_res_t                apl_res_in;
 
   assign share = (i_chase_share > 5'(SHARE_ONE)) ? 5'(SHARE_ONE) : i_chase_share;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) share_r <= '0;
+    else share_r <= share;
+  end
 
   // ENGINE STATUS
   always_comb begin
@@ -183,17 +231,26 @@ module ilc_pool
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) eng_discard_r <= '0;
+    else eng_discard_r <= eng_discard;
+  end
+
   // Slot numbers stop at NUM_SLOTS - 1, so lookups decode them in full.
   always_comb begin
     bg_mode = '0;
     fetch_mode = '0;
+    apl_mode = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (i_bg_slot == SLOT_W'(s)) bg_mode = i_slot_ctx[s].mode;
       if (fetch_slot_r == SLOT_W'(s)) fetch_mode = i_slot_ctx[s].mode;
+      if (i_apply_slot == SLOT_W'(s)) apl_mode = i_slot_ctx[s].mode;
     end
   end
 
-  assign fg_waiting = (|i_dec_req) || (|eng_wait_fg);
+  // The registered copy of the requests keeps the ports off the Chien
+  // assignment; a request is seen waiting from its second cycle.
+  assign fg_waiting = (|dec_req_r) || (|eng_wait_fg);
   assign bg_active = |(eng_bg_r & ~eng_free);
 
   // BACKGROUND GRANT
@@ -328,11 +385,11 @@ module ilc_pool
             if (from_fetch) eng_state_r[e] <= EN_RUN;
           end
           EN_RUN: begin
-            if (bm_done[e]) eng_state_r[e] <= (bm_fail[e] || eng_discard[e]) ? EN_RES : EN_WAIT;
+            if (bm_done[e]) eng_state_r[e] <= (bm_fail[e] || eng_discard_r[e]) ? EN_RES : EN_WAIT;
           end
           EN_WAIT: begin
             if (eng_to_ch[e]) eng_state_r[e] <= EN_FREE;
-            else if (eng_discard[e]) eng_state_r[e] <= EN_RES;
+            else if (eng_discard_r[e]) eng_state_r[e] <= EN_RES;
           end
           EN_RES: begin
             if (eng_res_take[e]) eng_state_r[e] <= EN_FREE;
@@ -345,6 +402,7 @@ module ilc_pool
     always_ff @(posedge i_clk) begin
       if (from_bg) begin
         eng_slot_r[e] <= i_bg_slot;
+        eng_tag_r[e] <= i_bg_tag;
         eng_mode_r[e] <= bg_mode_r;
       end else if (fg_take && fg_eng == 1'(e)) begin
         eng_slot_r[e] <= i_dec_slot[arb_idx];
@@ -366,7 +424,7 @@ module ilc_pool
 
   // BACKGROUND CREDIT
   // Counted in sixteenths of a search cycle, refilled by the share of both engines each cycle.
-  assign credit_sum = {1'b0, credit_r} + (CREDIT_W + 1)'(NUM_CH * share);
+  assign credit_sum = {1'b0, credit_r} + (CREDIT_W + 1)'(NUM_CH * share_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -381,6 +439,37 @@ module ilc_pool
     end
   end
 
+  // APPLY INTAKE
+  // One apply at a time. It is taken into a register with its mode, then
+  // starts on the first Chien engine whose front end is free, ahead of any
+  // locator, and holds that front end until its last position.
+  assign o_apply_ready = !apl_busy_r && i_rst_n;
+  assign apl_take = i_apply_valid && o_apply_ready;
+  assign apl_ch = !ch_ready[0];
+  assign apl_start = apl_busy_r && !apl_run_r && (|ch_ready);
+  assign o_apply_pos_ready = apl_run_r && ch_pos_ready[apl_ch_r];
+  assign apl_pos_end = i_apply_pos_valid && o_apply_pos_ready && i_apply_pos_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apl_busy_r <= 1'b0;
+      apl_run_r <= 1'b0;
+    end else begin
+      if (apl_take) apl_busy_r <= 1'b1;
+      else if (apl_pos_end) apl_busy_r <= 1'b0;
+      if (apl_start) apl_run_r <= 1'b1;
+      else if (apl_pos_end) apl_run_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (apl_take) begin
+      apl_slot_r <= i_apply_slot;
+      apl_mode_r <= apl_mode;
+    end
+    if (apl_start) apl_ch_r <= apl_ch;
+  end
+
   // CHIEN ASSIGNMENT
   // A background locator may take an engine while no foreground request waits,
   // when it came in under that rule, when its credit is there, or once Chase is off.
@@ -389,8 +478,8 @@ module ilc_pool
     logic              pref;
     for (int e = 0; e < NUM_BM; e++) begin
       elig[e] = (eng_state_r[e] == EN_WAIT) && !eng_in_flight[e] &&
-                (eng_bg_r[e] ? (!fg_waiting || eng_pass_r[e] || share == '0 ||
-                                credit_r >= scan_cost(eng_mode_r[e].sect_1k, eng_mode_r[e].tsel)) : !eng_discard[e]);
+                (eng_bg_r[e] ? (!fg_waiting || eng_pass_r[e] || share_r == '0 ||
+                                credit_r >= scan_cost(eng_mode_r[e].sect_1k, eng_mode_r[e].tsel)) : !eng_discard_r[e]);
     end
     pref = wait_first_r;
     for (int e = 0; e < NUM_BM; e++) begin
@@ -398,7 +487,8 @@ module ilc_pool
     end
     eng_to_ch = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      ch_start[c] = 1'b0;
+      ch_apply[c] = apl_start && (apl_ch == 1'(c));
+      ch_start[c] = ch_apply[c];
       ch_src[c] = 1'b0;
       for (int k = 0; k < NUM_BM; k++) begin
         logic e;
@@ -417,19 +507,20 @@ module ilc_pool
       if (eng_to_ch[e] && eng_bg_r[e]) begin
         bg_scan_start = 1'b1;
         bg_scan_cost = scan_cost(eng_mode_r[e].sect_1k, eng_mode_r[e].tsel);
-        bg_scan_pass = eng_pass_r[e] || !fg_waiting || share == '0;
+        bg_scan_pass = eng_pass_r[e] || !fg_waiting || share_r == '0;
       end
     end
   end
 
-  // A slot held by a Chien engine for the other class waits, so a slot's result
-  // names its class. Several background candidates of one slot may run at once.
+  // A slot held by a Chien engine for the other decode class waits. Several
+  // background candidates of one slot may run at once.
   always_comb begin
     for (int e = 0; e < NUM_BM; e++) begin
       eng_in_flight[e] = 1'b0;
       for (int c = 0; c < NUM_CH; c++) begin
         for (int k = 0; k < INFLIGHT; k++) begin
-          if (fl_valid_r[c][k] && fl_slot_r[c][k] == eng_slot_r[e] && fl_bg_r[c][k] != eng_bg_r[e]) begin
+          if (fl_valid_r[c][k] && fl_slot_r[c][k] == eng_slot_r[e] && fl_op_r[c][k] != CH_APPLY &&
+              (fl_op_r[c][k] == CH_LIST) != eng_bg_r[e]) begin
             eng_in_flight[e] = 1'b1;
           end
         end
@@ -444,17 +535,20 @@ module ilc_pool
     logic [INFLIGHT-1:0] fl_alloc;
     mode_t               mode;
 
-    assign ch_ready[c] = ch_ready_raw[c] && !(&fl_valid_r[c]);
-    assign mode = eng_mode_r[ch_src[c]];
-    assign ch_op[c] = eng_bg_r[ch_src[c]] ? CH_LIST : (mode.kind == KIND_SCRUB) ? CH_COUNT : CH_CORRECT;
-
+    logic [SLOT_W-1:0]   slot;
+    logic [TAG_W-1:0]    tag;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic                pos_ready;
-    logic                root_valid;
-    logic [GF_M-1:0]     root_pos;
     logic                root_last;
     logic                scan_busy;
     /* verilator lint_on UNUSEDSIGNAL */
+
+    assign ch_ready[c] = ch_ready_raw[c] && !(&fl_valid_r[c]);
+    assign mode = ch_apply[c] ? apl_mode_r : eng_mode_r[ch_src[c]];
+    assign slot = ch_apply[c] ? apl_slot_r : eng_slot_r[ch_src[c]];
+    assign tag = ch_apply[c] ? '0 : eng_tag_r[ch_src[c]];
+    assign ch_op[c] = ch_apply[c] ? CH_APPLY :
+                      eng_bg_r[ch_src[c]] ? CH_LIST :
+                      (mode.kind == KIND_SCRUB) ? CH_COUNT : CH_CORRECT;
 
     ilc_chien u_chien (
       .i_clk        (i_clk),
@@ -462,20 +556,24 @@ module ilc_pool
       .i_start      (ch_start[c]),
       .o_ready      (ch_ready_raw[c]),
       .i_op         (ch_op[c]),
-      .i_slot       (eng_slot_r[ch_src[c]]),
+      .i_slot       (slot),
+      .i_tag        (tag),
       .i_mode       (mode),
       .i_lambda     (bm_lambda[ch_src[c]]),
       .i_degree     (bm_degree[ch_src[c]]),
-      .i_pos_valid  (1'b0),
-      .o_pos_ready  (pos_ready),
-      .i_pos        ('0),
-      .i_pos_last   (1'b0),
-      .o_root_valid (root_valid),
-      .o_root_pos   (root_pos),
+      .i_pos_valid  (i_apply_pos_valid && apl_run_r && (apl_ch_r == 1'(c))),
+      .o_pos_ready  (ch_pos_ready[c]),
+      .i_pos        (i_apply_pos),
+      .i_pos_last   (i_apply_pos_last),
+      .o_root_valid (o_bg_root_valid[c]),
+      .o_root_pos   (o_bg_root_pos[c]),
+      .o_root_tag   (o_bg_root_tag[c]),
       .o_root_last  (root_last),
       .o_res_valid  (ch_res_valid[c]),
       .i_res_ready  (ch_res_ready[c]),
+      .o_res_op     (ch_res_op[c]),
       .o_res_slot   (ch_res_slot[c]),
+      .o_res_tag    (ch_res_tag[c]),
       .o_res_ok     (ch_res_ok[c]),
       .o_res_count  (ch_res_count[c]),
       .o_fix_valid  (o_wp_valid[c]),
@@ -500,7 +598,8 @@ module ilc_pool
       fl_alloc = '0;
       fl_clear = '0;
       for (int k = 0; k < INFLIGHT; k++) begin
-        fl_match[k] = fl_valid_r[c][k] && (fl_slot_r[c][k] == ch_res_slot[c]);
+        fl_match[k] = fl_valid_r[c][k] && (fl_slot_r[c][k] == ch_res_slot[c]) &&
+                      (fl_op_r[c][k] == ch_res_op[c]);
         if (!hit && fl_match[k]) begin
           fl_clear[k] = 1'b1;
           hit = 1'b1;
@@ -512,7 +611,8 @@ module ilc_pool
       end
     end
 
-    assign ch_res_bg[c] = |(fl_match & fl_bg_r[c]);
+    assign ch_res_bg[c] = (ch_res_op[c] == CH_LIST);
+    assign ch_res_apply[c] = (ch_res_op[c] == CH_APPLY);
     assign ch_res_take[c] = ch_res_valid[c] && ch_res_ready[c];
 
     always_ff @(posedge i_clk) begin
@@ -527,8 +627,8 @@ module ilc_pool
     always_ff @(posedge i_clk) begin
       for (int k = 0; k < INFLIGHT; k++) begin
         if (ch_start[c] && fl_alloc[k]) begin
-          fl_slot_r[c][k] <= eng_slot_r[ch_src[c]];
-          fl_bg_r[c][k] <= eng_bg_r[ch_src[c]];
+          fl_slot_r[c][k] <= slot;
+          fl_op_r[c][k] <= ch_op[c];
         end
       end
     end
@@ -538,9 +638,12 @@ module ilc_pool
       else $error("ilc_pool: Chien %0d started while not ready", c);
     a_res_known: assert property (@(posedge i_clk) disable iff (!i_rst_n) ch_res_valid[c] |-> (fl_match != '0))
       else $error("ilc_pool: Chien %0d result for slot %0d not in flight", c, ch_res_slot[c]);
-    a_res_one_class: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ch_res_valid[c] |-> ((fl_match & fl_bg_r[c]) == '0 || (fl_match & ~fl_bg_r[c]) == '0))
-      else $error("ilc_pool: Chien %0d holds slot %0d for both classes", c, ch_res_slot[c]);
+    a_root_class: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_bg_root_valid[c] |-> (fl_valid_r[c] != '0))
+      else $error("ilc_pool: Chien %0d streams a root with no job in flight", c);
+    a_pos_only_apply: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ch_pos_ready[c] |-> (apl_run_r && apl_ch_r == 1'(c)))
+      else $error("ilc_pool: Chien %0d takes positions outside an apply", c);
     a_scan_not_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_busy |-> !ch_ready_raw[c])
       else $error("ilc_pool: Chien %0d ready while its search runs", c);
 `endif
@@ -556,7 +659,7 @@ module ilc_pool
       fg_res[e].bits = '0;
     end
     for (int c = 0; c < NUM_CH; c++) begin
-      fg_res_valid[NUM_BM+c] = ch_res_valid[c] && !ch_res_bg[c];
+      fg_res_valid[NUM_BM+c] = ch_res_valid[c] && !ch_res_bg[c] && !ch_res_apply[c];
       fg_res[NUM_BM+c].slot = ch_res_slot[c];
       fg_res[NUM_BM+c].ok = ch_res_ok[c];
       fg_res[NUM_BM+c].bits = ch_res_count[c];
@@ -622,6 +725,15 @@ module ilc_pool
         taken = 1'b1;
       end
     end
+    apl_res_push = 1'b0;
+    apl_res_src = 1'b0;
+    for (int c = NUM_CH - 1; c >= 0; c--) begin
+      if (ch_res_valid[c] && ch_res_apply[c] && !apl_res_full) begin
+        apl_res_push = 1'b1;
+        apl_res_src = 1'(c);
+      end
+    end
+    if (apl_res_push) ch_res_ready[apl_res_src] = 1'b1;
     for (int e = 0; e < NUM_BM; e++) begin
       if (res_push && fg_pick == $clog2(RES_SRC)'(e)) eng_res_take[e] = 1'b1;
     end
@@ -634,18 +746,21 @@ module ilc_pool
     if (!i_rst_n) begin
       bg_res_valid_r <= 1'b0;
       bg_res_ok_r <= 1'b0;
+      bg_res_tag_r <= '0;
     end else begin
       bg_res_valid_r <= 1'b0;
       for (int c = NUM_CH - 1; c >= 0; c--) begin
         if (ch_res_valid[c] && ch_res_bg[c] && ch_res_ready[c]) begin
           bg_res_valid_r <= 1'b1;
           bg_res_ok_r <= ch_res_ok[c];
+          bg_res_tag_r <= ch_res_tag[c];
         end
       end
       for (int e = 0; e < NUM_BM; e++) begin
         if (eng_state_r[e] == EN_RES && eng_bg_r[e] && eng_res_take[e]) begin
           bg_res_valid_r <= 1'b1;
           bg_res_ok_r <= 1'b0;
+          bg_res_tag_r <= eng_tag_r[e];
         end
       end
     end
@@ -653,6 +768,31 @@ module ilc_pool
 
   assign o_bg_res_valid = bg_res_valid_r;
   assign o_bg_res_ok = bg_res_ok_r;
+  assign o_bg_res_tag = bg_res_tag_r;
+
+  // APPLY RESULTS
+  assign apl_res_in.slot = ch_res_slot[apl_res_src];
+  assign apl_res_in.ok = ch_res_ok[apl_res_src];
+  assign apl_res_in.bits = ch_res_count[apl_res_src];
+
+  ilc_fifo #(
+    .WIDTH ($bits(dec_res_t)),
+    .DEPTH (2)
+  ) u_apply_fifo (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_push  (apl_res_push),
+    .i_data  (apl_res_in),
+    .o_full  (apl_res_full),
+    .i_pop   (o_apply_res_valid && i_apply_res_ready),
+    .o_data  (o_apply_res),
+    .o_empty (apl_res_empty),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_apply_res_valid = !apl_res_empty && i_rst_n;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -50,6 +50,9 @@ module tb;
   logic                   res_valid;
   logic                   res_ready;
   logic [SLOT_W-1:0]      res_slot;
+  chien_op_e              res_op;
+  logic [TAG_W-1:0]       res_tag;
+  logic [TAG_W-1:0]       root_tag;
   logic                   res_ok;
   logic [7:0]             res_count;
   logic                   fix_valid;
@@ -71,6 +74,7 @@ module tb;
     .o_ready     (ready),
     .i_op        (op),
     .i_slot      (slot),
+    .i_tag       (TAG_W'(slot)),
     .i_mode      (mode),
     .i_lambda    (lambda),
     .i_degree    (degree),
@@ -80,10 +84,13 @@ module tb;
     .i_pos_last  (pos_last),
     .o_root_valid(root_valid),
     .o_root_pos  (root_pos),
+    .o_root_tag  (root_tag),
     .o_root_last (root_last),
     .o_res_valid (res_valid),
     .i_res_ready (res_ready),
+    .o_res_op    (res_op),
     .o_res_slot  (res_slot),
+    .o_res_tag   (res_tag),
     .o_res_ok    (res_ok),
     .o_res_count (res_count),
     .o_fix_valid (fix_valid),
@@ -328,6 +335,10 @@ module tb;
         if (res_ok !== 1'(cr_expect_ok(id)) || res_count !== 8'(cr_expect_count(id))) begin
           $error("slot %0d op %0d: ok %0d count %0d, expected ok %0d count %0d", s, slot_op[s],
                  res_ok, res_count, cr_expect_ok(id), cr_expect_count(id));
+          errors++;
+        end
+        if (res_tag !== TAG_W'(s) || int'(res_op) != slot_op[s]) begin
+          $error("slot %0d: tag %0d op %0d, expected tag %0d op %0d", s, res_tag, res_op, TAG_W'(s), slot_op[s]);
           errors++;
         end
         check_slot(s, id);

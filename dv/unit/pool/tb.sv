@@ -1,4 +1,4 @@
-// Decoder pool with rcv-like requesters, a syndrome store, a slot buffer and a background requester.
+// Decoder pool with rcv-like requesters, a syndrome store, a slot buffer, a background requester and an apply client.
 module tb;
   import ilc_pkg::*;
 
@@ -21,6 +21,7 @@ module tb;
   logic [4:0]                 chase_share;
   sect_ctx_t                  slot_ctx [NUM_SLOTS];
   logic [NUM_SLOTS-1:0]       discard;
+  logic [NUM_SLOTS-1:0]       apl_discard;
   logic [NUM_QUEUES-1:0]      dec_req;
   logic [SLOT_W-1:0]          dec_slot [NUM_QUEUES];
   logic                       dec_grant;
@@ -32,8 +33,23 @@ module tb;
   logic                       bg_grant;
   logic [SYND_BITS-1:0]       bg_synd;
   logic [SLOT_W-1:0]          bg_slot;
+  logic [TAG_W-1:0]           bg_tag;
+  logic [1:0]                 bg_root_valid;
+  logic [POS_W-1:0]           bg_root_pos [2];
+  logic [TAG_W-1:0]           bg_root_tag [2];
   logic                       bg_res_valid;
   logic                       bg_res_ok;
+  logic [TAG_W-1:0]           bg_res_tag;
+  logic                       apply_valid;
+  logic                       apply_ready;
+  logic [SLOT_W-1:0]          apply_slot;
+  logic                       apply_pos_valid;
+  logic                       apply_pos_ready;
+  logic [POS_W-1:0]           apply_pos;
+  logic                       apply_pos_last;
+  logic                       apply_res_valid;
+  logic                       apply_res_ready;
+  dec_res_t                   apply_res;
   logic                       sread_valid;
   logic                       sread_ready;
   logic [SLOT_W-1:0]          sread_slot;
@@ -51,7 +67,7 @@ module tb;
     .i_weights       (weights),
     .i_chase_share   (chase_share),
     .i_slot_ctx      (slot_ctx),
-    .i_discard       (discard),
+    .i_discard       (discard | apl_discard),
     .i_dec_req       (dec_req),
     .i_dec_slot      (dec_slot),
     .o_dec_grant     (dec_grant),
@@ -63,8 +79,23 @@ module tb;
     .o_bg_grant      (bg_grant),
     .i_bg_synd       (bg_synd),
     .i_bg_slot       (bg_slot),
+    .i_bg_tag        (bg_tag),
+    .o_bg_root_valid (bg_root_valid),
+    .o_bg_root_pos   (bg_root_pos),
+    .o_bg_root_tag   (bg_root_tag),
     .o_bg_res_valid  (bg_res_valid),
     .o_bg_res_ok     (bg_res_ok),
+    .o_bg_res_tag    (bg_res_tag),
+    .i_apply_valid     (apply_valid),
+    .o_apply_ready     (apply_ready),
+    .i_apply_slot      (apply_slot),
+    .i_apply_pos_valid (apply_pos_valid),
+    .o_apply_pos_ready (apply_pos_ready),
+    .i_apply_pos       (apply_pos),
+    .i_apply_pos_last  (apply_pos_last),
+    .o_apply_res_valid (apply_res_valid),
+    .i_apply_res_ready (apply_res_ready),
+    .o_apply_res       (apply_res),
     .o_sread_valid   (sread_valid),
     .i_sread_ready   (sread_ready),
     .o_sread_slot    (sread_slot),
@@ -119,6 +150,7 @@ module tb;
   int                  free_slots [$];
   int                  qlist [NUM_QUEUES][$];
   bit                  scrub_written [NUM_SLOTS];
+  int                  slot_pos [NUM_SLOTS][$];
 
   function automatic int code_bits(mode_t m);
     return 8 * int'(code_bytes(m));
@@ -150,11 +182,13 @@ module tb;
     for (int w = 0; w < SLOT_WORDS; w++) mem[s][w] = '0;
     ref_clear();
     placed = 0;
+    slot_pos[s].delete();
     while (placed < nerr) begin
       int p;
       p = int'($urandom_range(0, n - 1));
       if (ref_add_error(p) != 0) begin
         int b;
+        slot_pos[s].push_back(p);
         b = (n - 1 - p) / 8;
         mem[s][b / 16][8 * (b % 16) + (p % 8)] = 1'b1;
         placed++;
@@ -353,6 +387,11 @@ module tb;
   // BACKGROUND REQUESTER
   logic [SYND_BITS-1:0] bg_sets [NUM_BG_SETS];
   bit                   bg_good [NUM_BG_SETS];
+  int                   bg_set_pos [NUM_BG_SETS][$];
+  int                   tag_set [CHASE_PATTERNS];      // set of an open tag, -1 when free
+  int                   tag_roots [CHASE_PATTERNS][$];
+  int                   bg_root_count;
+  int                   bg_ok_seen;
   int                   bg_next;
   int                   bg_out;
   int                   bg_max_out;
@@ -368,24 +407,68 @@ module tb;
   int                   list_starts [$];   // cycles of background scan starts
   bit                   measure;
 
+  function automatic int free_tag();
+    int pick [$];
+    for (int k = 0; k < CHASE_PATTERNS; k++) if (tag_set[k] < 0 && k != int'(bg_tag)) pick.push_back(k);
+    pick.shuffle();
+    return pick[0];
+  endfunction
+
+  // Tags are picked at random among the free ones. Roots are collected per
+  // tag and compared with the error positions of the set when the result says ok.
   always @(posedge clk) begin
     if (!rst_n) begin
       bg_req <= 1'b0;
+      bg_tag <= '0;
       bg_out = 0;
     end else begin
       if (bg_grant) begin
+        int tag;
+        tag = int'(bg_tag);
         if (!bg_req) fail_msg("background grant without a request");
         if (chase_share == '0) fail_msg("background grant with the share at zero");
+        if (tag_set[tag] >= 0) fail_msg($sformatf("tag %0d granted while open", tag));
+        tag_set[tag] = bg_next;
+        tag_roots[tag].delete();
         bg_grants++;
         bg_out++;
         if (!bg_good[bg_next]) bg_bad_sent++;
         bg_next = (bg_next + 1) % NUM_BG_SETS;
+        bg_tag <= TAG_W'(free_tag());
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (bg_root_valid[c]) begin
+          int tag;
+          tag = int'(bg_root_tag[c]);
+          bg_root_count++;
+          if (tag_set[tag] < 0) fail_msg($sformatf("root %0d for tag %0d that is not open", bg_root_pos[c], tag));
+          else tag_roots[tag].push_back(int'(bg_root_pos[c]));
+        end
       end
       if (bg_res_valid) begin
+        int tag;
+        tag = int'(bg_res_tag);
         bg_results++;
         bg_out--;
         if (!bg_res_ok) bg_bad_seen++;
         if (bg_out < 0) fail_msg("background result without a grant");
+        if (tag_set[tag] < 0) begin
+          fail_msg($sformatf("background result for tag %0d that is not open", tag));
+        end else begin
+          int want [$];
+          int got [$];
+          if (bg_res_ok) begin
+            bg_ok_seen++;
+            want = bg_set_pos[tag_set[tag]];
+            got = tag_roots[tag];
+            want.sort();
+            got.sort();
+            if (want != got) begin
+              fail_msg($sformatf("tag %0d: roots %p, expected %p", tag, got, want));
+            end
+          end
+          tag_set[tag] = -1;
+        end
       end
       bg_req <= bg_on && (bg_out < bg_max_out);
       bg_synd <= bg_sets[bg_next];
@@ -411,15 +494,142 @@ module tb;
     end
   end
 
+  // APPLY CLIENT
+  // Takes a free slot out of the foreground pool, fills it with an error
+  // pattern and applies the pattern, sometimes with one position missing or
+  // one too many. Discards on the slot must not change the answer.
+  bit                apply_on;
+  int                apl_state;      // 0 idle, 1 request, 2 positions, 3 result
+  int                apl_slot;
+  int                apl_list [$];
+  int                apl_idx;
+  int                apl_count;
+  int                apl_ok_count;
+  int                apl_discarded;
+  logic [AXI_DW-1:0] apl_image [SLOT_WORDS];
+
+  task automatic apply_setup();
+    int s;
+    int n;
+    int nerr;
+    int variant;
+    mode_t m;
+    sect_ctx_t ctx;
+    free_slots.shuffle();
+    s = free_slots.pop_front();
+    m = pick_mode();
+    m.kind = KIND_NORMAL;
+    n = code_bits(m);
+    nerr = int'($urandom_range(1, t_of(m.tsel) + 6));
+    ctx = '0;
+    ctx.mode = m;
+    slot_ctx[s] <= ctx;
+    fill_slot(s, m, nerr);
+    info[s].busy = 1'b1;
+    apl_list = slot_pos[s];
+    apl_list.shuffle();
+    variant = int'($urandom_range(0, 9));
+    if (variant == 0 && apl_list.size() > 1) begin
+      void'(apl_list.pop_back());
+    end else if (variant == 1) begin
+      int p;
+      do p = int'($urandom_range(0, n - 1)); while (p inside {apl_list});
+      apl_list.push_back(p);
+      apl_list.shuffle();
+    end
+    for (int w = 0; w < SLOT_WORDS; w++) apl_image[w] = mem[s][w];
+    foreach (apl_list[k]) begin
+      int b;
+      b = (n - 1 - apl_list[k]) / 8;
+      apl_image[b / 16][8 * (b % 16) + (apl_list[k] % 8)] ^= 1'b1;
+    end
+    apl_slot = s;
+    apl_idx = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apply_valid <= 1'b0;
+      apply_pos_valid <= 1'b0;
+      apply_pos_last <= 1'b0;
+      apply_res_ready <= 1'b0;
+      apl_discard <= '0;
+      apl_state = 0;
+    end else begin
+      apply_res_ready <= chance(ready_pct);
+      if (apply_res_valid && apply_res_ready) begin
+        if (apl_state != 3) begin
+          fail_msg("apply result with no apply waiting");
+        end else begin
+          bit want_ok;
+          want_ok = 1'b1;
+          for (int w = 0; w < SLOT_WORDS; w++) begin
+            if (apl_image[w] != '0) want_ok = 1'b0;
+            if (mem[apl_slot][w] != apl_image[w]) begin
+              fail_msg($sformatf("apply slot %0d word %0d: %032h, expected %032h", apl_slot, w,
+                                 mem[apl_slot][w], apl_image[w]));
+              break;
+            end
+          end
+          if (int'(apply_res.slot) != apl_slot || apply_res.ok !== want_ok ||
+              int'(apply_res.bits) != apl_list.size()) begin
+            fail_msg($sformatf("apply result slot %0d ok %0b bits %0d, expected slot %0d ok %0b bits %0d",
+                               apply_res.slot, apply_res.ok, apply_res.bits, apl_slot, want_ok, apl_list.size()));
+          end
+          apl_count++;
+          if (apply_res.ok) apl_ok_count++;
+          if (apl_discard[apl_slot]) apl_discarded++;
+          apl_discard[apl_slot] <= 1'b0;
+          info[apl_slot].busy = 1'b0;
+          free_slots.push_back(apl_slot);
+          apl_state = 0;
+        end
+      end
+      case (apl_state)
+        0: begin
+          if (apply_on && free_slots.size() > 8) begin
+            apply_setup();
+            apply_valid <= 1'b1;
+            apply_slot <= SLOT_W'(apl_slot);
+            apl_state = 1;
+          end
+        end
+        1: begin
+          if (apply_valid && apply_ready) begin
+            apply_valid <= 1'b0;
+            apl_state = 2;
+            if (chance(25)) apl_discard[apl_slot] <= 1'b1;
+          end
+        end
+        default: ;
+      endcase
+      if (apl_state == 2) begin
+        if (apply_pos_valid && apply_pos_ready) begin
+          apl_idx++;
+          if (apply_pos_last) apl_state = 3;
+        end
+        if (apl_state == 2 && !(apply_pos_valid && !apply_pos_ready)) begin
+          apply_pos_valid <= chance(ready_pct);
+          apply_pos <= POS_W'(apl_list[apl_idx]);
+          apply_pos_last <= (apl_idx == apl_list.size() - 1);
+        end else if (apl_state == 3) begin
+          apply_pos_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
   // SEQUENCES
   task automatic wait_drain(int limit);
     int start;
     start = cycles;
-    while ((answered != granted || produced != granted || bg_out != 0) && cycles - start < limit) begin
+    while ((answered != granted || produced != granted || bg_out != 0 || apl_state != 0) && cycles - start < limit) begin
       @(posedge clk);
     end
     if (answered != granted) fail_msg($sformatf("%0d grants not answered", granted - answered));
     if (produced != granted) fail_msg($sformatf("%0d sectors never granted", produced - granted));
+    if (!bg_on && bg_out != 0) fail_msg($sformatf("%0d background requests not answered", bg_out));
+    if (!apply_on && apl_state != 0) fail_msg("apply not answered");
   endtask
 
   // Every window of WINDOW consecutive grants, against the weights.
@@ -481,6 +691,13 @@ module tb;
     bg_bad_sent = 0;
     bg_bad_seen = 0;
     bg_next = 0;
+    bg_root_count = 0;
+    bg_ok_seen = 0;
+    foreach (tag_set[k]) tag_set[k] = -1;
+    apply_on = 1'b0;
+    apl_count = 0;
+    apl_ok_count = 0;
+    apl_discarded = 0;
     bg_max_out = 4;
     bg_busy_cycles = 0;
     bg_window_cycles = 0;
@@ -521,7 +738,15 @@ module tb;
       if (bg_good[k]) begin
         int placed;
         placed = 0;
-        while (placed < 1 + k) placed += ref_add_error(int'($urandom_range(0, code_bits(bg_mode) - 1)));
+        bg_set_pos[k].delete();
+        while (placed < 1 + k) begin
+          int p;
+          p = int'($urandom_range(0, code_bits(bg_mode) - 1));
+          if (ref_add_error(p) != 0) begin
+            bg_set_pos[k].push_back(p);
+            placed++;
+          end
+        end
       end else begin
         for (int i = 0; i < NUM_SYND; i++) ref_set_odd(i, int'($urandom_range(1, 16383)));
       end
@@ -664,6 +889,27 @@ module tb;
         produce = 1'b0;
         wait_drain(100_000);
       end
+      // Apply alone, then under foreground and background load
+      "apply": begin
+        int target;
+        fail_pct = 30;
+        ready_pct = 70;
+        apply_on = 1'b1;
+        target = 60;
+        while (apl_count < target) @(posedge clk);
+        active_q = 8'b0011_0011;
+        produce = 1'b1;
+        bg_on = 1'b1;
+        run_sectors = 200;
+        while (produced < run_sectors || apl_count < 2 * target) @(posedge clk);
+        apply_on = 1'b0;
+        bg_on = 1'b0;
+        wait_drain(400_000);
+        $display("apply: %0d applied, %0d recomputed to zero, %0d on discarded slots", apl_count, apl_ok_count,
+                 apl_discarded);
+        if (apl_ok_count == 0 || apl_ok_count == apl_count || apl_discarded == 0) fail_msg("apply outcomes not covered");
+        if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
+      end
       // Random modes, errors, discards, backpressure and background traffic
       default: begin
         active_q = '1;
@@ -673,8 +919,10 @@ module tb;
         run_sectors = 400;
         produce = 1'b1;
         bg_on = 1'b1;
+        apply_on = 1'b1;
         while (produced < run_sectors) @(posedge clk);
         bg_on = 1'b0;
+        apply_on = 1'b0;
         wait_drain(600_000);
         if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
       end
@@ -683,6 +931,8 @@ module tb;
     repeat (10) @(posedge clk);
     $display("test %s: %0d granted, %0d answered, background %0d granted, %0d answered, %0d cycles",
              test, granted, answered, bg_grants, bg_results, cycles);
+    $display("background: %0d ok results, %0d roots; applies: %0d", bg_ok_seen, bg_root_count, apl_count);
+    if (bg_grants > 0 && bg_ok_seen == 0 && chase_share != '0) fail_msg("no background result said ok");
     $display("results: %0d ok (%0d bits), %0d failed, %0d discarded, %0d scrub", res_ok_count, res_bits,
              res_fail_count, res_discard_count, res_scrub_count);
     for (int q = 0; q < NUM_QUEUES; q++) $display("  queue %0d: %0d grants", q, grants_per_q[q]);
