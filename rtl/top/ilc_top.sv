@@ -102,6 +102,7 @@ module ilc_top
   logic [NUM_CHAN-1:0]                chan_rst_busy;
   logic [NUM_QUEUES-1:0][7:0]         weights;
   logic [NUM_QUEUES-1:0][5:0]         shared_caps;
+  logic [NUM_QUEUES-1:0][2:0]         soft_caps;
 
   // DISPATCH AND JOB EVENTS
   logic [NUM_CHAN-1:0]                disp_valid;
@@ -129,6 +130,63 @@ module ilc_top
   // STREAMS
   stream_t                            strm [NUM_CHAN];
   sect_ctx_t                          strm_ctx [NUM_CHAN];
+  soft_tag_t                          strm_soft [NUM_CHAN];
+
+  // RE-READS
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] rr_pend;
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] rr_open;
+  logic [NUM_CHAN-1:0]                rr_valid;
+  reread_t                            rr [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                rr_take;
+  logic [NUM_CHAN-1:0]                rr_drop_valid;
+  logic [NUM_CHAN-1:0]                rr_drop_ready;
+  logic [SLOT_W-1:0]                  rr_drop_slot [NUM_CHAN];
+  status_e                            rr_drop_status [NUM_CHAN];
+
+  // SOFT SLOTS AND SOFT STORE
+  logic [NUM_QUEUES-1:0]              ss_req;
+  logic [CHAN_W-1:0]                  ss_chan [NUM_QUEUES];
+  logic                               ss_grant;
+  logic [QUEUE_W-1:0]                 ss_grant_q;
+  logic [SOFT_W-1:0]                  ss_grant_slot;
+  logic                               ss_free_valid;
+  logic [SOFT_W-1:0]                  ss_free_slot;
+  logic [NUM_CHAN-1:0]                sp_valid;
+  logic [NUM_CHAN-1:0]                sp_ready;
+  soft_req_t                          sp_req [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                sp_rvalid;
+  logic [SOFT_WORD_BITS-1:0]          sp_rdata [NUM_CHAN];
+  lrb_t                               lrb [NUM_SOFT_SLOTS];
+
+  // CHASE
+  logic [NUM_QUEUES-1:0]              chase_req;
+  logic [SLOT_W-1:0]                  chase_slot [NUM_QUEUES];
+  logic [SOFT_W-1:0]                  chase_soft [NUM_QUEUES];
+  logic                               chase_grant;
+  logic [QUEUE_W-1:0]                 chase_grant_q;
+  logic                               chase_done_valid;
+  logic                               chase_done_ready;
+  chase_res_t                         chase_done;
+  logic                               cr_valid;
+  logic                               cr_ready;
+  soft_req_t                          cr_req;
+  logic                               cr_rvalid;
+  logic [SOFT_WORD_BITS-1:0]          cr_rdata;
+  logic                               sread2_valid;
+  logic                               sread2_ready;
+  logic [SLOT_W-1:0]                  sread2_slot;
+  logic                               sread2_rvalid;
+  logic [SYND_BITS-1:0]               sread2_data;
+  logic                               apply_valid;
+  logic                               apply_ready;
+  logic [SLOT_W-1:0]                  apply_slot;
+  logic                               apply_pos_valid;
+  logic                               apply_pos_ready;
+  logic [POS_W-1:0]                   apply_pos;
+  logic                               apply_pos_last;
+  logic                               apply_res_valid;
+  logic                               apply_res_ready;
+  dec_res_t                           apply_res;
 
   // SYNDROME UNIT RESULTS
   logic [NUM_CHAN-1:0]                snap_valid;
@@ -192,22 +250,24 @@ module ilc_top
   logic                               cpl_done_valid;
   cpl_done_t                          cpl_done;
 
-  // Background decode requests come from Chase, which is not built yet.
+  // BACKGROUND DECODES
   logic                               bg_req;
   logic                               bg_grant;
   logic [SYND_BITS-1:0]               bg_synd;
   logic [SLOT_W-1:0]                  bg_slot;
+  logic [TAG_W-1:0]                   bg_tag;
+  logic [1:0]                         bg_root_valid;
+  logic [POS_W-1:0]                   bg_root_pos [2];
+  logic [TAG_W-1:0]                   bg_root_tag [2];
   logic                               bg_res_valid;
   logic                               bg_res_ok;
-
-  assign bg_req = 1'b0;
-  assign bg_synd = '0;
-  assign bg_slot = '0;
+  logic [TAG_W-1:0]                   bg_res_tag;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       weights[q] = qcfg[q].weight;
       shared_caps[q] = qcfg[q].shared_cap;
+      soft_caps[q] = qcfg[q].soft_cap;
     end
   end
 
@@ -346,8 +406,18 @@ module ilc_top
       .i_rd_valid     (i_phy_rd_valid[c]),
       .i_rd_nbytes    (i_phy_rd_nbytes[c]),
       .i_rd_data      (i_phy_rd_data[c]),
+      .i_rr_pend      (rr_pend[c]),
+      .o_rr_open      (rr_open[c]),
+      .i_rr_valid     (rr_valid[c]),
+      .i_rr           (rr[c]),
+      .o_rr_take      (rr_take[c]),
+      .o_rr_drop_valid(rr_drop_valid[c]),
+      .i_rr_drop_ready(rr_drop_ready[c]),
+      .o_rr_drop_slot (rr_drop_slot[c]),
+      .o_rr_drop_status(rr_drop_status[c]),
       .o_strm         (strm[c]),
       .o_strm_ctx     (strm_ctx[c]),
+      .o_strm_soft    (strm_soft[c]),
       .o_busy         (chan_busy[c]),
       .o_rst_busy     (chan_rst_busy[c])
     );
@@ -417,7 +487,46 @@ module ilc_top
     .o_wp_ready     (wp_ready),
     .i_wp_req       (wp_req),
     .o_wp_rvalid    (wp_rvalid),
-    .o_wp_rdata     (wp_rdata)
+    .o_wp_rdata     (wp_rdata),
+    .i_ss_req       (ss_req),
+    .i_ss_chan      (ss_chan),
+    .i_soft_cap     (soft_caps),
+    .o_ss_grant     (ss_grant),
+    .o_ss_grant_q   (ss_grant_q),
+    .o_ss_grant_slot(ss_grant_slot),
+    .i_ss_free_valid(ss_free_valid),
+    .i_ss_free_slot (ss_free_slot),
+    .i_sp_valid     (sp_valid),
+    .o_sp_ready     (sp_ready),
+    .i_sp_req       (sp_req),
+    .o_sp_rvalid    (sp_rvalid),
+    .o_sp_rdata     (sp_rdata),
+    .i_cr_valid     (cr_valid),
+    .o_cr_ready     (cr_ready),
+    .i_cr_req       (cr_req),
+    .o_cr_rvalid    (cr_rvalid),
+    .o_cr_rdata     (cr_rdata),
+    .i_sread2_valid (sread2_valid),
+    .o_sread2_ready (sread2_ready),
+    .i_sread2_slot  (sread2_slot),
+    .o_sread2_rvalid(sread2_rvalid),
+    .o_sread2_data  (sread2_data)
+  );
+
+  // SOFT LANES
+  ilc_soft u_soft (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_chan_rst  (gcfg.chan_reset),
+    .i_strm      (strm),
+    .i_strm_ctx  (strm_ctx),
+    .i_strm_soft (strm_soft),
+    .o_sp_valid  (sp_valid),
+    .i_sp_ready  (sp_ready),
+    .o_sp_req    (sp_req),
+    .i_sp_rvalid (sp_rvalid),
+    .i_sp_rdata  (sp_rdata),
+    .o_lrb       (lrb)
   );
 
   // RECOVERY
@@ -448,7 +557,80 @@ module ilc_top
     .o_free_valid    (free_valid[FREE_RCV]),
     .o_free_slot     (free_slot[FREE_RCV]),
     .o_rcvmark_valid (rcvmark_valid),
-    .o_rcvmark_slot  (rcvmark_slot)
+    .o_rcvmark_slot  (rcvmark_slot),
+    .i_chase_share   (gcfg.chase_share),
+    .o_rr_pend       (rr_pend),
+    .i_rr_open       (rr_open),
+    .o_rr_valid      (rr_valid),
+    .o_rr            (rr),
+    .i_rr_take       (rr_take),
+    .i_rr_drop_valid (rr_drop_valid),
+    .o_rr_drop_ready (rr_drop_ready),
+    .i_rr_drop_slot  (rr_drop_slot),
+    .i_rr_drop_status(rr_drop_status),
+    .o_ss_req        (ss_req),
+    .o_ss_chan       (ss_chan),
+    .i_ss_grant      (ss_grant),
+    .i_ss_grant_q    (ss_grant_q),
+    .i_ss_grant_slot (ss_grant_slot),
+    .o_ss_free_valid (ss_free_valid),
+    .o_ss_free_slot  (ss_free_slot),
+    .o_chase_req     (chase_req),
+    .o_chase_slot    (chase_slot),
+    .o_chase_soft    (chase_soft),
+    .i_chase_grant   (chase_grant),
+    .i_chase_grant_q (chase_grant_q),
+    .i_chase_done_valid(chase_done_valid),
+    .o_chase_done_ready(chase_done_ready),
+    .i_chase_done    (chase_done)
+  );
+
+  // CHASE
+  ilc_chase u_chase (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_slot_ctx         (slot_ctx),
+    .i_discard          (discard),
+    .i_chase_req        (chase_req),
+    .i_chase_slot       (chase_slot),
+    .i_chase_soft       (chase_soft),
+    .o_chase_grant      (chase_grant),
+    .o_chase_grant_q    (chase_grant_q),
+    .o_chase_done_valid (chase_done_valid),
+    .i_chase_done_ready (chase_done_ready),
+    .o_chase_done       (chase_done),
+    .i_lrb              (lrb),
+    .o_sread_valid      (sread2_valid),
+    .i_sread_ready      (sread2_ready),
+    .o_sread_slot       (sread2_slot),
+    .i_sread_rvalid     (sread2_rvalid),
+    .i_sread_data       (sread2_data),
+    .o_cr_valid         (cr_valid),
+    .i_cr_ready         (cr_ready),
+    .o_cr_req           (cr_req),
+    .i_cr_rvalid        (cr_rvalid),
+    .i_cr_rdata         (cr_rdata),
+    .o_bg_req           (bg_req),
+    .i_bg_grant         (bg_grant),
+    .o_bg_synd          (bg_synd),
+    .o_bg_slot          (bg_slot),
+    .o_bg_tag           (bg_tag),
+    .i_bg_root_valid    (bg_root_valid),
+    .i_bg_root_pos      (bg_root_pos),
+    .i_bg_root_tag      (bg_root_tag),
+    .i_bg_res_valid     (bg_res_valid),
+    .i_bg_res_ok        (bg_res_ok),
+    .i_bg_res_tag       (bg_res_tag),
+    .o_apply_valid      (apply_valid),
+    .i_apply_ready      (apply_ready),
+    .o_apply_slot       (apply_slot),
+    .o_apply_pos_valid  (apply_pos_valid),
+    .i_apply_pos_ready  (apply_pos_ready),
+    .o_apply_pos        (apply_pos),
+    .o_apply_pos_last   (apply_pos_last),
+    .i_apply_res_valid  (apply_res_valid),
+    .o_apply_res_ready  (apply_res_ready),
+    .i_apply_res        (apply_res)
   );
 
   // DECODER POOL
@@ -470,8 +652,23 @@ module ilc_top
     .o_bg_grant      (bg_grant),
     .i_bg_synd       (bg_synd),
     .i_bg_slot       (bg_slot),
+    .i_bg_tag        (bg_tag),
+    .o_bg_root_valid (bg_root_valid),
+    .o_bg_root_pos   (bg_root_pos),
+    .o_bg_root_tag   (bg_root_tag),
     .o_bg_res_valid  (bg_res_valid),
     .o_bg_res_ok     (bg_res_ok),
+    .o_bg_res_tag    (bg_res_tag),
+    .i_apply_valid   (apply_valid),
+    .o_apply_ready   (apply_ready),
+    .i_apply_slot    (apply_slot),
+    .i_apply_pos_valid(apply_pos_valid),
+    .o_apply_pos_ready(apply_pos_ready),
+    .i_apply_pos     (apply_pos),
+    .i_apply_pos_last(apply_pos_last),
+    .o_apply_res_valid(apply_res_valid),
+    .i_apply_res_ready(apply_res_ready),
+    .o_apply_res     (apply_res),
     .o_sread_valid   (sread_valid),
     .i_sread_ready   (sread_ready),
     .o_sread_slot    (sread_slot),
