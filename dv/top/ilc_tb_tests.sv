@@ -788,13 +788,28 @@ package ilc_tb_test_pkg;
       end
       $display("TARGET pass_decision_cycles %0d 12 %s", pass_max,
                (total > 0 && pass_max <= 12) ? "MET" : "MISSED");
+      if (!(total > 0 && pass_max <= 12)) tb_error("pass decision target missed");
     endtask
 
     // BUS USE
+    // Whole pages by default. +bus=mix feeds jobs of 1, 2, 4, 8 and 16 sectors
+    // and +bus=single feeds single-sector jobs, both of 1 KiB sectors spread
+    // over the eight dies of every channel.
     task automatic t_bususe();
+      string variant;
+      if (!$value$plusargs("bus=%s", variant)) variant = "pages";
+      case (variant)
+        "pages": bususe_pages();
+        "mix", "single": bususe_fed(variant);
+        default: $fatal(1, "bususe: unknown variant %s", variant);
+      endcase
+    endtask
+
+    task automatic bususe_pages();
       tb_job j;
       real worst;
       int overruns;
+      string verdict;
       fw_init();
       set_timing(20000, 60, 300);
       for (int q = 0; q < 4; q++) begin
@@ -819,7 +834,97 @@ package ilc_tb_test_pkg;
         if (share < worst) worst = share;
         overruns += phys[c].overruns;
       end
-      $display("TARGET bus_use_pct %0.1f 95 %s", worst, (worst >= 95.0 && overruns == 0) ? "MET" : "MISSED");
+      verdict = (worst >= 95.0 && overruns == 0) ? "MET" : "MISSED";
+      $display("TARGET bus_use_pct %0.1f 95 %s", worst, verdict);
+      if (verdict != "MET") tb_error("bus use target missed");
+      wait_done(600_000);
+    endtask
+
+    // Bus cycles of a DOUT step, in beats of 3, 3 and 2 bytes as the PHY model sends them.
+    function automatic int dout_cycles(int nbytes);
+      return (nbytes / 8) * 3 + (nbytes % 8 + 2) / 3;
+    endfunction
+
+    // Channel c keeps up to 24 jobs of queue c open, dies taken in turn, so
+    // the job table holds 16 and the ring the rest. Mix sizes come in random
+    // order within every group of five.
+    task automatic bus_feeder(int c, bit single, ref bit stop);
+      int sizes[$];
+      int k;
+      tb_job j;
+      k = 0;
+      while (!stop) begin
+        if (sb.open_jobs_of(c) >= 24) begin
+          tick(16);
+          continue;
+        end
+        if (sizes.size() == 0) begin
+          sizes = single ? '{1} : '{1, 2, 4, 8, 16};
+          sizes.shuffle();
+        end
+        clean_job(c, c, k % 8, 0, j, sizes.pop_front(), 1);
+        k++;
+      end
+    endtask
+
+    // The programs of load_ucode take 60 bus cycles a job besides the data:
+    // seven 4-cycle steps to start the array read, and three 4-cycle steps
+    // and a 16-cycle WAIT before the DOUT steps. That bounds what any
+    // sequencer can reach on these jobs, and the test prints the bound.
+    task automatic bususe_fed(string variant);
+      int warmup = 10_000;
+      int window = 50_000;
+      int job_steps = 60;
+      bit single;
+      bit stop;
+      int sector_cycles;
+      int data_sum;
+      int job_sum;
+      real bound;
+      real worst;
+      int overruns;
+      string name;
+      string verdict;
+      single = variant == "single";
+      name = single ? "bus_use_single_pct" : "bus_use_mix_pct";
+      fw_init();
+      for (int q = 0; q < 4; q++) begin
+        queue_setup(q, 32, 32, 1, 16);
+        set_mode(q, 0, make_mode(1, 0, 0));
+      end
+      sector_cycles = dout_cycles(1024 + parity_len(8) + 18);
+      data_sum = single ? sector_cycles : 31 * sector_cycles;
+      job_sum = data_sum + (single ? 1 : 5) * job_steps;
+      bound = 100.0 * data_sum / job_sum;
+      stop = 0;
+      fork
+        bus_feeder(0, single, stop);
+        bus_feeder(1, single, stop);
+        bus_feeder(2, single, stop);
+        bus_feeder(3, single, stop);
+        begin
+          tick(warmup);
+          for (int c = 0; c < 4; c++) phys[c].start_window();
+          tick(window);
+          for (int c = 0; c < 4; c++) phys[c].stop_window();
+          stop = 1;
+        end
+      join
+      worst = 100.0;
+      overruns = 0;
+      for (int c = 0; c < 4; c++) begin
+        real share;
+        share = 100.0 * phys[c].data_cycles / phys[c].window_cycles;
+        $display("channel %0d bus use %0.2f%% over %0d cycles, %0d jobs open", c, share,
+                 phys[c].window_cycles, sb.open_jobs_of(c));
+        if (share < worst) worst = share;
+        overruns += phys[c].overruns;
+      end
+      $display("%s jobs of 1 KiB sectors: the programs leave at most %0.1f%% of the bus to data",
+               variant, bound);
+      verdict = (worst >= 95.0 && overruns == 0) ? "MET" : "MISSED";
+      $display("TARGET %s %0.1f 95 %s", name, worst, verdict);
+      if (verdict != "MET") tb_error("bus use target missed");
       wait_done(600_000);
     endtask
 

@@ -853,6 +853,7 @@ package ilc_tb_dec_pkg;
                cycle - start_cycle);
       $display("TARGET dec_sectors_per_kcycle %0.2f 6.5 %s", rate,
                rate >= 6.5 && !drained ? "MET" : "MISSED");
+      if (rate < 6.5) tb_error("decode rate target missed");
       wait_done(600_000);
     endtask
 
@@ -919,8 +920,10 @@ package ilc_tb_dec_pkg;
       bit stop;
       bit saturated;
       real worst;
+      string verdict;
+      string note;
       longint unsigned start_cycle;
-      if (!$value$plusargs("windows=%d", windows)) windows = 1;
+      if (!$value$plusargs("windows=%d", windows)) windows = 2;
       warmup = 256;
       fw_init();
       for (int q = 0; q < 4; q++) begin
@@ -946,7 +949,7 @@ package ilc_tb_dec_pkg;
             if ((cycle - start_cycle) % 20000 < 500)
               $display("%0d: %0d grants, %0d completions, %0d jobs open", cycle, grant_log.size(),
                        sb.completions, sb.open_jobs());
-            if (cycle - start_cycle > 2_000_000) break;
+            if (cycle - start_cycle > 500_000 * (windows + 1)) break;
           end
           stop = 1;
           span = grant_log.size();
@@ -962,7 +965,7 @@ package ilc_tb_dec_pkg;
         $display("grants %0d to %0d: %0d %0d %0d %0d", 512 * b, 512 * b + 511, got[0], got[1],
                  got[2], got[3]);
       end
-      wait_done(2_000_000);
+      wait_done(1_000_000);
 
       // Every window of 4,096 grants between the warm-up and the end of the feed, sliding by 64
       pending_share(warmup, span, pending);
@@ -1007,9 +1010,11 @@ package ilc_tb_dec_pkg;
         $display("64-grant windows: a queue is at most %0d grants from its weighted share",
                  short_worst);
       end
+      verdict = (span >= warmup + 4096 * windows && worst <= 5.0 && saturated) ? "MET" : "MISSED";
+      note = saturated ? "" : ", not every queue saturated";
       $display("TARGET dec_grant_weight_error_pct %0.2f 5 %s (%0d whole 4,096-grant windows%s)",
-               worst, span >= warmup + 4096 && worst <= 5.0 && saturated ? "MET" : "MISSED",
-               (span - warmup) / 4096, saturated ? "" : ", not every queue saturated");
+               worst, verdict, (span - warmup) / 4096, note);
+      if (verdict != "MET") tb_error("grant target missed");
     endtask
 
     task automatic run_test(string name);
