@@ -69,6 +69,11 @@ def build_verilator(flist, top, build):
            "-f", os.path.join(ROOT, flist), "--top-module", top,
            "-Mdir", build, "-o", "simv"]
     proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    # Verilator's parallel make can compile a class file while its
+    # precompiled header is still being written. A second make finishes such
+    # a build, and a real error fails again.
+    if proc.returncode != 0 and "PCH" in proc.stdout + proc.stderr:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if proc.returncode != 0:
         return None, proc.stdout + proc.stderr
     return out, ""
