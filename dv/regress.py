@@ -79,7 +79,7 @@ def build_verilator(flist, top, build):
     return out, ""
 
 
-def run_one(test, build_root, timeout):
+def run_one(test, build_root, timeout, build=None):
     name, sim, seed = test["name"], test["sim"], test["seed"]
     log_dir = os.path.join(build_root, "logs")
     os.makedirs(log_dir, exist_ok=True)
@@ -102,8 +102,8 @@ def run_one(test, build_root, timeout):
                 cmd.append(arg)
         text = ""
     else:
-        build = os.path.join(build_root, "verilator", build_key(test["flist"], test["top"]))
-        exe, text = build_verilator(test["flist"], test["top"], build)
+        # The testbench's one build, shared by its runs.
+        exe, text = build.result()
         if exe is None:
             open(log, "w").write(text)
             return test, False, "build failed", time.time() - start
@@ -140,25 +140,34 @@ def main():
         return 1
     known = known_failures()
 
-    # One Verilator build per testbench, before the runs that share it.
-    builds = {}
+    # One Verilator build per testbench. The builds are queued first, the
+    # simulator runs start beside them, and each Verilator run waits for its
+    # own build.
+    keys = {}
     for t in tests:
         if t["sim"] == "v":
-            builds.setdefault((build_key(t["flist"], t["top"]), t["flist"], t["top"]), None)
-    with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 4)) as pool:
-        futs = {pool.submit(build_verilator, fl, top, os.path.join(opts.build, "verilator", key)): key
-                for key, fl, top in builds}
-        for fut in cf.as_completed(futs):
-            exe, text = fut.result()
-            if exe is None:
-                print(f"BUILD FAILED verilator {futs[fut]}\n{text[-3000:]}")
+            keys.setdefault(build_key(t["flist"], t["top"]), (t["flist"], t["top"]))
 
     passed = failed = known_failed = 0
     logs = []
-    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futs = [pool.submit(run_one, t, opts.build, opts.timeout) for t in tests]
+    reported = set()
+    # Each build compiles with -j 4, so half as many builds as jobs run at once.
+    with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as build_pool, \
+         cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        builds = {key: build_pool.submit(build_verilator, fl, top, os.path.join(opts.build, "verilator", key))
+                  for key, (fl, top) in keys.items()}
+        order = sorted(tests, key=lambda t: t["sim"] == "v")
+        futs = [pool.submit(run_one, t, opts.build, opts.timeout,
+                            builds.get(build_key(t["flist"], t["top"])) if t["sim"] == "v" else None)
+                for t in order]
         for fut in cf.as_completed(futs):
             test, ok, why, secs = fut.result()
+            key = build_key(test["flist"], test["top"])
+            if test["sim"] == "v" and key not in reported:
+                reported.add(key)
+                exe, text = builds[key].result()
+                if exe is None:
+                    print(f"BUILD FAILED verilator {key}\n{text[-3000:]}")
             logs.append(os.path.join(opts.build, "logs", f"{test['name']}.{test['sim']}.{test['seed']}.log"))
             label = f"{test['name']} [{'sim' if test['sim'] == 'p' else 'verilator'} seed {test['seed']}]"
             if ok:
