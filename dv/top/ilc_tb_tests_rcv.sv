@@ -21,6 +21,7 @@ package ilc_tb_rcv_pkg;
     byte unsigned pred_reads[21 * MAX_L];
     int pred_rows[21];
     int pred_positions[78];
+    int pred_bits;
     int stimulus_errors;
 
     function new(virtual ilc_tb_ctl_if vif);
@@ -129,6 +130,7 @@ package ilc_tb_rcv_pkg;
       result = ilc_m_rcv_sector(j.mode, chase_share, j.row, sector, rows.size(), pred_reads,
                                 pred_rows, nreads, stage, source, host, w0, w1, bits, meta_status,
                                 pred_positions);
+      pred_bits = bits;
       return result;
     endfunction
 
@@ -953,6 +955,427 @@ package ilc_tb_rcv_pkg;
       if (pct < 90.0) tb_error($sformatf("storm: channels 1 to 3 kept %0.1f%% of their rate", pct));
     endtask
 
+    // RANDOM RECOVERY TRAFFIC
+    // Sector outcomes as the model predicts them, plus sectors of jobs cut by an abort or a
+    // channel reset.
+    localparam int OUT_CLEAN = 0;
+    localparam int OUT_HARD = 1;
+    localparam int OUT_RETRY = 2;
+    localparam int OUT_CENTRE = 3;
+    localparam int OUT_CHASE = 4;
+    localparam int OUT_FAIL = 5;
+    localparam int OUT_CUT = 6;
+
+    int outcome_of[int];         // job id * 32 + sector index
+    int outcome_count[7];
+    int fallbacks;
+
+    function automatic int row_level(int ptype, int row);
+      byte level;
+      level = byte'(retry_rows[ptype][row]);
+      return int'(level);
+    endfunction
+
+    // Rows 1 to 4 step OFS0 down from -8, rows 5 to 15 climb from about 6 in steps of 5 to 7,
+    // so soft bases of 5 and above give soft levels above every retry level. The other bytes
+    // are random, with the row number in OFS2 to keep the rows of a page type apart.
+    task automatic random_table();
+      for (int p = 0; p < 4; p++) begin
+        int step;
+        int level;
+        step = 5 + $urandom_range(2);
+        for (int r = 1; r < 16; r++) begin
+          if (r < 5) level = -8 * r - $urandom_range(3);
+          else level = step * (r - 4) + $urandom_range(step - 1) - step / 2 + 2;
+          set_retry_row(p, r, (level & 'hFF) | ($urandom_range(255) << 8) | (r << 16) |
+                               ($urandom_range(255) << 24));
+        end
+      end
+    endtask
+
+    function automatic int random_rcv_mode();
+      int retries;
+      int soft_base;
+      int soft5;
+      int mode;
+      soft5 = $urandom_range(1);
+      retries = $urandom_range(4);
+      case ($urandom_range(9))
+        0: soft_base = 0;
+        1, 2: soft_base = 1 + $urandom_range(14);
+        default: soft_base = 5 + $urandom_range(soft5 ? 6 : 8);
+      endcase
+      mode = make_rcv_mode($urandom_range(1), $urandom_range(7), soft5, $urandom_range(7), retries,
+                           soft_base);
+      // KIND 3 acts as a normal read, and scrub and metadata-only reads ignore the recovery fields
+      case ($urandom_range(15))
+        0: mode |= 3 << 4;
+        1: mode |= 1 << 4;
+        2: mode |= 2 << 4;
+        default: ;
+      endcase
+      return mode;
+    endfunction
+
+    // OFS0 of every read the flow can make of a sector of this page type and mode.
+    function automatic void read_levels(int ptype, int mode, ref int levels[$]);
+      levels.delete();
+      levels.push_back(row_level(ptype, 0));
+      for (int r = 1; r <= mode_retries(mode); r++) levels.push_back(row_level(ptype, r));
+      if (mode_soft_base(mode) != 0)
+        for (int i = 0; i < mode_soft_reads(mode); i++)
+          levels.push_back(row_level(ptype, (mode_soft_base(mode) + i) % 16));
+    endfunction
+
+    // A weak-bit window [lo, hi) that holds the levels of reads lo_read to hi_read and none of
+    // the levels listed in outside.
+    function automatic bit weak_window(int levels[$], int lo_read, int hi_read, int outside[$],
+                                       output int lo, output int hi);
+      lo = levels[lo_read];
+      hi = levels[lo_read];
+      for (int i = lo_read; i <= hi_read; i++) begin
+        if (levels[i] < lo) lo = levels[i];
+        if (levels[i] > hi) hi = levels[i];
+      end
+      hi++;
+      foreach (outside[i]) if (levels[outside[i]] >= lo && levels[outside[i]] < hi) return 0;
+      return 1;
+    endfunction
+
+    // Error pattern of one sector aimed at an outcome. Returns the outcome aimed at, which
+    // falls back when the mode or the table cannot give the one asked for.
+    function automatic int aim_sector(tb_job j, int sector, int want);
+      int levels[$];
+      int outside[$];
+      int t;
+      int retries;
+      int nsoft;
+      int centre;
+      int L;
+      int lo;
+      int hi;
+      int stuck;
+      int nweak;
+      t = mode_t_value(j.mode);
+      retries = mode_retries(j.mode);
+      nsoft = mode_soft_base(j.mode) != 0 ? mode_soft_reads(j.mode) : 0;
+      L = mode_chase_l(j.mode);
+      read_levels(j.ptype, j.mode, levels);
+      centre = levels.size() - 1;
+      if (want == OUT_RETRY && retries == 0) want = OUT_HARD;
+      if ((want == OUT_CENTRE || want == OUT_CHASE) && nsoft == 0) want = retries > 0 ? OUT_RETRY : OUT_FAIL;
+      case (want)
+        OUT_CLEAN: ;
+        OUT_HARD: store.sector_errors(j.chan, j.die, j.row, sector, 1 + $urandom_range(t - 1),
+                                      $urandom_range(3));
+        OUT_RETRY: begin
+          int k;
+          k = 1 + $urandom_range(retries - 1);
+          for (int i = 0; i < k; i++) outside.push_back(i);
+          void'(weak_window(levels, k, k, outside, lo, hi));
+          stuck = $urandom_range(t);
+          soft_sector(j.chan, j.die, j.row, sector, stuck, t + 1 - stuck + $urandom_range(3), lo, hi);
+        end
+        OUT_CENTRE: begin
+          for (int i = 0; i <= retries; i++) outside.push_back(i);
+          if (!weak_window(levels, centre, centre, outside, lo, hi)) begin
+            fallbacks++;
+            return aim_sector(j, sector, retries > 0 ? OUT_RETRY : OUT_FAIL);
+          end
+          stuck = $urandom_range(t);
+          soft_sector(j.chan, j.die, j.row, sector, stuck, t + 1 - stuck + $urandom_range(3), lo, hi,
+                      $urandom_range(3), levels[centre - 1], levels[centre - 1] + 1);
+        end
+        OUT_CHASE, OUT_FAIL: begin
+          bit chase_window;
+          for (int i = 0; i <= retries; i++) outside.push_back(i);
+          outside.push_back(centre);
+          chase_window = nsoft > 0 && weak_window(levels, centre - nsoft + 1, centre - 1, outside, lo, hi);
+          if (want == OUT_CHASE && !chase_window) begin
+            fallbacks++;
+            return aim_sector(j, sector, OUT_CENTRE);
+          end
+          if (want == OUT_CHASE) begin
+            // Weak bits wrong in the centre read alone, decoys in one other soft read
+            nweak = 1 + $urandom_range((L > 0 ? L : 3) - 1);
+            stuck = t + 1 - nweak;
+            if ($urandom_range(3) == 0) begin
+              int d;
+              d = centre - nsoft + 1 + $urandom_range(nsoft - 2);
+              soft_sector(j.chan, j.die, j.row, sector, stuck, nweak, lo, hi, 1 + $urandom_range(2),
+                          levels[d], levels[d] + 1);
+            end else begin
+              soft_sector(j.chan, j.die, j.row, sector, stuck, nweak, lo, hi);
+            end
+          end else if (chase_window && L > 0 && $urandom_range(1)) begin
+            // One weak bit more than Chase can flip
+            soft_sector(j.chan, j.die, j.row, sector, t, L + 1, lo, hi);
+          end else begin
+            stuck = t + 1 + $urandom_range(t + 3);
+            soft_sector(j.chan, j.die, j.row, sector, stuck, $urandom_range(4), 100, 101);
+          end
+        end
+        default: ;
+      endcase
+      return want;
+    endfunction
+
+    function automatic int outcome_of_model(int result, int stage, int bits);
+      if (result != 0) return OUT_FAIL;
+      case (stage)
+        STAGE_FIRST: return bits == 0 ? OUT_CLEAN : OUT_HARD;
+        STAGE_RETRY: return OUT_RETRY;
+        STAGE_SOFT: return OUT_CENTRE;
+        default: return OUT_CHASE;
+      endcase
+    endfunction
+
+    function automatic int pick_outcome(bit big);
+      int roll;
+      roll = $urandom_range(99);
+      if (big) return roll < 80 ? OUT_CLEAN : (roll < 90 ? OUT_HARD : OUT_RETRY + $urandom_range(3));
+      if (roll < 15) return OUT_CLEAN;
+      if (roll < 30) return OUT_HARD;
+      if (roll < 47) return OUT_RETRY;
+      if (roll < 64) return OUT_CENTRE;
+      if (roll < 84) return OUT_CHASE;
+      return OUT_FAIL;
+    endfunction
+
+    // A job on a fresh page with every sector aimed at an outcome, checked against the model.
+    function automatic tb_job random_rcv_job(int q, int chan, int die, int ptype);
+      tb_job j;
+      int nsect;
+      int count;
+      bit big;
+      int row;
+      nsect = page_sectors(mode_s_bytes(fw_mode[q][ptype]));
+      big = $urandom_range(4) == 0;
+      count = big ? 4 + $urandom_range(nsect - 4) : 1 + $urandom_range(3);
+      row = soft_page(chan, die, fw_mode[q][ptype]);
+      j = make_job(q, chan, die, ptype, row, $urandom_range(nsect - count), count,
+                   mode_kind(fw_mode[q][ptype]) == 2 || $urandom_range(3) != 0);
+      random_segments(j, 1 + $urandom_range(3));
+      for (int i = 0; i < count; i++) begin
+        int result;
+        int stage;
+        int nreads;
+        int aimed;
+        int got;
+        aimed = aim_sector(j, j.first + i, pick_outcome(big));
+        result = predict(j, j.first + i, stage, nreads);
+        got = outcome_of_model(result, stage, pred_bits);
+        if (result == 2) begin
+          stimulus_errors++;
+          tb_error($sformatf("stimulus: tag %0h sector %0d needs more reads than the flow allows",
+                             j.tag, j.first + i));
+        end
+        if (got != aimed) fallbacks++;
+        outcome_of[32 * j.id + i] = got;
+      end
+      return j;
+    endfunction
+
+    // Poll until a job of the victims has a sector past its first read, then wait a little more.
+    task automatic wait_victim_recovery(tb_job victims[$], int limit = 400_000);
+      longint unsigned start;
+      bit found;
+      start = cycle;
+      found = 0;
+      while (!found && cycle - start < limit) begin
+        tick(256);
+        foreach (victims[i]) begin
+          sector_read last;
+          if (victims[i].done || found) continue;
+          for (int s = 0; s < victims[i].count && !found; s++)
+            if (outcome_of[32 * victims[i].id + s] >= OUT_RETRY &&
+                whole_reads(victims[i], victims[i].first + s, last) >= 2)
+              found = 1;
+        end
+      end
+      if (!found) $display("%0d: no victim sector in recovery, cutting anyway", cycle);
+      tick($urandom_range(3000));
+    endtask
+
+    // Abort, then follow Q_STATE to DISABLED. On a hang, list what the queue still has open.
+    task automatic abort_victim(int q, tb_job victims[$], int limit = 200_000);
+      int unsigned v;
+      longint unsigned start;
+      reg_write(q_reg(q, Q_CTRL), 3);
+      start = cycle;
+      do begin
+        reg_read(q_reg(q, Q_STATE), v);
+        if (cycle - start > limit) begin
+          int unsigned head;
+          int unsigned tail;
+          reg_read(q_reg(q, Q_SQ_HEAD), head);
+          reg_read(q_reg(q, Q_CQ_TAIL), tail);
+          $display("%0d: queue %0d stays in state %0d, SQ_HEAD %0d, CQ_TAIL %0d", cycle, q, v,
+                   head, tail);
+          foreach (victims[i]) begin
+            string reads;
+            if (victims[i].done) continue;
+            reads = "";
+            for (int s = 0; s < victims[i].count; s++) begin
+              sector_read found[$];
+              reads = {reads, $sformatf(" sector %0d:", victims[i].first + s)};
+              store.reads_of(victims[i].chan, victims[i].die, victims[i].row, victims[i].first + s,
+                             victims[i].submit_cycle, found);
+              foreach (found[f])
+                reads = {reads, $sformatf(" [%0d-%0d bytes %0d-%0d ofs %08h]", found[f].first_cycle,
+                                          found[f].last_cycle, found[f].first, found[f].last,
+                                          pack_offsets(found[f].ofs))};
+            end
+            $display("open: tag %0h index %0d chan %0d die %0d row %06h mode %05h, whole reads%s",
+                     victims[i].tag, victims[i].sq_index, victims[i].chan, victims[i].die,
+                     victims[i].row, victims[i].mode, reads);
+          end
+          for (int c = 0; c < 4; c++) $display("channel %0d: %0d steps", c, phys[c].steps);
+          $fatal(1, "queue %0d stays ABORTING", q);
+        end
+      end while (v != 0);
+    endtask
+
+    // Scrub, metadata-only and reads without retry or soft rows read each sector once.
+    function automatic void check_single_reads(tb_job j);
+      for (int s = 0; s < j.count; s++) begin
+        sector_read found[$];
+        int whole;
+        int meta;
+        int len;
+        len = sector_len(j.t(), j.s_bytes());
+        whole = 0;
+        meta = 0;
+        store.reads_of(j.chan, j.die, j.row, j.first + s, j.submit_cycle, found);
+        foreach (found[f]) begin
+          if (found[f].first == 0 && found[f].last == len - 1) whole++;
+          if (found[f].first <= len - 18 && found[f].last >= len - 1) meta++;
+        end
+        if (meta != 1 || whole != (j.kind() == 2 ? 0 : 1))
+          tb_error($sformatf("tag %0h mode %05h sector %0d: %0d whole reads and %0d metadata reads",
+                             j.tag, j.mode, j.first + s, whole, meta));
+      end
+    endfunction
+
+    task automatic t_random_rcv();
+      tb_job all[$];
+      tb_job victims[$];
+      tb_job by_queue[8][$];
+      int njobs;
+      int nq;
+      int cut;
+      int victim;
+      int run_seed;
+      int cap[8];
+      int unfetched;
+      int cut_status;
+      string cut_name;
+      if (!$value$plusargs("seed=%d", run_seed)) run_seed = 1;
+      if (!$value$plusargs("jobs=%d", njobs)) njobs = 64;
+      // Cut by seed: none, queue abort, channel reset
+      if (!$value$plusargs("cut=%d", cut)) cut = run_seed % 3;
+      fw_init();
+      random_table();
+      axi_knobs.set_backpressure(40 + $urandom_range(60), 1 + $urandom_range(24));
+      set_chase_share(run_seed % 4 == 0 ? 0 : 1 + $urandom_range(19));
+      case ($urandom_range(3))
+        0: reg_write(R_DIE_RCV_CAP, 0);
+        1: reg_write(R_DIE_RCV_CAP, 1 + $urandom_range(2));
+        default: reg_write(R_DIE_RCV_CAP, 8);
+      endcase
+      nq = 3 + $urandom_range(1);
+      cap = '{default: 1};
+      for (int q = 0; q < nq; q++) begin
+        queue_setup(q, njobs + 1, 2 + $urandom_range(14), 1 + $urandom_range(7),
+                    2 + $urandom_range(10));
+        cap[q] = $urandom_range(4);
+        reg_write(q_reg(q, Q_SOFT_CAP), cap[q]);
+        for (int p = 0; p < 4; p++) set_mode(q, p, random_rcv_mode());
+        $display("queue %0d: SOFT_CAP %0d, modes %05h %05h %05h %05h", q, cap[q], fw_mode[q][0],
+                 fw_mode[q][1], fw_mode[q][2], fw_mode[q][3]);
+      end
+      case (cut)
+        0: cut_name = "none";
+        1: cut_name = "queue abort";
+        default: cut_name = "channel reset";
+      endcase
+      $display("CHASE_SHARE %0d, cut %s", chase_share, cut_name);
+
+      // Jobs on every channel and dies 0 to 5, rung per queue at the end
+      for (int k = 0; k < njobs; k++) begin
+        tb_job j;
+        int q;
+        q = k < nq ? k : $urandom_range(nq - 1);
+        j = random_rcv_job(q, k % 4, $urandom_range(5), $urandom_range(3));
+        submit(j, 0);
+        all.push_back(j);
+        by_queue[q].push_back(j);
+      end
+      if (stimulus_errors != 0) $fatal(1, "random: %0d stimulus errors", stimulus_errors);
+      for (int q = 0; q < nq; q++) ring(q);
+
+      // Cut one queue or one channel while the others run
+      if (cut == 1) begin
+        victim = $urandom_range(nq - 1);
+        cut_status = ST_ABORTED;
+        victims = by_queue[victim];
+      end else if (cut == 2) begin
+        victim = $urandom_range(3);
+        cut_status = ST_CHANNEL_RESET;
+        foreach (all[i]) if (all[i].chan == victim) victims.push_back(all[i]);
+      end
+      foreach (victims[i]) begin
+        victims[i].alt_status.push_back(cut_status);
+        victims[i].timeout_ok = 1;
+      end
+      unfetched = 0;
+      if (cut != 0) begin
+        wait_victim_recovery(victims);
+        $display("%0d: %s, victim %0d", cycle, cut_name, victim);
+        if (cut == 1) begin
+          int unsigned head;
+          abort_victim(victim, victims);
+          tick(100);
+          reg_read(q_reg(victim, Q_SQ_HEAD), head);
+          foreach (victims[i]) begin
+            if (victims[i].sq_index < head) begin
+              if (!victims[i].done)
+                tb_error($sformatf("queue %0d tag %0h fetched but open when DISABLED", victim,
+                                   victims[i].tag));
+            end else if (!victims[i].done) begin
+              sb.release_job(victims[i]);
+              unfetched++;
+            end
+          end
+        end else begin
+          chan_reset(victim);
+        end
+      end
+      wait_done(1_500_000);
+
+      // Outcome counts, and one read a sector where the mode does not recover
+      foreach (all[i]) begin
+        bit was_cut;
+        was_cut = cut != 0 && (all[i].status_seen == cut_status || !all[i].done);
+        for (int s = 0; s < all[i].count; s++)
+          outcome_count[was_cut ? OUT_CUT : outcome_of[32 * all[i].id + s]]++;
+        if (!was_cut && !mode_recovers(all[i].mode)) check_single_reads(all[i]);
+      end
+      $display("sectors by step: clean %0d, hard decode %0d, retry %0d, centre read %0d, Chase %0d, uncorrectable %0d, in cut jobs %0d (%0d aimed elsewhere)",
+               outcome_count[OUT_CLEAN], outcome_count[OUT_HARD], outcome_count[OUT_RETRY],
+               outcome_count[OUT_CENTRE], outcome_count[OUT_CHASE], outcome_count[OUT_FAIL],
+               outcome_count[OUT_CUT], fallbacks);
+      if (cut != 0) begin
+        int ended_cut;
+        ended_cut = 0;
+        foreach (victims[i]) ended_cut += victims[i].done && victims[i].status_seen == cut_status;
+        $display("cut: %0d of %0d victim jobs ended with status %0d, %0d never fetched", ended_cut,
+                 victims.size(), cut_status, unfetched);
+      end
+      check_soft_slots(all, cap);
+      check_offset_sets("random");
+    endtask
+
     virtual task automatic run_test(string name);
       case (name)
         "rcv_retry": t_retry();
@@ -965,6 +1388,7 @@ package ilc_tb_rcv_pkg;
         "rcv_chan_reset": t_chan_reset();
         "rcv_soft_share": t_soft_share();
         "rcv_storm": t_storm();
+        "rcv_random": t_random_rcv();
         default: $fatal(1, "unknown test %s", name);
       endcase
       $display("recovery stages seen: first %0d, retry %0d, soft %0d, Chase %0d; failed %0d; largest flip count %0d",
