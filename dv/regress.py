@@ -20,6 +20,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_RE = re.compile(r"^TEST PASSED\b", re.M)
+LOG_TAIL = 1 << 20
 
 
 def load_tests(pattern):
@@ -110,15 +111,25 @@ def run_one(test, build_root, timeout, build=None):
         # Verilator always starts from a random state here.
         cmd = [exe, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}"]
         cmd += [a for a in test["args"] if not a.startswith("@randinit=")]
-    try:
-        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        text += proc.stdout + proc.stderr
-        ok = proc.returncode == 0 and PASS_RE.search(text) is not None
-        why = "" if ok else f"exit {proc.returncode}" + ("" if PASS_RE.search(text) else ", no pass line")
-    except subprocess.TimeoutExpired as exc:
-        text += (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+    # Output goes straight to the log, because a broken design can print
+    # gigabytes of errors. The pass line is looked for in the log's end.
+    with open(log, "w") as out:
+        out.write(" ".join(cmd) + "\n" + text)
+        out.flush()
+        try:
+            proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    with open(log, "rb") as inp:
+        inp.seek(max(0, os.path.getsize(log) - LOG_TAIL))
+        tail = inp.read().decode(errors="replace")
+    passed = PASS_RE.search(tail) is not None
+    if code is None:
         ok, why = False, f"wall-clock time-out after {timeout} s"
-    open(log, "w").write(" ".join(cmd) + "\n" + text)
+    else:
+        ok = code == 0 and passed
+        why = "" if ok else f"exit {code}" + ("" if passed else ", no pass line")
     return test, ok, why, time.time() - start
 
 

@@ -155,9 +155,12 @@ module tb;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
+  // A broken controller fails every cycle, so the test stops after enough
+  // errors to diagnose.
   function automatic void fail(string msg);
     $error("%s", msg);
     errors++;
+    if (errors >= 200) $fatal(1, "stopped after %0d errors", errors);
   endfunction
 
   // SECTOR MODEL
