@@ -12,6 +12,7 @@ import argparse
 import concurrent.futures as cf
 import csv
 import os
+import re
 import shlex
 import shutil
 import subprocess
@@ -59,12 +60,18 @@ def run_mutant(row, build, timeout):
                            "--jobs", "2", "--timeout", str(timeout), "--build", os.path.join(work, "build")],
                           cwd=work, capture_output=True, text=True)
     out = proc.stdout
-    if proc.returncode not in (0, 1):
-        return row, "not decided", out[-500:] + proc.stderr[-500:]
+    # A test that ended with a failed check is a kill even when the runner
+    # stopped later, for example killed for memory by a flood of error lines.
+    # A simulator ended by a signal (negative exit), or a runner that stopped
+    # before its summary line, decides nothing.
     fails = [l for l in out.splitlines() if l.startswith("FAIL ")]
-    real = [l for l in fails if "wall-clock time-out" not in l and "build failed" not in l]
+    real = [l for l in fails if "wall-clock time-out" not in l and "build failed" not in l
+            and ": exit -" not in l]
     if real:
         return row, "killed", real[0]
+    finished = re.search(r"^\d+ passed, \d+ failed$", out, re.M) is not None
+    if proc.returncode not in (0, 1) or not finished:
+        return row, "not decided", out[-500:] + proc.stderr[-500:]
     if fails:
         return row, "not decided", fails[0]
     return row, "survived", out[-500:]

@@ -52,15 +52,18 @@ module miter
 
   assign same_regs = (gold.strm_r == gate.strm_r) && (gold.pos0_r == gate.pos0_r)
                      && (gold.meta_base_r == gate.meta_base_r) && (gold.tsel_r == gate.tsel_r)
+                     && (gold.rkind_r == gate.rkind_r)
                      && (gold.pass_ok_r == gate.pass_ok_r) && (gold.cur_r == gate.cur_r)
                      && (gold.word_valid_r == gate.word_valid_r) && (gold.word_r == gate.word_r)
                      && (gold.u_core.synd_r == gate.u_core.synd_r)
                      && (gold.meta_raw_r == gate.meta_raw_r)
                      && (gold.end_a_r == gate.end_a_r) && (gold.end_b_r == gate.end_b_r)
                      && (gold.info_a_r.slot == gate.info_a_r.slot)
+                     && (gold.info_a_r.rkind == gate.info_a_r.rkind)
                      && (gold.info_a_r.tsel == gate.info_a_r.tsel)
                      && (gold.info_a_r.pass_ok == gate.info_a_r.pass_ok)
                      && (gold.info_b_r.slot == gate.info_b_r.slot)
+                     && (gold.info_b_r.rkind == gate.info_b_r.rkind)
                      && (gold.info_b_r.tsel == gate.info_b_r.tsel)
                      && (gold.info_b_r.pass_ok == gate.info_b_r.pass_ok)
                      && (gold.meta_b_r == gate.meta_b_r)
@@ -77,6 +80,7 @@ module miter
                      && (gold.res_valid_r == gate.res_valid_r)
                      && (gold.pass_valid_r == gate.pass_valid_r)
                      && (gold.res_slot_r == gate.res_slot_r)
+                     && (gold.res_rkind_r == gate.res_rkind_r)
                      && (gold.res_zero_r == gate.res_zero_r)
                      && (gold.res_dbl_r == gate.res_dbl_r);
 

@@ -3,8 +3,6 @@ proc
 setattr -mod -unset top
 flatten
 opt_clean
-rename ilc_synd gold
-rename ilc_synd_mut gate
 async2sync
 memory
 opt_clean
