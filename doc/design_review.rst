@@ -24,7 +24,7 @@ First review
      - A die's recovering sectors fill its slot allowance in mid-page. The next sector waits for a slot, the slot waits for a re-read, the re-read waits for the die, and the die hangs.
      - serious
      - A refused reservation parks the job at the sector boundary and frees the die for re-reads. Re-reads go first on their die. A parked job resumes with a row-0 array read from its next sector.
-     - ``unit.seq.park`` (parking and resume); the 32-sector job with four failing sectors and a low ``DIE_RCV_CAP`` is planned with retry
+     - ``unit.seq.park`` and ``unit.seq.rr_park`` (parking and resume), ``unit.buf.*`` per-die-and-queue caps, ``top.rcv_cap32`` (32-sector job with four failing sectors and ``DIE_RCV_CAP`` = 1)
    * - 2
      - Two pushes onto one list in adjacent cycles both read the old tail, or a push and a pop meet on a one-entry list, and a slot is lost.
      - serious
@@ -34,22 +34,22 @@ First review
      - One queue's sectors hold every shared soft slot through slow Chase and a slow mailbox, and another queue's soft reads wait.
      - serious
      - Per-queue caps on shared soft slots, round-robin grants, release at Chase end or on mailbox entry.
-     - planned with soft reads and the mailbox
+     - ``unit.buf.*`` soft-slot allocator, ``top.rcv_soft_share`` (queue A at its ``SOFT_CAP`` while queue B's soft reads proceed); the mailbox part is planned with the mailbox
    * - 4
      - Chase candidates written into the syndrome store leave it describing a flipped word, so the mailbox's syndromes disagree with the slot.
      - serious
      - The BM takes syndromes from the store or from Chase's candidate registers. Chase never writes the store.
-     - pool background port (``unit.pool.*``); the top-level test is planned with Chase
+     - pool background port (``unit.pool.*``), ``unit.chase.*`` (Chase reads the store through its own port and never writes it); the top-level test with firmware positions after a failed Chase is planned with the mailbox
    * - 5
      - The invariant allows t flips from the raw read, but every Chase result flips more, because Chase runs only after hard decode fails.
      - serious
      - The specification reads it as at most t decoder flips of the word given, at most L test flips at the selected positions, and more only from the mailbox. The README lists it as an open question.
-     - flip-count assertion in ``ilc_chien`` and the flip count in the top-level decode scoreboard (``top.dec_*``); the Chase part is planned with Chase
+     - flip-count assertions in ``ilc_chien`` and ``ilc_chase``, and the flip count in the top-level scoreboard (``top.dec_*``, ``top.rcv_*``: at most t, or t + L after Chase)
    * - 6
      - A channel reset leaves slots in mid-fill with no owner, and an abort waits for an event that a starved Chase sector never gets.
      - serious
      - One owner per slot, discard flags set for all matching slots in one cycle, list heads that pop discarded entries for free, per-job live counts, and ``CHASE_SHARE`` = 0 meaning off.
-     - ``top.ctl_abort_*`` and ``top.ctl_chan_reset_*`` (reset during data-out, with writes outstanding, with jobs queued), ``unit.seq.chanrst``, ``unit.rcv.*`` discards, ``unit.jobq.*`` abort and channel reset; reset in the decoder, in Chase and in the mailbox are planned with those steps
+     - ``top.ctl_abort_*`` and ``top.ctl_chan_reset_*`` (reset during data-out, with writes outstanding, with jobs queued), ``unit.seq.chanrst``, ``unit.rcv.*`` discards in every recovery state, ``unit.seq.rr_chanrst`` and ``unit.seq.rr_abort``, ``unit.jobq.*`` abort and channel reset, ``top.rcv_abort`` and ``top.rcv_chan_reset`` (during retry, soft reads and Chase, with another queue's traffic checked); the mailbox part is planned with the mailbox
    * - 7
      - A mailbox timeout or abort frees a slot while an accepted apply is still correcting it, so the next sector in that slot is corrupted and reported OK.
      - serious
@@ -74,7 +74,7 @@ First review
      - A soft word of 128 positions x 3 bits does not fit the ASAP7 macros within 32 KiB.
      - minor
      - Words of 80 positions x 3 bits in two 64x256 macros per soft slot.
-     - planned with the soft store and ``make synth``
+     - ``unit.buf.*`` soft store (two 64 x 256 RAMs per soft slot, 16 macros); ``make synth`` macro count
    * - 12
      - The syndrome store cannot take four channels' results directly, because the next sector starts too soon.
      - minor
@@ -84,12 +84,12 @@ First review
      - A Chase share counted in grants lets Chase take about 30% of the Chien time at a 25% setting.
      - minor
      - The share is counted in Chien cycles. The second review removed the dropping of background scans (case 6 below).
-     - ``unit.pool.*`` background cap; the storm target is planned with Chase
+     - ``unit.pool.*`` background cap, ``top.rcv_soft_share`` (foreground rate beside Chase), ``top.rcv_storm`` (storm target)
    * - 14
      - With L = 0 the centre read of a soft read was never decoded.
      - minor
      - The centre read goes through the fast path and hard decode before Chase.
-     - planned with soft reads
+     - ``top.rcv_soft`` (soft reads with L = 0, centre read decoded)
    * - 15
      - Two completions in flight on one queue took the same ring entry from the tail.
      - minor
@@ -137,7 +137,7 @@ Second review
      - ``SET_OFFSET`` runs only when the die's retry row differs, so two page types at the same row share one set of offsets.
      - serious
      - The sequencer records the offset bytes last sent to each die and runs the set-offset program whenever the row to be used has other bytes. A die reset clears the record to zero.
-     - ``unit.seq.ofs``; the retry case is planned with retry
+     - ``unit.seq.ofs``, ``unit.seq.rr_ptype``, ``top.rcv_two_ptypes``
    * - 5
      - One queue's mailbox waits hold its die's recovery allowance and the soft slots, so other queues' reads on that die stall.
      - serious

@@ -594,6 +594,8 @@ package ilc_tb_rcv_pkg;
       reg_write(q_reg(q, Q_CTRL), 3);
       start = cycle;
       do begin
+        // Leave the register port to the completion collector between polls.
+        tick(16);
         reg_read(q_reg(q, Q_STATE), v);
         if (cycle - start > 200_000) $fatal(1, "queue %0d stays ABORTING", q);
       end while (v != 0);
@@ -1204,6 +1206,8 @@ package ilc_tb_rcv_pkg;
       reg_write(q_reg(q, Q_CTRL), 3);
       start = cycle;
       do begin
+        // Leave the register port to the completion collector between polls.
+        tick(16);
         reg_read(q_reg(q, Q_STATE), v);
         if (cycle - start > limit) begin
           int unsigned head;
