@@ -159,12 +159,12 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [7:0] completion posted on queue q, [15:8] error on queue q
+     - [7:0] completion posted on queue q, [15:8] error on queue q, [19:16] mailbox slot m ready
    * - 0x0008
      - ``IRQ_MASK``
      - RW
      - 0
-     - [15:0] enables for the bits of ``IRQ_STATUS``
+     - [19:0] enables for the bits of ``IRQ_STATUS``
    * - 0x000C
      - ``ERR_STATUS``
      - W1C
@@ -189,7 +189,7 @@ Global registers
      - ``MBX_TIMEOUT``
      - RW
      - 0x0010_0000
-     - [31:0] cycles a mailbox slot waits for firmware
+     - [31:0] cycles a mailbox slot waits for firmware once it is ready
    * - 0x0020
      - ``CHAN_RESET``
      - RW
@@ -375,6 +375,93 @@ Microcode store
 return what was written. A write while a channel is running a program takes
 effect at once, so firmware writes programs only while every queue is
 disabled and ``CHAN_STATUS`` is zero.
+
+Mailbox registers
+~~~~~~~~~~~~~~~~~
+
+Mailbox slot m (0 to 3) has an 8 KiB window at 0x8000 + 0x2000 m. Its
+registers take a write only when all four ``WSTRB`` bits are set, and other
+writes to them are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``MB_STATUS``
+     - RO
+     - 0
+     - [1:0] state: 0 ``FREE``, 1 ``FILL``, 2 ``READY``, 3 ``APPLYING``; [15:8] ``GEN``
+   * - 0x004
+     - ``MB_SELECT``
+     - RW
+     - 0
+     - [7:0] generation that data accesses are meant for
+   * - 0x008
+     - ``MB_CMD``
+     - WO
+     - 0
+     - [7:0] ``GEN``, [15:8] ``COUNT`` of positions, [16] ``APPLY``, [17] ``RELEASE``
+   * - 0x00C
+     - ``MB_ERR``
+     - W1C
+     - 0
+     - [0] command rejected, [1] data access rejected, [2] apply list rejected
+   * - 0x010
+     - ``MB_TAG``
+     - RO
+     - 0
+     - [15:0] descriptor ``TAG`` of the sector's job, [26:24] queue
+   * - 0x014
+     - ``MB_ADDR``
+     - RO
+     - 0
+     - [4:0] sector of the page, [9:8] channel, [14:12] die, [17:16] page type
+   * - 0x018
+     - ``MB_ROW``
+     - RO
+     - 0
+     - [23:0] row of the page
+   * - 0x01C
+     - ``MB_LOC``
+     - RO
+     - 0
+     - [6:0] locator degree (127 when above 72), [7] degree above t, [14:8] t, [16] ``SECT_1K``, [19:17] N
+   * - 0x100 + 4 j
+     - ``MB_SYND``
+     - RO
+     - 0
+     - [13:0] S_(2j+1), for j = 0 to 71
+   * - 0x200 + 4 j
+     - ``MB_LAMBDA``
+     - RO
+     - 0
+     - [13:0] locator coefficient of x^j, for j = 0 to 72
+   * - 0x400 + 4 i
+     - ``MB_POS``
+     - RW
+     - 0
+     - [13:0] error position i, for i = 0 to 127
+   * - 0x1000 + 32 k + 4 j
+     - ``MB_REL``
+     - RO
+     - 0
+     - reliability classes of stream bits 80 k + 16 j + b for b = 0 to 15, class of bit b in [2b+1:2b], for k = 0 to 114 and j = 0 to 4
+
+``MB_SYND``, ``MB_LAMBDA``, ``MB_POS``, ``MB_REL``, ``MB_TAG``, ``MB_ADDR``,
+``MB_ROW`` and ``MB_LOC`` are data registers. A data access is served only
+while the slot is ``READY`` or ``APPLYING`` and ``MB_SELECT`` equals the
+slot's ``GEN``, and a write only while it is ``READY``. Any other data read
+returns zero, any other data write is ignored, and both set ``MB_ERR`` bit
+1. Data registers outside the ranges above read zero without a flag.
+``MB_SYND`` entries from j = t on, and ``MB_REL`` bits of stream bits at or
+above n, read zero. ``MB_POS`` reads return what was written for the slot's
+current sector, and zero for entries not written since the slot was
+granted.
 
 Sector layout on flash
 ----------------------
@@ -737,16 +824,81 @@ goes on to the mailbox or ends ``UNCORRECTABLE``. Chase never writes the
 syndrome store. It works on one sector at a time and takes sectors from the
 queues round-robin.
 
+Mailbox
+~~~~~~~
+
+The mailbox hands a sector that the block could not correct to firmware,
+which may find the errors by other means and send their positions back. It
+has four slots. A sector of a normal read goes to the mailbox when its
+centre read has failed hard decode and Chase (or Chase did not run), its
+mode has ``MBX_EN`` and ``SOFT_BASE`` is not zero. Otherwise the sector
+ends ``UNCORRECTABLE`` there.
+
+The sector first gives back its soft slot and waits for a mailbox slot in
+its queue's mailbox list, in order. A queue may hold at most ``MBX_CAP``
+mailbox slots. Free slots are granted round-robin over the queues that
+have a waiting sector and are under their cap, the lowest free slot first.
+A sector at the head of a queue whose ``MBX_CAP`` is zero ends
+``UNCORRECTABLE``. A grant adds one to the slot's ``GEN`` (8 bits,
+wrapping) and moves the slot to ``FILL``.
+
+In ``FILL`` the sector repeats its soft reads to fill the slot's
+reliability map: it takes a soft slot under the rules of the soft reads and
+is read N times at the same rows, the last read again the centre read. If
+that centre read is clean the sector is delivered and the slot returns to
+``FREE``. Otherwise the block copies into the slot, for every stream bit of
+the codeword, the class (r - 1) / 2 of its reliability r (0 least reliable,
+2 at most), releases the soft slot, and runs one Berlekamp-Massey decode of
+the centre read at foreground class for the queue. The slot receives
+S_1, S_3, ..., S_(2t-1) of the centre read, the locator coefficients as
+the decoder leaves them (not normalised, Λ_0 not zero) and its degree L.
+When L is at most t, Λ_0 S_j + Λ_1 S_(j-1) + ... + Λ_L S_(j-L) = 0 for
+j = L + 1 to 2t, with the even syndromes taken as squares. The slot then
+becomes ``READY``, sets ``IRQ_STATUS`` bit 16 + m and starts its timer.
+Nothing of the sector is corrected until firmware answers.
+
+Firmware finds the slot through the interrupt or ``MB_STATUS``, writes the
+slot's ``GEN`` to ``MB_SELECT``, reads the data registers, writes up to 128
+positions to ``MB_POS`` and then writes ``MB_CMD``:
+
+* ``APPLY`` with ``COUNT`` from 1 to 128: the slot moves to ``APPLYING``
+  and its timer stops. Positions 0 to ``COUNT`` - 1 are flipped in the
+  buffer slot, as codeword bit indexes (x^pos), and S_1 to S_(2t-1) are
+  recomputed. The sector is delivered if they are all zero and otherwise
+  ends ``UNCORRECTABLE``. A position that appears twice is flipped twice.
+* ``RELEASE``, or ``APPLY`` with ``COUNT`` 0: the sector ends
+  ``UNCORRECTABLE`` at once.
+
+A command is rejected, and ``MB_ERR`` bit 0 set, when the slot is not
+``READY``, when ``GEN`` differs from the slot's ``GEN``, or when the slot
+times out in the cycle the command reaches it. An ``APPLY`` whose ``COUNT``
+is above 128 or whose list holds a position at or above n is rejected with
+``MB_ERR`` bit 2 set, and the slot stays ``READY`` with its timer running.
+A command with neither bit set does nothing.
+
+A ``READY`` slot times out in its ``MBX_TIMEOUT``-th cycle in ``READY``
+(the first one when ``MBX_TIMEOUT`` is 0 or 1), and its sector ends
+``MBX_TIMEOUT``. At the ports, let R be the first cycle in which
+``o_irq`` is high for the slot's ready bit (its mask bit set and no other
+bit pending). The timeout falls in cycle R + ``MBX_TIMEOUT`` - 2. An
+``MB_CMD`` write whose later address or data handshake is in cycle h, with
+``BREADY`` high, reaches the slot in cycle h + 1, so an ``APPLY`` with h + 1
+at or after the timeout cycle is rejected.
+
+Every way out of the mailbox returns the slot to ``FREE``. The ready bit
+in ``IRQ_STATUS`` stays set until firmware clears it.
+
 Outcome of a recovered sector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A sector delivered after a retry read, a soft read or Chase has its
-``RECOVERED`` bit set. A sector that was not delivered has its ``FAIL`` bit
+A sector delivered after a retry read, a soft read, Chase or the mailbox
+has its ``RECOVERED`` bit set. A sector that was not delivered has its ``FAIL`` bit
 set and its ``RECOVERED`` bit clear. The metadata, the ``META_DBL`` bit and
 the host data come from the read that was delivered (the retry read or the
 centre read). The sector's count in ``BITS`` is the number of bits flipped in
-that read: the roots of its hard decode, or for Chase the positions of the
-winner.
+that read: the roots of its hard decode, for Chase the positions of the
+winner, and for the mailbox the ``COUNT`` of the accepted apply. A sector
+delivered from a clean fill read of the mailbox counts zero.
 
 Sharing rules
 ~~~~~~~~~~~~~
@@ -783,8 +935,13 @@ Sharing rules
 * Mailbox waits and retry state of one queue never hold back another queue's
   completions.
 * An abort or a channel reset ends a sector in any recovery state exactly
-  once, without a host write, and frees its slot and soft slot. It never
-  touches another queue's sectors.
+  once, without a host write, and frees its slot, soft slot and mailbox
+  slot. It never touches another queue's sectors. A sector in a ``READY``
+  mailbox slot ends at once. One in ``APPLYING`` ends when its correction
+  has finished, and is never delivered.
+* A sector in the mailbox keeps its buffer slot and still counts against
+  ``DIE_RCV_CAP`` for its die and queue. Mailbox locator runs are
+  foreground decodes of the sector's queue.
 
 PHY port
 --------
@@ -933,3 +1090,17 @@ These are the cases where requests meet on one address or resource.
      - the completion keeps its status if its last write already had its response; otherwise it completes ``ABORTED``
    * - admission of several queues
      - weighted deficit round-robin with cost equal to the sector count
+   * - ``MB_CMD`` ``APPLY`` in the cycle its slot times out
+     - the timeout wins: the sector ends ``MBX_TIMEOUT`` and the command is rejected
+   * - ``MB_CMD`` or a data access meant for an earlier sector of the slot
+     - rejected by ``GEN`` or ``MB_SELECT``, flagged in ``MB_ERR``, the current sector untouched
+   * - queue abort or channel reset while a sector waits for a mailbox slot, holds one or is being applied
+     - the sector ends once with ``ABORTED`` or ``CHANNEL_RESET``; a ``READY`` or ``FILL`` slot is freed at once, an ``APPLYING`` one after its correction, and later commands for it are rejected
+   * - a mailbox data read in the cycle its slot leaves ``READY``
+     - the order is free; the read returns the data, or zero with ``MB_ERR`` bit 1 set
+   * - ``MBX_CAP`` write that takes the sum past four while slots are held
+     - ignored and flagged; a lower cap takes effect for later grants, and held slots stay held
+   * - several queues waiting for mailbox slots
+     - round-robin over queues under their cap, lowest free slot first
+   * - two mailbox apply lists, or an apply and a Chase winner, for the correction stage
+     - served one at a time, round-robin between Chase and the mailbox

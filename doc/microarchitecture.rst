@@ -47,6 +47,9 @@ Units
    * - ``ilc_pool``
      - 1
      - decoder arbitration, with two ``ilc_bm`` and two ``ilc_chien`` inside
+   * - ``ilc_mbx``
+     - 1
+     - four mailbox slots: grants, reliability maps, syndromes and locators for firmware, apply, timeout
    * - ``ilc_wr``
      - 1
      - AXI write master: host data, metadata and completions
@@ -161,8 +164,8 @@ Recovery lists
 ~~~~~~~~~~~~~~
 
 ``ilc_rcv`` keeps these lists in one next-pointer array: decode wait per
-queue, the writer list, re-read wait per die, soft-slot wait per queue and
-Chase wait per queue. A sector that fails hard decode is marked once to the
+queue, the writer list, re-read wait per die, soft-slot wait per queue,
+Chase wait per queue and mailbox wait per queue. A sector that fails hard decode is marked once to the
 buffer (``rcvmark``), which counts marked slots per die and queue until the
 slot is freed.
 
@@ -227,6 +230,44 @@ that tag has been pulsed on the root stream of the Chien engine that
 searched it. Results can come back in any order. The apply port takes a
 slot and a list of positions, flips them in the slot and recomputes the
 syndromes, and answers ``ok`` when they are all zero.
+
+Mailbox
+~~~~~~~
+
+``ilc_rcv`` keeps a mailbox-wait list per queue and raises ``mw_req[q]``
+with the head's slot, under the protocol of the soft-slot grant.
+``ilc_mbx`` pulses ``mw_grant`` with the queue, and ``ilc_rcv`` pops the
+head in that cycle. With ``mw_grant_ok`` low (the queue's cap is zero) the
+sector ends ``UNCORRECTABLE``. Otherwise it goes to the soft-wait list with
+a per-slot mailbox flag and runs the soft set again. ``ilc_mbx`` records
+the slot number against the mailbox slot and finds it again by compare.
+
+From then on ``ilc_rcv`` tells ``ilc_mbx`` about the sector through
+``mev`` pulses, which ``ilc_mbx`` always takes. ``MEV_FILL`` follows a
+centre read of the fill with non-zero syndromes and hands the sector and
+its soft slot over. ``MEV_RELEASE`` frees the mailbox slot of a sector that
+ended, or was delivered from a clean fill read, before the hand-over.
+
+After ``MEV_FILL``, ``ilc_mbx`` reads the 115 words of the soft slot
+through the soft store's Chase read port (shared with ``ilc_chase`` by
+``ilc_mbx_share``, which routes each answer back by its fixed two-cycle
+latency) and stores two bits a position. It asks ``ilc_pool`` for a
+locator run (``loc_req`` with queue and slot, held until the ``loc_grant``
+pulse). The pool's syndrome fetch for that run is shown on ``loc_synd``
+for one cycle, and the Berlekamp-Massey result comes back on ``loc_res``
+(valid/ready) without a Chien search, also for a discarded slot.
+``ilc_mbx`` answers on ``mdone`` (valid/ready): ``MDN_SOFT`` once the map
+is copied, so ``ilc_rcv`` releases the soft slot, and later one
+``MDN_END`` with the sector's status and bit count. ``ilc_rcv`` sends an
+``ST_OK`` sector to the writer list as recovered, and ends the others.
+
+Firmware's apply goes to the pool's second apply port, which is served
+round-robin with Chase's. Register accesses in the mailbox window come from
+``ilc_csr`` as ``mbx_reg_t`` pulses, one at a time. A write acts in the
+cycle it arrives, and a read is answered on ``reg_rvalid`` two cycles
+later. ``ilc_mbx`` pulses ``ready_irq[m]`` in the first cycle of a slot in
+``READY``. Descriptor tags are copied into ``ilc_mbx`` at admission
+(``tag_we``), because the job table keeps them in ``ilc_jobq``'s RAM.
 
 Writer
 ~~~~~~

@@ -395,6 +395,54 @@ package ilc_pkg;
     logic [7:0]        bits;
   } chase_res_t;
 
+  // MAILBOX
+  localparam int NUM_MBX = 4;
+  localparam int MBX_W = $clog2(NUM_MBX);
+  localparam int MBX_GEN_W = 8;
+  localparam int MBX_POS_MAX = 128;
+  localparam int MBX_REG_W = 13;                 // byte offset inside one slot's window
+
+  // Sector news from ilc_rcv for a sector that holds a mailbox slot.
+  typedef enum logic {
+    MEV_FILL    = 1'b0,                         // fill read failed, the mailbox takes the sector
+    MEV_RELEASE = 1'b1                          // sector ended or delivered before the hand-over
+  } mev_e;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    mev_e              kind;
+    logic [SOFT_W-1:0] soft_slot;
+  } mbx_ev_t;
+
+  // Mailbox news back to ilc_rcv.
+  typedef enum logic {
+    MDN_SOFT = 1'b0,                             // reliability map copied, soft slot may go
+    MDN_END  = 1'b1                              // sector leaves the mailbox
+  } mdn_e;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    mdn_e              kind;
+    status_e           status;                  // OK, UNCORRECTABLE, MBX_TIMEOUT or ABORTED
+    logic [7:0]        bits;
+  } mbx_done_t;
+
+  // Locator run for the mailbox, as the Berlekamp-Massey engine leaves it.
+  typedef struct packed {
+    logic [SLOT_W-1:0]      slot;
+    logic                   fail;
+    logic [6:0]             degree;
+    logic [LAMBDA_BITS-1:0] lambda;
+  } loc_res_t;
+
+  // Register access forwarded by ilc_csr into the mailbox window.
+  typedef struct packed {
+    logic [MBX_W-1:0]     mslot;
+    logic [MBX_REG_W-1:2] index;
+    logic                 we;
+    logic [CSR_DW-1:0]    wdata;
+  } mbx_reg_t;
+
   // FUNCTIONS
   function automatic int t_of(tsel_e tsel);
     case (tsel)
