@@ -24,14 +24,19 @@
 #define ILC_NUM_PTYPES            4u
 #define ILC_RETRY_ROWS            16u
 #define ILC_UCODE_DEPTH           128u
+#define ILC_NUM_MBX               4u
 
 /* IRQ_STATUS and IRQ_MASK */
 #define ILC_IRQ_CPL_SHIFT         0u
 #define ILC_IRQ_CPL_MASK          0x000000FFu
 #define ILC_IRQ_ERR_SHIFT         8u
 #define ILC_IRQ_ERR_MASK          0x0000FF00u
+#define ILC_IRQ_MBX_SHIFT         16u
+#define ILC_IRQ_MBX_MASK          0x000F0000u
+#define ILC_IRQ_ALL_MASK          0x000FFFFFu
 #define ILC_IRQ_CPL(q)            (1u << (ILC_IRQ_CPL_SHIFT + (q)))
 #define ILC_IRQ_ERR(q)            (1u << (ILC_IRQ_ERR_SHIFT + (q)))
+#define ILC_IRQ_MBX(m)            (1u << (ILC_IRQ_MBX_SHIFT + (m)))
 
 /* ERR_STATUS */
 #define ILC_ERR_FETCH_SHIFT       0u
@@ -48,6 +53,7 @@
 #define ILC_DIE_RCV_CAP_RESET     8u
 #define ILC_CHASE_SHARE_MASK      0x0000001Fu
 #define ILC_CHASE_SHARE_RESET     4u
+#define ILC_CHASE_SHARE_MAX       16u
 #define ILC_MBX_TIMEOUT_RESET     0x00100000u
 #define ILC_CHAN_RESET_MASK       0x0000000Fu
 #define ILC_CHAN_RESET_BIT(c)     (1u << (c))
@@ -184,6 +190,98 @@
   ((((uint32_t)(op) & 0xFu) << ILC_UOP_SHIFT) |                \
    (((uint32_t)(src) & 0xFu) << ILC_USRC_SHIFT) |              \
    ((uint32_t)(imm) & ILC_UIMM_MASK))
+
+/* MAILBOX REGISTERS */
+#define ILC_MBX_BASE              0x8000u
+#define ILC_MBX_STRIDE            0x2000u
+#define ILC_MBX_REG(m, ofs)       (ILC_MBX_BASE + ILC_MBX_STRIDE * (uint32_t)(m) + (ofs))
+
+#define ILC_MB_STATUS             0x000u
+#define ILC_MB_SELECT             0x004u
+#define ILC_MB_CMD                0x008u
+#define ILC_MB_ERR                0x00Cu
+#define ILC_MB_TAG                0x010u
+#define ILC_MB_ADDR               0x014u
+#define ILC_MB_ROW                0x018u
+#define ILC_MB_LOC                0x01Cu
+#define ILC_MB_SYND_BASE          0x100u
+#define ILC_MB_LAMBDA_BASE        0x200u
+#define ILC_MB_POS_BASE           0x400u
+#define ILC_MB_REL_BASE           0x1000u
+#define ILC_MB_SYND(j)            (ILC_MB_SYND_BASE + 4u * (uint32_t)(j))
+#define ILC_MB_LAMBDA(j)          (ILC_MB_LAMBDA_BASE + 4u * (uint32_t)(j))
+#define ILC_MB_POS(i)             (ILC_MB_POS_BASE + 4u * (uint32_t)(i))
+#define ILC_MB_REL(k, j)          (ILC_MB_REL_BASE + 32u * (uint32_t)(k) + 4u * (uint32_t)(j))
+
+#define ILC_MB_SYND_COUNT         72u
+#define ILC_MB_LAMBDA_COUNT       73u
+#define ILC_MB_POS_COUNT          128u
+#define ILC_MB_REL_WORDS          115u
+#define ILC_MB_REL_REGS           5u
+#define ILC_MB_REL_WORD_BITS      80u
+#define ILC_MB_REL_REG_BITS       16u
+
+#define ILC_MB_STATUS_STATE_SHIFT 0u
+#define ILC_MB_STATUS_STATE_MASK  0x00000003u
+#define ILC_MB_STATUS_GEN_SHIFT   8u
+#define ILC_MB_STATUS_GEN_MASK    0x0000FF00u
+
+#define ILC_MB_STATE_FREE         0u
+#define ILC_MB_STATE_FILL         1u
+#define ILC_MB_STATE_READY        2u
+#define ILC_MB_STATE_APPLYING     3u
+
+#define ILC_MB_SELECT_MASK        0x000000FFu
+
+#define ILC_MB_CMD_GEN_SHIFT      0u
+#define ILC_MB_CMD_GEN_MASK       0x000000FFu
+#define ILC_MB_CMD_COUNT_SHIFT    8u
+#define ILC_MB_CMD_COUNT_MASK     0x0000FF00u
+#define ILC_MB_CMD_APPLY          (1u << 16)
+#define ILC_MB_CMD_RELEASE        (1u << 17)
+#define ILC_MB_CMD_VALUE(gen, count, flags)                            \
+  ((((uint32_t)(gen) << ILC_MB_CMD_GEN_SHIFT) & ILC_MB_CMD_GEN_MASK) |  \
+   (((uint32_t)(count) << ILC_MB_CMD_COUNT_SHIFT) & ILC_MB_CMD_COUNT_MASK) | \
+   ((uint32_t)(flags) & (ILC_MB_CMD_APPLY | ILC_MB_CMD_RELEASE)))
+
+#define ILC_MB_ERR_CMD            (1u << 0)
+#define ILC_MB_ERR_DATA           (1u << 1)
+#define ILC_MB_ERR_LIST           (1u << 2)
+
+#define ILC_MB_TAG_TAG_SHIFT      0u
+#define ILC_MB_TAG_TAG_MASK       0x0000FFFFu
+#define ILC_MB_TAG_QUEUE_SHIFT    24u
+#define ILC_MB_TAG_QUEUE_MASK     0x07000000u
+
+#define ILC_MB_ADDR_SECTOR_SHIFT  0u
+#define ILC_MB_ADDR_SECTOR_MASK   0x0000001Fu
+#define ILC_MB_ADDR_CHANNEL_SHIFT 8u
+#define ILC_MB_ADDR_CHANNEL_MASK  0x00000300u
+#define ILC_MB_ADDR_DIE_SHIFT     12u
+#define ILC_MB_ADDR_DIE_MASK      0x00007000u
+#define ILC_MB_ADDR_PTYPE_SHIFT   16u
+#define ILC_MB_ADDR_PTYPE_MASK    0x00030000u
+
+#define ILC_MB_ROW_MASK           0x00FFFFFFu
+
+#define ILC_MB_LOC_DEGREE_SHIFT   0u
+#define ILC_MB_LOC_DEGREE_MASK    0x0000007Fu
+#define ILC_MB_LOC_DEGREE_BIG     127u
+#define ILC_MB_LOC_OVER_T         (1u << 7)
+#define ILC_MB_LOC_T_SHIFT        8u
+#define ILC_MB_LOC_T_MASK         0x00007F00u
+#define ILC_MB_LOC_SECT_1K        (1u << 16)
+#define ILC_MB_LOC_N_SHIFT        17u
+#define ILC_MB_LOC_N_MASK         0x000E0000u
+
+#define ILC_MB_SYND_MASK          0x00003FFFu
+#define ILC_MB_LAMBDA_MASK        0x00003FFFu
+#define ILC_MB_POS_MASK           0x00003FFFu
+
+/* Class of stream bit 80 k + 16 j + b, in register ILC_MB_REL(k, j) */
+#define ILC_MB_REL_SHIFT(b)       (2u * (uint32_t)(b))
+#define ILC_MB_REL_MASK(b)        (0x3u << ILC_MB_REL_SHIFT(b))
+#define ILC_MB_REL_CLASS(value, b) (((uint32_t)(value) >> ILC_MB_REL_SHIFT(b)) & 0x3u)
 
 /* STATUS CODES */
 #define ILC_ST_OK                 0u

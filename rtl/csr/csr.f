@@ -1,1 +1,2 @@
+ilc_csr_queue.sv
 ilc_csr.sv

@@ -49,17 +49,20 @@ module ilc_csr
   input  logic [NUM_CHAN-1:0]   i_chan_busy,
   input  logic [NUM_CHAN-1:0]   i_chan_rst_busy,
 
+  // MAILBOX WINDOW
+  output logic                  o_mbx_reg_valid,
+  output mbx_reg_t              o_mbx_reg,
+  input  logic                  i_mbx_reg_rvalid,
+  input  logic [CSR_DW-1:0]     i_mbx_reg_rdata,
+  input  logic [NUM_MBX-1:0]    i_mbx_irq,
+
   output logic                  o_irq
 );
 
   localparam logic [31:0] ID_VALUE = 32'h494C_4301;
-  localparam int IRQ_W = 2 * NUM_QUEUES;
+  localparam int IRQ_W = 2 * NUM_QUEUES + NUM_MBX;
   localparam int ERR_W = 2 * NUM_QUEUES + 1;
   localparam int ERR_MBX = 2 * NUM_QUEUES;
-  localparam int MBX_SUM_W = 6;
-  localparam logic [MBX_SUM_W-1:0] MBX_SUM_MAX = 6'd4;
-  localparam logic [31:0] SIZE_MIN = 32'd2;
-  localparam logic [31:0] SIZE_MAX = 32'd1024;
   localparam int NUM_GLOB = 11;
   localparam int NUM_QREG = 15;
   localparam int B_DEPTH = 2;                         // write responses owed at most
@@ -78,28 +81,12 @@ module ilc_csr
   localparam int G_UCODE_ENTRY = 9;
   localparam int G_CHAN_STATUS = 10;
 
-  // Queue register index, offset bits [5:2]
-  localparam int R_SQ_BASE = 0;
-  localparam int R_SQ_SIZE = 1;
-  localparam int R_SQ_TAIL = 2;
-  localparam int R_SQ_HEAD = 3;
-  localparam int R_CQ_BASE = 4;
-  localparam int R_CQ_SIZE = 5;
-  localparam int R_CQ_HEAD = 6;
-  localparam int R_CQ_TAIL = 7;
-  localparam int R_Q_CTRL = 8;
-  localparam int R_Q_STATE = 9;
-  localparam int R_WEIGHT = 10;
-  localparam int R_OUT_LIMIT = 11;
-  localparam int R_SHARED_CAP = 12;
-  localparam int R_SOFT_CAP = 13;
-  localparam int R_MBX_CAP = 14;
-
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     REG_NONE,
     REG_GLOB,
     REG_QUEUE,
-    REG_TABLE
+    REG_TABLE,
+    REG_MBX
   } region_e;
 
   typedef struct packed {
@@ -112,6 +99,8 @@ module ilc_csr
     logic [PTYPE_W-1:0] ptype;
     logic [ROWSEL_W-1:0] row;
     logic [UADDR_W-1:0] uaddr;
+    logic [MBX_W-1:0]   mslot;
+    logic [MBX_REG_W-1:2] mindex;
   } decode_t;
 
   // WRITE CHANNEL STATE
@@ -129,6 +118,12 @@ module ilc_csr
   logic                  rd_ram_r;
   logic                  rvalid_r;
   logic [CSR_DW-1:0]     rdata_r;
+
+  // MAILBOX WINDOW STATE
+  logic                  mbx_wr;
+  logic                  mbx_rd;
+  logic                  mbx_wait_r;  // read forwarded, answer not yet in
+  logic                  mbx_done;
 
   // GLOBAL REGISTERS
   logic [IRQ_W-1:0]      irq_status_r;
@@ -152,12 +147,8 @@ module ilc_csr
   logic                  irq_r;
 
   // QUEUE REGISTERS
-  queue_cfg_t            qcfg_r [NUM_QUEUES];
-  queue_cfg_t            qcfg_nxt [NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] q_start_r;
-  logic [NUM_QUEUES-1:0] q_start_nxt;
-  logic [NUM_QUEUES-1:0] q_abort_r;
-  logic [NUM_QUEUES-1:0] q_abort_nxt;
+  logic                  queue_wr;
+  logic [CSR_DW-1:0]     queue_rd_value;
   logic                  mbx_reject;
 
   // TABLES
@@ -199,7 +190,11 @@ module ilc_csr
     d.ptype = addr[3:2];
     d.row = addr[5:2];
     d.uaddr = addr[8:2];
-    if (addr[15:6] == '0) begin
+    d.mslot = addr[14:13];
+    d.mindex = addr[12:2];
+    if (addr[15]) begin
+      d.region = REG_MBX;
+    end else if (addr[15:6] == '0) begin
       if (int'(addr[5:2]) < NUM_GLOB) d.region = REG_GLOB;
     end else if (addr[15:10] == '0 && (addr[9:8] == 2'b01 || addr[9:8] == 2'b10)) begin
       if (int'(addr[5:2]) < NUM_QREG) d.region = REG_QUEUE;
@@ -226,34 +221,6 @@ module ilc_csr
       m[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
     end
     return m;
-  endfunction
-
-  function automatic logic [RSIZE_W-1:0] clamp_size(logic [31:0] value);
-    if (value < SIZE_MIN) return RSIZE_W'(SIZE_MIN);
-    if (value > SIZE_MAX) return RSIZE_W'(SIZE_MAX);
-    return value[RSIZE_W-1:0];
-  endfunction
-
-  // Current value of a queue register as software reads it
-  function automatic logic [31:0] queue_value(queue_cfg_t cfg, queue_stat_t stat, int index);
-    case (index)
-      R_SQ_BASE:    return {cfg.sq_base[31:5], 5'd0};
-      R_SQ_SIZE:    return 32'(cfg.sq_size);
-      R_SQ_TAIL:    return 32'(cfg.sq_tail);
-      R_SQ_HEAD:    return 32'(stat.sq_head);
-      R_CQ_BASE:    return {cfg.cq_base[31:5], 5'd0};
-      R_CQ_SIZE:    return 32'(cfg.cq_size);
-      R_CQ_HEAD:    return 32'(cfg.cq_head);
-      R_CQ_TAIL:    return 32'(stat.cq_tail);
-      R_Q_CTRL:     return 32'(cfg.enable);
-      R_Q_STATE:    return 32'(stat.state);
-      R_WEIGHT:     return 32'(cfg.weight);
-      R_OUT_LIMIT:  return 32'(cfg.out_limit);
-      R_SHARED_CAP: return 32'(cfg.shared_cap);
-      R_SOFT_CAP:   return 32'(cfg.soft_cap);
-      R_MBX_CAP:    return 32'(cfg.mbx_cap);
-      default:      return '0;
-    endcase
   endfunction
 
   // AXI HANDSHAKES
@@ -290,9 +257,28 @@ module ilc_csr
 
   // READ SEQUENCING
   assign r_free = !rvalid_r || i_rready;
-  assign rd_reg = ar_full_r && r_free && !(rdec_r.region == REG_TABLE && rdec_r.ucode);
+  assign rd_reg = ar_full_r && r_free && rdec_r.region != REG_MBX
+                  && !(rdec_r.region == REG_TABLE && rdec_r.ucode);
   assign rd_ram_start = ar_full_r && r_free && rdec_r.region == REG_TABLE && rdec_r.ucode
                         && !rd_ram_r && !rmw_start && !rmw_r && !ucode_we_r;
+
+  // MAILBOX WINDOW
+  // A write goes out in the cycle the csr performs it, because the mailbox
+  // timeout rule counts from the handshakes, and a read gives way to it. The
+  // read keeps the AR slot until its answer arrives, and R is free for that
+  // answer because nothing else can fill it in the meantime.
+  assign mbx_wr = wr_do && wdec_r.region == REG_MBX && w_strb_r == 4'hF;
+  assign mbx_rd = ar_full_r && r_free && rdec_r.region == REG_MBX && !mbx_wait_r && !mbx_wr;
+  assign mbx_done = mbx_wait_r && i_mbx_reg_rvalid;
+
+  assign o_mbx_reg_valid = i_rst_n && (mbx_wr || mbx_rd);
+
+  always_comb begin
+    o_mbx_reg.we = mbx_wr;
+    o_mbx_reg.wdata = w_data_r;
+    o_mbx_reg.mslot = mbx_wr ? wdec_r.mslot : rdec_r.mslot;
+    o_mbx_reg.index = mbx_wr ? wdec_r.mindex : rdec_r.mindex;
+  end
 
   // SHADOW PORT
   // The shadow is written one cycle after the write, from the registers that
@@ -349,6 +335,7 @@ module ilc_csr
       ar_full_r <= 1'b0;
       rd_ram_r <= 1'b0;
       rvalid_r <= 1'b0;
+      mbx_wait_r <= 1'b0;
     end else begin
       if (o_awready && i_awvalid) aw_full_r <= 1'b1;
       else if (wr_do) aw_full_r <= 1'b0;
@@ -359,9 +346,11 @@ module ilc_csr
       else if (wr_do) rmw_r <= 1'b0;
 
       if (o_arready && i_arvalid) ar_full_r <= 1'b1;
-      else if (rd_reg || rd_ram_r) ar_full_r <= 1'b0;
+      else if (rd_reg || rd_ram_r || mbx_done) ar_full_r <= 1'b0;
       rd_ram_r <= rd_ram_start;
-      if (rd_reg || rd_ram_r) rvalid_r <= 1'b1;
+      if (mbx_rd) mbx_wait_r <= 1'b1;
+      else if (mbx_done) mbx_wait_r <= 1'b0;
+      if (rd_reg || rd_ram_r || mbx_done) rvalid_r <= 1'b1;
       else if (i_rready) rvalid_r <= 1'b0;
     end
   end
@@ -377,6 +366,7 @@ module ilc_csr
     if (o_arready && i_arvalid) rdec_r <= decode(i_araddr[CSR_AW-1:2]);
     if (rd_reg) rdata_r <= rd_value;
     else if (rd_ram_r) rdata_r <= shadow;
+    else if (mbx_done) rdata_r <= i_mbx_reg_rdata;
   end
 
   // READ MUX
@@ -400,7 +390,7 @@ module ilc_csr
           default:       rd_value = '0;
         endcase
       end
-      REG_QUEUE: rd_value = queue_value(qcfg_r[rdec_r.qidx], i_qstat[rdec_r.qidx], int'(rdec_r.index));
+      REG_QUEUE: rd_value = queue_rd_value;
       REG_TABLE: begin
         if (rdec_r.mode) rd_value = 32'(mode_r[rdec_r.qidx][rdec_r.ptype]);
         else if (rdec_r.retry) rd_value = retry_r[rdec_r.ptype][rdec_r.row];
@@ -466,76 +456,34 @@ module ilc_csr
     end
 
     // Hardware sets win over a clear in the same cycle
-    irq_set = {i_fetch_halt | i_cq_halt, i_cpl_irq};
+    irq_set = {i_mbx_irq, i_fetch_halt | i_cq_halt, i_cpl_irq};
     err_set = ERR_W'({i_cq_halt, i_fetch_halt});
     err_set[ERR_MBX] = mbx_reject;
     irq_status_nxt = irq_status_nxt | irq_set;
     err_status_nxt = err_status_nxt | err_set;
   end
 
-  // QUEUE REGISTER UPDATE
-  always_comb begin
-    logic [MBX_SUM_W-1:0] others;
-    logic [31:0] value;
-    logic [31:0] old;
-    logic [2:0] mbx_value;
-    logic base_ok;
-    logic start;
+  // QUEUE REGISTERS
+  assign queue_wr = wr_do && wdec_r.region == REG_QUEUE;
 
-    mbx_reject = 1'b0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      qcfg_nxt[q] = qcfg_r[q];
-      q_start_nxt[q] = 1'b0;
-      q_abort_nxt[q] = 1'b0;
-      start = 1'b0;
-      old = queue_value(qcfg_r[q], i_qstat[q], int'(wdec_r.index));
-      value = merge(old, w_data_r, w_strb_r);
-      mbx_value = w_strb_r[0] ? w_data_r[2:0] : qcfg_r[q].mbx_cap;
-      base_ok = i_qstat[q].state == QS_DISABLED && !qcfg_r[q].enable;
-
-      others = '0;
-      for (int k = 0; k < NUM_QUEUES; k++) begin
-        if (k != q) others = others + MBX_SUM_W'(qcfg_r[k].mbx_cap);
-      end
-
-      if (wr_do && wdec_r.region == REG_QUEUE && int'(wdec_r.qidx) == q) begin
-        case (int'(wdec_r.index))
-          R_SQ_BASE: if (base_ok) qcfg_nxt[q].sq_base = {value[31:5], 5'd0};
-          R_SQ_SIZE: if (base_ok) qcfg_nxt[q].sq_size = clamp_size(value);
-          R_CQ_BASE: if (base_ok) qcfg_nxt[q].cq_base = {value[31:5], 5'd0};
-          R_CQ_SIZE: if (base_ok) qcfg_nxt[q].cq_size = clamp_size(value);
-          R_SQ_TAIL: if (value < 32'(qcfg_r[q].sq_size)) qcfg_nxt[q].sq_tail = value[RING_W-1:0];
-          R_CQ_HEAD: if (value < 32'(qcfg_r[q].cq_size)) qcfg_nxt[q].cq_head = value[RING_W-1:0];
-          R_Q_CTRL: begin
-            if (w_strb_r[0]) begin
-              start = !qcfg_r[q].enable && w_data_r[0];
-              qcfg_nxt[q].enable = w_data_r[0];
-              q_abort_nxt[q] = w_data_r[1]
-                               && (i_qstat[q].state == QS_ACTIVE || i_qstat[q].state == QS_HALTED);
-            end
-          end
-          R_WEIGHT:     qcfg_nxt[q].weight = value[7:0];
-          R_OUT_LIMIT:  qcfg_nxt[q].out_limit = value[6:0];
-          R_SHARED_CAP: qcfg_nxt[q].shared_cap = value[5:0];
-          R_SOFT_CAP:   qcfg_nxt[q].soft_cap = value[2:0];
-          R_MBX_CAP: begin
-            if (others + MBX_SUM_W'(mbx_value) > MBX_SUM_MAX) mbx_reject = 1'b1;
-            else qcfg_nxt[q].mbx_cap = mbx_value;
-          end
-          default: ;
-        endcase
-      end
-
-      // A start clears the doorbells; a disable from the job queue loses to it
-      if (start) begin
-        q_start_nxt[q] = 1'b1;
-        qcfg_nxt[q].sq_tail = '0;
-        qcfg_nxt[q].cq_head = '0;
-      end else if (i_q_disable[q]) begin
-        qcfg_nxt[q].enable = 1'b0;
-      end
-    end
-  end
+  ilc_csr_queue u_queue (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_wr         (queue_wr),
+    .i_wr_queue   (wdec_r.qidx),
+    .i_wr_index   (wdec_r.index),
+    .i_wdata      (w_data_r),
+    .i_wstrb      (w_strb_r),
+    .i_rd_queue   (rdec_r.qidx),
+    .i_rd_index   (rdec_r.index),
+    .o_rd_value   (queue_rd_value),
+    .i_qstat      (i_qstat),
+    .i_q_disable  (i_q_disable),
+    .o_qcfg       (o_qcfg),
+    .o_q_start    (o_q_start),
+    .o_q_abort    (o_q_abort),
+    .o_mbx_reject (mbx_reject)
+  );
 
   // REGISTER FILE
   always_ff @(posedge i_clk) begin
@@ -550,17 +498,6 @@ module ilc_csr
       chan_reset_r <= '0;
       entry_r <= '0;
       irq_r <= 1'b0;
-      q_start_r <= '0;
-      q_abort_r <= '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        qcfg_r[q] <= '0;
-        qcfg_r[q].sq_size <= RSIZE_W'(SIZE_MIN);
-        qcfg_r[q].cq_size <= RSIZE_W'(SIZE_MIN);
-        qcfg_r[q].weight <= 8'd1;
-        qcfg_r[q].out_limit <= 7'd8;
-        qcfg_r[q].shared_cap <= 6'd12;
-        qcfg_r[q].soft_cap <= 3'd1;
-      end
       ucode_we_r <= 1'b0;
     end else begin
       irq_status_r <= irq_status_nxt;
@@ -573,9 +510,6 @@ module ilc_csr
       chan_reset_r <= chan_reset_nxt;
       entry_r <= entry_nxt;
       irq_r <= |(irq_status_nxt & irq_mask_nxt);
-      q_start_r <= q_start_nxt;
-      q_abort_r <= q_abort_nxt;
-      for (int q = 0; q < NUM_QUEUES; q++) qcfg_r[q] <= qcfg_nxt[q];
       ucode_we_r <= wr_do && wr_ucode;
     end
   end
@@ -609,7 +543,6 @@ module ilc_csr
   // OUTPUTS
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      o_qcfg[q] = qcfg_r[q];
       for (int p = 0; p < NUM_PTYPES; p++) o_mode[q][p] = mode_t'(mode_r[q][p]);
     end
     for (int p = 0; p < NUM_PTYPES; p++) begin
@@ -622,8 +555,6 @@ module ilc_csr
     o_gcfg.chan_reset = chan_reset_r;
   end
 
-  assign o_q_start = q_start_r;
-  assign o_q_abort = q_abort_r;
   assign o_ucode_entry = entry_r;
   assign o_ucode_we = ucode_we_r;
   assign o_ucode_addr = ucode_addr_r;
@@ -642,16 +573,22 @@ module ilc_csr
                                   !i_rst_n |-> !(o_awready || o_wready || o_arready || o_bvalid
                                                  || o_rvalid || o_irq))
     else $error("ilc_csr: handshake active in reset");
-  a_mbx_sum: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                              (32'(qcfg_r[0].mbx_cap) + 32'(qcfg_r[1].mbx_cap) + 32'(qcfg_r[2].mbx_cap)
-                               + 32'(qcfg_r[3].mbx_cap) + 32'(qcfg_r[4].mbx_cap) + 32'(qcfg_r[5].mbx_cap)
-                               + 32'(qcfg_r[6].mbx_cap) + 32'(qcfg_r[7].mbx_cap)) <= 32'(MBX_SUM_MAX))
-    else $error("ilc_csr: mailbox caps add up past the limit");
   a_ram_one_use: assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                   !(ucode_we_r && (rd_ram_start || rmw_start)) && !(rd_ram_start && rmw_start))
     else $error("ilc_csr: shadow port used twice");
   a_b_owed: assert property (@(posedge i_clk) disable iff (!i_rst_n) b_count_r <= B_CNT_W'(B_DEPTH))
     else $error("ilc_csr: more write responses owed than held");
+  a_mbx_one: assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mbx_wr && mbx_rd))
+    else $error("ilc_csr: mailbox read and write forwarded in one cycle");
+  a_mbx_answer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                 mbx_rd |-> ##2 i_mbx_reg_rvalid)
+    else $error("ilc_csr: mailbox read not answered two cycles later");
+  a_mbx_early: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                mbx_done |-> $past(mbx_rd, 2))
+    else $error("ilc_csr: mailbox answer before its second cycle");
+  a_mbx_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                               mbx_wait_r |-> ar_full_r && rdec_r.region == REG_MBX && !rvalid_r)
+    else $error("ilc_csr: mailbox read waits without its request or with R taken");
 `endif
 
 endmodule

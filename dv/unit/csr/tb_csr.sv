@@ -44,6 +44,11 @@ module tb_csr;
   logic [NUM_QUEUES-1:0] cq_halt;
   logic [NUM_CHAN-1:0]   chan_busy;
   logic [NUM_CHAN-1:0]   chan_rst_busy;
+  logic                  mbx_reg_valid;
+  mbx_reg_t              mbx_reg;
+  logic                  mbx_reg_rvalid;
+  logic [31:0]           mbx_reg_rdata;
+  logic [NUM_MBX-1:0]    mbx_irq;
   logic                  irq;
 
   ilc_csr u_dut (
@@ -83,6 +88,11 @@ module tb_csr;
     .i_cq_halt       (cq_halt),
     .i_chan_busy     (chan_busy),
     .i_chan_rst_busy (chan_rst_busy),
+    .o_mbx_reg_valid (mbx_reg_valid),
+    .o_mbx_reg       (mbx_reg),
+    .i_mbx_reg_rvalid(mbx_reg_rvalid),
+    .i_mbx_reg_rdata (mbx_reg_rdata),
+    .i_mbx_irq       (mbx_irq),
     .o_irq           (irq)
   );
 
@@ -97,16 +107,28 @@ module tb_csr;
   logic [31:0] m_ucode [UCODE_DEPTH];
   int          m_starts [NUM_QUEUES];
   int          m_aborts [NUM_QUEUES];
+  logic [31:0] m_mbx [int];        // mailbox words written, by byte offset above 0x8000
+  int          m_mbx_writes;
 
   // MONITORS
   int          seen_starts [NUM_QUEUES];
   int          seen_aborts [NUM_QUEUES];
   logic [31:0] seen_ucode [UCODE_DEPTH];
+  // MAILBOX SIDE
+  // Holds what the csr forwards and answers each read two cycles later, as
+  // the mailbox does. Words never written read as a pattern of their address.
+  logic [31:0] side_mem [int];
+  int          side_writes;
+  int          side_reads;
+  int          side_last_write;     // cycle of the last forwarded write
+  logic [31:0] side_pipe_data [2];
+  logic        side_pipe_valid [2];
+
   int          errors;
   int          seed;
   int          cycle;
   logic [15:0] check_holes [10] = '{16'h0044, 16'h00FC, 16'h0300, 16'h0480, 16'h0500, 16'h0700,
-                                    16'h0A00, 16'h1000, 16'hFFFC, 16'h8800};
+                                    16'h0A00, 16'h1000, 16'h7FFC, 16'h0300};
 
   function automatic void fail(string msg);
     errors++;
@@ -119,7 +141,21 @@ module tb_csr;
     return m;
   endfunction
 
+  function automatic int now_cycle();
+    return int'($time / 10);
+  endfunction
+
+  function automatic logic [31:0] mbx_pattern(int offset);
+    return 32'hC0DE_0000 ^ (32'(offset) * 32'h9E37_79B1);
+  endfunction
+
+  function automatic int mbx_offset(mbx_reg_t r);
+    return int'({r.mslot, r.index, 2'b00});
+  endfunction
+
   function automatic void model_reset();
+    m_mbx.delete();
+    m_mbx_writes = 0;
     m_irq_status = 0;
     m_irq_mask = 0;
     m_err_status = 0;
@@ -181,6 +217,7 @@ module tb_csr;
     if (a >= 16'h0400 && a < 16'h0480) return m_mode[a[6:4]][a[3:2]];
     if (a >= 16'h0600 && a < 16'h0700) return m_retry[a[7:6]][a[5:2]];
     if (a >= 16'h0800 && a < 16'h0A00) return m_ucode[a[8:2]];
+    if (a[15]) return m_mbx.exists(int'(a[14:0])) ? m_mbx[int'(a[14:0])] : mbx_pattern(int'(a[14:0]));
     return 0;
   endfunction
 
@@ -194,8 +231,8 @@ module tb_csr;
     if (a < 16'h0040) begin
       k = a[5:2];
       case (k)
-        1: m_irq_status &= ~(d & mask & 32'hFFFF);
-        2: m_irq_mask = ((m_irq_mask & ~mask) | (d & mask)) & 32'hFFFF;
+        1: m_irq_status &= ~(d & mask & 32'hF_FFFF);
+        2: m_irq_mask = ((m_irq_mask & ~mask) | (d & mask)) & 32'hF_FFFF;
         3: m_err_status &= ~(d & mask & 32'h1_FFFF);
         4, 7: m_glob[k] = (m_glob[k] & ~mask) | (d & mask);
         5, 6: m_glob[k] = ((m_glob[k] & ~mask) | (d & mask)) & 32'h1F;
@@ -241,6 +278,9 @@ module tb_csr;
       m_retry[a[7:6]][a[5:2]] = (m_retry[a[7:6]][a[5:2]] & ~mask) | (d & mask);
     end else if (a >= 16'h0800 && a < 16'h0A00) begin
       m_ucode[a[8:2]] = (m_ucode[a[8:2]] & ~mask) | (d & mask);
+    end else if (a[15] && s == 4'hF) begin
+      m_mbx[int'({a[14:2], 2'b00})] = d;
+      m_mbx_writes++;
     end
   endfunction
 
@@ -253,6 +293,7 @@ module tb_csr;
       if (cq_halt[q]) m_err_status[8+q] = 1'b1;
       if (q_disable[q]) m_q[q][8] = 0;
     end
+    for (int m = 0; m < NUM_MBX; m++) if (mbx_irq[m]) m_irq_status[16+m] = 1'b1;
   endfunction
 
   // AXI DRIVERS
@@ -375,6 +416,8 @@ module tb_csr;
       if (seen_ucode[i] !== m_ucode[i]) fail($sformatf("microcode broadcast of word %0d differs", i));
     end
     if (irq !== |(m_irq_status & m_irq_mask)) fail("irq differs from status AND mask");
+    if (side_writes != m_mbx_writes)
+      fail($sformatf("%0d mailbox writes forwarded, expected %0d", side_writes, m_mbx_writes));
   endfunction
 
   // MONITORS AND EVENTS
@@ -390,6 +433,30 @@ module tb_csr;
     end
   end
 
+  // MAILBOX SIDE MODEL
+  always @(posedge clk) begin
+    side_pipe_valid[1] <= side_pipe_valid[0];
+    side_pipe_data[1] <= side_pipe_data[0];
+    side_pipe_valid[0] <= 1'b0;
+    if (mbx_reg_valid && !rst_n) fail("mailbox access forwarded in reset");
+    if (mbx_reg_valid && rst_n) begin
+      if (mbx_reg.we) begin
+        side_mem[mbx_offset(mbx_reg)] = mbx_reg.wdata;
+        side_writes++;
+        side_last_write = now_cycle();
+      end else begin
+        if (side_pipe_valid[0] || side_pipe_valid[1]) fail("mailbox read forwarded before the last one was answered");
+        side_reads++;
+        side_pipe_valid[0] <= 1'b1;
+        side_pipe_data[0] <= side_mem.exists(mbx_offset(mbx_reg)) ? side_mem[mbx_offset(mbx_reg)]
+                                                                   : mbx_pattern(mbx_offset(mbx_reg));
+      end
+    end
+  end
+
+  assign mbx_reg_rvalid = side_pipe_valid[1];
+  assign mbx_reg_rdata = side_pipe_valid[1] ? side_pipe_data[1] : 32'($urandom);
+
   // Reset quietness is checked in the cycle reset is first seen low too
   always @(negedge clk) begin
     if (!rst_n && (awready || wready || arready || bvalid || rvalid || irq))
@@ -397,18 +464,21 @@ module tb_csr;
   end
 
   task automatic pulse_events(input logic [NUM_QUEUES-1:0] cpl, input logic [NUM_QUEUES-1:0] fh,
-                              input logic [NUM_QUEUES-1:0] ch, input logic [NUM_QUEUES-1:0] dis);
+                              input logic [NUM_QUEUES-1:0] ch, input logic [NUM_QUEUES-1:0] dis,
+                              input logic [NUM_MBX-1:0] mbx = '0);
     @(negedge clk);
     cpl_irq = cpl;
     fetch_halt = fh;
     cq_halt = ch;
     q_disable = dis;
+    mbx_irq = mbx;
     model_events();
     @(negedge clk);
     cpl_irq = 0;
     fetch_halt = 0;
     cq_halt = 0;
     q_disable = 0;
+    mbx_irq = 0;
   endtask
 
   task automatic do_reset(input int cycles);
@@ -425,6 +495,9 @@ module tb_csr;
       m_aborts[q] = 0;
     end
     foreach (seen_ucode[i]) seen_ucode[i] = 0;
+    side_mem.delete();
+    side_writes = 0;
+    side_reads = 0;
   endtask
 
   // TESTS
@@ -544,28 +617,32 @@ module tb_csr;
   // A hardware set in the same cycle as a W1C of the bit leaves it set. The
   // write takes effect in the cycle before B first shows, which is found by
   // watching B; a set before that cycle is cleared, at or after it stays.
-  task automatic test_w1c_race();
+  task automatic test_w1c_race(input int bit_index = 0);
     int write_cycle;
     int set_cycle;
     bit b_seen;
     logic [31:0] got;
+    logic [31:0] one_hot;
+    one_hot = 32'h1 << bit_index;
     for (int offset = 0; offset < 5; offset++) begin
-      pulse_events(8'h01, 0, 0, 0);
+      pulse_events(8'(one_hot), 0, 0, 0, 4'(one_hot >> 16));
       @(negedge clk);
       awvalid = 1;
       awaddr = 16'h0004;
       wvalid = 1;
-      wdata = 32'h1;
+      wdata = one_hot;
       wstrb = 4'hF;
       bready = 0;
       write_cycle = -1;
       b_seen = 0;
       for (int n = 0; n < 8; n++) begin
         if (n == offset) begin
-          cpl_irq = 8'h01;
+          cpl_irq = 8'(one_hot);
+          mbx_irq = 4'(one_hot >> 16);
           set_cycle = n;
         end else begin
           cpl_irq = 0;
+          mbx_irq = 0;
         end
         @(negedge clk);
         if (n == 0) begin
@@ -578,17 +655,18 @@ module tb_csr;
         end
       end
       cpl_irq = 0;
+      mbx_irq = 0;
       bready = 1;
       @(negedge clk);
       bready = 0;
       if (!b_seen) fail("no write response");
       axi_read(16'h0004, got);
-      m_irq_status[0] = set_cycle >= write_cycle;
-      if (got[0] !== m_irq_status[0])
-        fail($sformatf("W1C race, set in cycle %0d, write in cycle %0d: bit is %0b", set_cycle,
-                       write_cycle, got[0]));
+      m_irq_status[bit_index] = set_cycle >= write_cycle;
+      if (got[bit_index] !== m_irq_status[bit_index])
+        fail($sformatf("W1C race on bit %0d, set in cycle %0d, write in cycle %0d: bit is %0b",
+                       bit_index, set_cycle, write_cycle, got[bit_index]));
     end
-    wr(16'h0004, 32'hFFFF);
+    wr(16'h0004, 32'hF_FFFF);
   endtask
 
   // A read and a write in flight at once, to the same and to other addresses
@@ -739,16 +817,279 @@ module tb_csr;
     end
   endtask
 
+  // MAILBOX TESTS
+  function automatic logic [15:0] mbx_addr(int mslot, int offset);
+    return 16'h8000 | 16'(mslot << 13) | 16'(offset & 'h1FFC);
+  endfunction
+
+  // Full and partial strobes to every slot, with reads of written and
+  // untouched words
+  task automatic test_mbx_access();
+    logic [15:0] a;
+    int offsets [8] = '{'h000, 'h004, 'h008, 'h00C, 'h104, 'h3FC, 'h400, 'h1E50};
+    for (int m = 0; m < NUM_MBX; m++) begin
+      foreach (offsets[i]) begin
+        a = mbx_addr(m, offsets[i]);
+        check_reg(a);
+        wr(a, $urandom, 4'hF);
+        check_reg(a);
+        wr(a, $urandom, 4'($urandom % 15));
+        check_reg(a);
+      end
+    end
+    for (int i = 0; i < 80; i++) begin
+      a = mbx_addr($urandom % NUM_MBX, $urandom);
+      if ($urandom % 2) wr(a, $urandom, ($urandom % 2) ? 4'hF : 4'($urandom));
+      else check_reg(a);
+    end
+    check_all();
+  endtask
+
+  // A write is forwarded in the cycle after the later of its AW and W
+  // handshakes while responses can still be owed, and in the cycle after a
+  // B handshake frees room when two are owed already.
+  task automatic mbx_write_timed(input logic [15:0] a, input logic [31:0] d, input int aw_delay,
+                                 input int w_delay);
+    int aw_cycle;
+    int w_cycle;
+    int writes_before;
+    bit b_done;
+    aw_cycle = -1;
+    w_cycle = -1;
+    b_done = 0;
+    writes_before = side_writes;
+    bready = 1;
+    for (int n = 0; !b_done && n < 30; n++) begin
+      @(negedge clk);
+      awvalid = aw_cycle < 0 && n >= aw_delay;
+      awaddr = a;
+      wvalid = w_cycle < 0 && n >= w_delay;
+      wdata = d;
+      wstrb = 4'hF;
+      #1;
+      if (awvalid && awready) aw_cycle = now_cycle();
+      if (wvalid && wready) w_cycle = now_cycle();
+      if (bvalid) b_done = 1;
+    end
+    @(negedge clk);
+    awvalid = 0;
+    wvalid = 0;
+    bready = 0;
+    model_write(a, d, 4'hF);
+    if (side_writes != writes_before + 1) fail("mailbox write not forwarded once");
+    else if (side_last_write != (aw_cycle > w_cycle ? aw_cycle : w_cycle) + 1)
+      fail($sformatf("mailbox write forwarded in cycle %0d, handshakes in %0d and %0d",
+                     side_last_write, aw_cycle, w_cycle));
+  endtask
+
+  task automatic test_mbx_write_timing();
+    int owed;
+    int release_cycle;
+    int writes_before;
+    for (int aw_delay = 0; aw_delay < 4; aw_delay++) begin
+      for (int w_delay = 0; w_delay < 4; w_delay++) begin
+        mbx_write_timed(mbx_addr(aw_delay, 'h008), $urandom, aw_delay, w_delay);
+      end
+    end
+
+    // two responses held back, then a mailbox write waits for room
+    for (int hold = 0; hold < 4; hold++) begin
+      owed = 0;
+      bready = 0;
+      for (int k = 0; k < 2; k++) begin
+        @(negedge clk);
+        awvalid = 1;
+        awaddr = 16'h0010;
+        wvalid = 1;
+        wdata = 32'h0100_0000 + hold * 2 + k;
+        wstrb = 4'hF;
+        #1;
+        while (!(awready && wready)) begin
+          @(negedge clk);
+          #1;
+        end
+        model_write(16'h0010, wdata, 4'hF);
+      end
+      writes_before = side_writes;
+      @(negedge clk);
+      awaddr = mbx_addr(hold, 'h400);
+      wdata = $urandom;
+      #1;
+      while (!(awready && wready)) begin
+        @(negedge clk);
+        #1;
+      end
+      model_write(awaddr, wdata, 4'hF);
+      @(negedge clk);
+      awvalid = 0;
+      wvalid = 0;
+      repeat (hold) @(negedge clk);
+      if (side_writes != writes_before) fail("mailbox write forwarded while two responses were owed");
+      bready = 1;
+      release_cycle = now_cycle();
+      for (int n = 0; n < 6; n++) begin
+        #1;
+        if (bvalid) owed++;
+        @(negedge clk);
+      end
+      bready = 0;
+      if (owed != 3) fail($sformatf("%0d write responses, expected 3", owed));
+      if (side_writes != writes_before + 1) fail("held mailbox write not forwarded");
+      else if (side_last_write != release_cycle + 1)
+        fail($sformatf("held mailbox write forwarded in cycle %0d, B taken in %0d", side_last_write,
+                       release_cycle));
+    end
+    check_all();
+  endtask
+
+  // Back-to-back reads over the mailbox and other registers, with mailbox
+  // writes to another slot going on
+  task automatic test_mbx_mixed();
+    logic [15:0] addr_q [$];
+    logic [31:0] got_q [$];
+    int sent;
+    for (int round = 0; round < 6; round++) begin
+      addr_q.delete();
+      got_q.delete();
+      for (int i = 0; i < 40; i++) begin
+        case ($urandom % 5)
+          0: addr_q.push_back(16'(4 * ($urandom % 11)));
+          1: addr_q.push_back(16'h0600 + 16'(4 * ($urandom % 64)));
+          2: addr_q.push_back(16'h0800 + 16'(4 * ($urandom % 128)));
+          default: addr_q.push_back(mbx_addr($urandom % 3, $urandom));
+        endcase
+      end
+      sent = 0;
+      fork
+        begin
+          while (got_q.size() < addr_q.size()) begin
+            @(negedge clk);
+            arvalid = sent < addr_q.size();
+            araddr = arvalid ? addr_q[sent] : 16'($urandom);
+            rready = (round % 2 == 0) || ($urandom % 4 != 0);
+            #1;
+            if (arvalid && arready) sent++;
+            if (rvalid && rready) got_q.push_back(rdata);
+          end
+          @(negedge clk);
+          arvalid = 0;
+          rready = 0;
+        end
+        begin
+          for (int i = 0; i < 12; i++) axi_write(mbx_addr(3, $urandom), $urandom,
+                                                 ($urandom % 3) ? 4'hF : 4'($urandom), 0, 0);
+        end
+      join
+      foreach (addr_q[i]) begin
+        if (got_q[i] !== model_read(addr_q[i]))
+          fail($sformatf("back-to-back read %0d of 0x%04h: got 0x%08h, expected 0x%08h", i,
+                         addr_q[i], got_q[i], model_read(addr_q[i])));
+      end
+    end
+    check_all();
+  endtask
+
+  // IRQ bits 16 to 19: set, mask, clear, and the interrupt the cycle after
+  // the event
+  task automatic test_mbx_irq();
+    logic [NUM_MBX-1:0] pattern;
+    wr(16'h0008, 32'h000F_0000);
+    for (int m = 0; m < NUM_MBX; m++) begin
+      @(negedge clk);
+      mbx_irq = 4'(1 << m);
+      model_events();
+      #1;
+      if (irq) fail("interrupt high in the cycle of the event");
+      @(negedge clk);
+      mbx_irq = 0;
+      #1;
+      if (!irq) fail($sformatf("interrupt low in the cycle after mailbox event %0d", m));
+      check_all();
+      wr(16'h0004, 32'(1) << (16 + m));
+      check_all();
+    end
+    for (int i = 0; i < 12; i++) begin
+      pattern = 4'($urandom);
+      pulse_events(8'($urandom), 0, 0, 0, pattern);
+      if ($urandom % 2) wr(16'h0008, $urandom, 4'($urandom));
+      if ($urandom % 2) wr(16'h0004, $urandom, 4'($urandom));
+      check_all();
+    end
+    wr(16'h0004, 32'hFFFF_FFFF);
+    wr(16'h0008, 0);
+    check_all();
+    for (int m = 0; m < NUM_MBX; m++) test_w1c_race(16 + m);
+    check_all();
+  endtask
+
+  // Mailbox and interrupt accesses in the first cycle after reset. Reset
+  // lands while a mailbox read is in flight, and its answer, which the
+  // mailbox model still gives, must not be taken for the new read.
+  task automatic test_mbx_reset();
+    bit got_r;
+    bit got_b;
+    logic [31:0] want;
+    for (int k = 0; k < 6; k++) begin
+      wr(mbx_addr(k % 4, 'h10), 32'hAAAA_0000 + k);
+      @(negedge clk);
+      arvalid = 1;
+      araddr = mbx_addr(k % 4, 'h10);
+      rready = 0;
+      repeat (k % 3) @(negedge clk);
+      arvalid = 0;
+      do_reset(1 + k / 3);
+      rst_n = 1;
+      arvalid = 1;
+      araddr = (k % 2) ? 16'h0010 : mbx_addr((k + 1) % 4, 'h20);
+      awvalid = 1;
+      awaddr = (k % 2) ? 16'h0008 : mbx_addr(k % 4, 'h24);
+      wvalid = 1;
+      wdata = (k % 2) ? 32'h000A_5A5A : 32'h1234_0000 + k;
+      wstrb = 4'hF;
+      mbx_irq = 4'(k + 5);
+      bready = 0;
+      want = (k % 2) ? 32'h000F_FFFF : mbx_pattern(int'(araddr[14:0]));
+      model_events();
+      #1;
+      if (!arready || !awready || !wready) fail("access in the first cycle after reset not accepted");
+      @(negedge clk);
+      arvalid = 0;
+      awvalid = 0;
+      wvalid = 0;
+      mbx_irq = 0;
+      rready = 1;
+      bready = 1;
+      got_r = 0;
+      got_b = 0;
+      for (int n = 0; n < 20 && !(got_r && got_b); n++) begin
+        #1;
+        if (rvalid && !got_r) begin
+          got_r = 1;
+          if (rdata !== want) fail($sformatf("read after reset: 0x%08h, expected 0x%08h", rdata, want));
+        end
+        if (bvalid) got_b = 1;
+        @(negedge clk);
+      end
+      if (!(got_r && got_b)) fail("no response to the accesses after reset");
+      rready = 0;
+      bready = 0;
+      model_write(awaddr, wdata, 4'hF);
+      check_all();
+      if (!(k % 2)) check_reg(awaddr);
+    end
+  endtask
+
   // Random register traffic against the model
   task automatic test_random();
     logic [15:0] a;
     for (int i = 0; i < 600; i++) begin
-      case ($urandom % 6)
+      case ($urandom % 7)
         0: a = 16'(4 * ($urandom % 16));
         1: a = 16'('h100 + 4 * ($urandom % 128));
         2: a = 16'('h400 + 4 * ($urandom % 32));
         3: a = 16'('h600 + 4 * ($urandom % 64));
         4: a = 16'('h800 + 4 * ($urandom % 128));
+        5: a = mbx_addr($urandom % NUM_MBX, $urandom % 'h40);
         default: a = 16'($urandom & 16'hFFFC);
       endcase
       if ($urandom % 5 == 0) begin
@@ -759,7 +1100,7 @@ module tb_csr;
         qstat[q].cq_tail = 10'($urandom);
       end
       if ($urandom % 7 == 0) pulse_events(8'($urandom), 8'($urandom & $urandom), 8'($urandom & $urandom),
-                                          8'($urandom & $urandom));
+                                          8'($urandom & $urandom), 4'($urandom));
       chan_busy = 4'($urandom);
       chan_rst_busy = 4'($urandom);
       if ($urandom % 2) axi_write(a, $urandom, 4'($urandom), $urandom % 4, $urandom % 4);
@@ -784,6 +1125,9 @@ module tb_csr;
     cpl_irq = 0;
     fetch_halt = 0;
     cq_halt = 0;
+    mbx_irq = 0;
+    side_pipe_valid = '{1'b0, 1'b0};
+    side_last_write = -1;
     chan_busy = 4'h5;
     chan_rst_busy = 4'hA;
     for (int q = 0; q < NUM_QUEUES; q++) qstat[q] = '{sq_head: 10'(3 * q + 1), cq_tail: 10'(q), state: QS_DISABLED};
@@ -806,6 +1150,16 @@ module tb_csr;
     test_stream();
     $display("%0t test_mid_reset", $time);
     test_mid_reset();
+    $display("%0t test_mbx_access", $time);
+    test_mbx_access();
+    $display("%0t test_mbx_write_timing", $time);
+    test_mbx_write_timing();
+    $display("%0t test_mbx_mixed", $time);
+    test_mbx_mixed();
+    $display("%0t test_mbx_irq", $time);
+    test_mbx_irq();
+    $display("%0t test_mbx_reset", $time);
+    test_mbx_reset();
     $display("%0t test_random", $time);
     test_random();
 
