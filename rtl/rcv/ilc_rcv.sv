@@ -58,6 +58,18 @@ module ilc_rcv
   output logic                                    o_chase_done_ready,
   input  chase_res_t                              i_chase_done,
 
+  // MAILBOX
+  output logic [NUM_QUEUES-1:0]                   o_mw_req,
+  output logic [SLOT_W-1:0]                       o_mw_slot [NUM_QUEUES],
+  input  logic                                    i_mw_grant,
+  input  logic [QUEUE_W-1:0]                      i_mw_grant_q,
+  input  logic                                    i_mw_grant_ok,
+  output logic                                    o_mev_valid,
+  output mbx_ev_t                                 o_mev,
+  input  logic                                    i_mdone_valid,
+  output logic                                    o_mdone_ready,
+  input  mbx_done_t                               i_mdone,
+
   // WRITER LIST
   output logic                                    o_rec_valid,
   input  logic                                    i_rec_ready,
@@ -78,6 +90,12 @@ module ilc_rcv
   localparam int RES_W = $bits(synd_res_t);
   localparam int SEND_W = $bits(sect_end_t);
   localparam int SEND_CNT_W = $clog2(SEND_DEPTH + 1);
+  localparam int MWQ_DEPTH = 2;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              ok;
+  } mgrant_t;
 
   // SLOT STATE
   rstate_e              state_r [NUM_SLOTS];
@@ -91,6 +109,7 @@ module ilc_rcv
   logic [ROWSEL_W-1:0]  row_r [NUM_SLOTS];               // retry row of the last read
   logic [NUM_SLOTS-1:0] soft_r;                         // holds a soft slot
   logic [SOFT_W-1:0]    soft_slot_r [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] mbx_r;                          // holds a mailbox slot, fill not yet handed over
 
   // ARRIVALS
   logic [NUM_CHAN-1:0]  arr_pass;
@@ -104,6 +123,8 @@ module ilc_rcv
   logic [NUM_LISTS-1:0] list_nonempty;
   logic [SLOT_W-1:0]    list_head [NUM_LISTS];
   logic [NUM_SLOTS-1:0] list_head_onehot [NUM_LISTS];
+  logic [NUM_SLOTS-1:0] list_next_onehot [NUM_LISTS];
+  logic [NUM_LISTS-1:0] list_last;
   logic [NUM_LISTS-1:0] head_disc;
   logic [NUM_LISTS-1:0] grant_pop;
   logic                 rec_pop;
@@ -118,6 +139,19 @@ module ilc_rcv
   logic [NUM_SLOTS-1:0] chase_onehot;
   logic [NUM_SLOTS-1:0] take_onehot;
   logic [NUM_SLOTS-1:0] drop_onehot;
+  logic [NUM_SLOTS-1:0] mw_onehot;
+
+  // SOFT REQUEST CHANNELS
+  logic [CHAN_W-1:0]    ss_chan_r [NUM_QUEUES];
+  logic [CHAN_W-1:0]    ss_chan_nxt [NUM_QUEUES];
+  logic [CHAN_W-1:0]    ss_next_chan [NUM_QUEUES];
+
+  // MAILBOX GRANTS
+  mgrant_t              mwq_in;
+  mgrant_t              mwq_head;
+  logic                 mwq_empty;
+  logic                 mwq_full;
+  logic                 mwq_pop;
 
   // PICK STAGE
   logic                 send_room;
@@ -125,6 +159,8 @@ module ilc_rcv
   logic                 pick_soft;
   logic                 pick_dec;
   logic                 pick_chase;
+  logic                 pick_mgr;
+  logic                 pick_mdn;
   logic [NUM_CHAN-1:0]  rrd_ok;
   logic                 pick_rrd;
   logic [CHAN_W-1:0]    rrd_c;
@@ -157,6 +193,7 @@ module ilc_rcv
   logic [7:0]           p2_bits_r;
   status_e              p2_status_r;
   logic [SOFT_W-1:0]    p2_soft_r;
+  mdn_e                 p2_mdn_r;
   sect_ctx_t            p2_ctx;
 
   // LIST STAGE
@@ -178,6 +215,11 @@ module ilc_rcv
   logic [SOFT_W-1:0]    p3_soft_slot_r;
   logic                 p3_rec_rcv_r;
   logic [7:0]           p3_bits_r;
+  logic [CHAN_W-1:0]    p3_chan_r;
+  logic                 p3_mev_r;
+  mev_e                 p3_mev_kind_r;
+  logic                 p3_mbx_we_r;
+  logic                 p3_mbx_r;
   logic                 p3_push_nxt;
   logic [LIST_W-1:0]    p3_list_nxt;
   logic                 p3_end_nxt;
@@ -192,6 +234,10 @@ module ilc_rcv
   logic                 p3_soft_set_nxt;
   logic                 p3_rec_rcv_nxt;
   logic [7:0]           p3_bits_nxt;
+  logic                 p3_mev_nxt;
+  mev_e                 p3_mev_kind_nxt;
+  logic                 p3_mbx_we_nxt;
+  logic                 p3_mbx_nxt;
 
   logic [$clog2(RES_DEPTH+1)-1:0] res_count [NUM_CHAN];
   logic                 send_empty;
@@ -249,6 +295,7 @@ module ilc_rcv
     if (i_dec_grant) grant_pop[LIST_W'(LIST_DEC) + LIST_W'(i_dec_grant_q)] = 1'b1;
     if (i_ss_grant) grant_pop[LIST_W'(LIST_SS) + LIST_W'(i_ss_grant_q)] = 1'b1;
     if (i_chase_grant) grant_pop[LIST_W'(LIST_CH) + LIST_W'(i_chase_grant_q)] = 1'b1;
+    if (i_mw_grant) grant_pop[LIST_W'(LIST_MB) + LIST_W'(i_mw_grant_q)] = 1'b1;
   end
 
   // PICK
@@ -302,6 +349,10 @@ module ilc_rcv
                && !hazard(i_dec_res.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
     pick_chase = avail && !drop_any && !pick_dec && i_chase_done_valid
                  && !hazard(i_chase_done.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
+    pick_mgr = avail && !drop_any && !pick_dec && !pick_chase && !mwq_empty
+               && !hazard(mwq_head.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
+    pick_mdn = avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && i_mdone_valid
+               && !hazard(i_mdone.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       rrd_ok[c] = i_rr_drop_valid[c]
@@ -315,7 +366,7 @@ module ilc_rcv
         rrd_c = CHAN_W'(c);
       end
     end
-    pick_rrd = pick_rrd && avail && !drop_any && !pick_dec && !pick_chase;
+    pick_rrd = pick_rrd && avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && !pick_mdn;
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       res_ok[c] = !res_empty[c]
@@ -329,9 +380,11 @@ module ilc_rcv
         res_c = CHAN_W'(c);
       end
     end
-    pick_res = pick_res && avail && !drop_any && !pick_dec && !pick_chase && !pick_rrd;
+    pick_res = pick_res && avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && !pick_mdn
+               && !pick_rrd;
 
-    pick = i_rst_n && (pick_soft || pick_drop || pick_dec || pick_chase || pick_rrd || pick_res);
+    pick = i_rst_n && (pick_soft || pick_drop || pick_dec || pick_chase || pick_mgr || pick_mdn
+                       || pick_rrd || pick_res);
     pick_ok = i_dec_res.ok;
     pick_bits = i_dec_res.bits;
     if (pick_soft) begin
@@ -348,6 +401,14 @@ module ilc_rcv
       pick_slot = i_chase_done.slot;
       pick_ok = i_chase_done.ok;
       pick_bits = i_chase_done.bits;
+    end else if (pick_mgr) begin
+      pick_kind = EV_MGRANT;
+      pick_slot = mwq_head.slot;
+      pick_ok = mwq_head.ok;
+    end else if (pick_mdn) begin
+      pick_kind = EV_MDONE;
+      pick_slot = i_mdone.slot;
+      pick_bits = i_mdone.bits;
     end else if (pick_rrd) begin
       pick_kind = EV_RRDROP;
       pick_slot = i_rr_drop_slot[rrd_c];
@@ -362,6 +423,8 @@ module ilc_rcv
 
   assign o_dec_res_ready = pick_dec && i_rst_n;
   assign o_chase_done_ready = pick_chase && i_rst_n;
+  assign o_mdone_ready = pick_mdn && i_rst_n;
+  assign mwq_pop = pick_mgr;
 
   always_comb begin
     o_rr_drop_ready = '0;
@@ -384,8 +447,9 @@ module ilc_rcv
       p2_rkind_r <= res_head[res_c].rkind;
       p2_ok_r <= pick_ok;
       p2_bits_r <= pick_bits;
-      p2_status_r <= i_rr_drop_status[rrd_c];
+      p2_status_r <= pick_mdn ? i_mdone.status : i_rr_drop_status[rrd_c];
       p2_soft_r <= i_ss_grant_slot;
+      p2_mdn_r <= i_mdone.kind;
     end
   end
 
@@ -403,12 +467,14 @@ module ilc_rcv
     .i_bits        (p2_bits_r),
     .i_status      (p2_status_r),
     .i_chase_share (i_chase_share),
+    .i_mdn         (p2_mdn_r),
     .i_ctx         (p2_ctx),
     .i_disc        (discard_r[p2_slot_r]),
     .i_holds       (soft_r[p2_slot_r]),
     .i_step        (step_r[p2_slot_r]),
     .i_row         (row_r[p2_slot_r]),
     .i_dbl         (dbl_r[p2_slot_r]),
+    .i_mbx         (mbx_r[p2_slot_r]),
     .o_push        (p3_push_nxt),
     .o_list        (p3_list_nxt),
     .o_end         (p3_end_nxt),
@@ -422,7 +488,11 @@ module ilc_rcv
     .o_row         (p3_row_nxt),
     .o_soft_set    (p3_soft_set_nxt),
     .o_rec_rcv     (p3_rec_rcv_nxt),
-    .o_bits        (p3_bits_nxt)
+    .o_bits        (p3_bits_nxt),
+    .o_mev         (p3_mev_nxt),
+    .o_mev_kind    (p3_mev_kind_nxt),
+    .o_mbx_we      (p3_mbx_we_nxt),
+    .o_mbx         (p3_mbx_nxt)
   );
 
   always_ff @(posedge i_clk) begin
@@ -435,6 +505,8 @@ module ilc_rcv
       p3_step_we_r <= 1'b0;
       p3_row_we_r <= 1'b0;
       p3_soft_set_r <= 1'b0;
+      p3_mev_r <= 1'b0;
+      p3_mbx_we_r <= 1'b0;
     end else begin
       p3_valid_r <= p2_valid_r;
       p3_push_r <= p2_valid_r && p3_push_nxt;
@@ -444,6 +516,8 @@ module ilc_rcv
       p3_step_we_r <= p2_valid_r && p3_step_we_nxt;
       p3_row_we_r <= p2_valid_r && p3_row_we_nxt;
       p3_soft_set_r <= p2_valid_r && p3_soft_set_nxt;
+      p3_mev_r <= p2_valid_r && p3_mev_nxt;
+      p3_mbx_we_r <= p2_valid_r && p3_mbx_we_nxt;
     end
   end
 
@@ -459,6 +533,9 @@ module ilc_rcv
       p3_soft_slot_r <= p2_soft_r;
       p3_rec_rcv_r <= p3_rec_rcv_nxt;
       p3_bits_r <= p3_bits_nxt;
+      p3_chan_r <= p2_ctx.chan;
+      p3_mev_kind_r <= p3_mev_kind_nxt;
+      p3_mbx_r <= p3_mbx_nxt;
     end
   end
 
@@ -480,6 +557,14 @@ module ilc_rcv
       soft_r[p3_slot_r] <= 1'b1;
     end else if (p3_release_r) begin
       soft_r[p3_slot_r] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mbx_r <= '0;
+    end else if (p3_mbx_we_r) begin
+      mbx_r[p3_slot_r] <= p3_mbx_r;
     end
   end
 
@@ -507,7 +592,9 @@ module ilc_rcv
     .i_pop         (list_pop),
     .o_nonempty    (list_nonempty),
     .o_head        (list_head),
-    .o_head_onehot (list_head_onehot)
+    .o_head_onehot (list_head_onehot),
+    .o_next_onehot (list_next_onehot),
+    .o_last        (list_last)
   );
 
   // DECODE REQUESTS
@@ -518,21 +605,86 @@ module ilc_rcv
     end
   end
 
-  // SOFT-SLOT AND CHASE REQUESTS
+  // SOFT-SLOT, CHASE AND MAILBOX REQUESTS
   // A discarded head is not shown, because the pick stage drops it.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       o_ss_req[q] = list_nonempty[LIST_SS+q] && !head_disc[LIST_SS+q] && i_rst_n;
-      o_ss_chan[q] = '0;
+      o_ss_chan[q] = ss_chan_r[q];
       o_chase_req[q] = list_nonempty[LIST_CH+q] && !head_disc[LIST_CH+q] && i_rst_n;
       o_chase_slot[q] = list_head[LIST_CH+q];
       o_chase_soft[q] = '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (list_head_onehot[LIST_SS+q][s]) o_ss_chan[q] = o_ss_chan[q] | i_slot_ctx[s].chan;
         if (list_head_onehot[LIST_CH+q][s]) o_chase_soft[q] = o_chase_soft[q] | soft_slot_r[s];
+      end
+      o_mw_req[q] = list_nonempty[LIST_MB+q] && !head_disc[LIST_MB+q] && !mwq_full && i_rst_n;
+      o_mw_slot[q] = list_head[LIST_MB+q];
+    end
+  end
+
+  // SOFT REQUEST CHANNELS
+  // The channel of each soft-wait head is kept in flops, which takes the slot
+  // table off the path from the request through the soft-slot grant to the
+  // list pops. It is looked up for the entry behind the head before the pop
+  // selects it.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic empty_after_pop;
+      ss_next_chan[q] = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (list_next_onehot[LIST_SS+q][s]) ss_next_chan[q] = ss_next_chan[q] | i_slot_ctx[s].chan;
+      end
+      empty_after_pop = list_pop[LIST_SS+q] ? list_last[LIST_SS+q] : !list_nonempty[LIST_SS+q];
+      ss_chan_nxt[q] = ss_chan_r[q];
+      if (p3_push_r && p3_list_r == LIST_W'(LIST_SS + q) && empty_after_pop) begin
+        ss_chan_nxt[q] = p3_chan_r;
+      end else if (list_pop[LIST_SS+q]) begin
+        ss_chan_nxt[q] = ss_next_chan[q];
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) ss_chan_r[q] <= '0;
+    end else begin
+      ss_chan_r <= ss_chan_nxt;
+    end
+  end
+
+  // MAILBOX GRANTS
+  // A grant pops its head at once and waits here for the pipeline. The
+  // requests are held low while the queue is full, because a grant cannot be
+  // refused.
+  always_comb begin
+    mwq_in.slot = '0;
+    mwq_in.ok = i_mw_grant_ok;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (i_mw_grant_q == QUEUE_W'(q)) mwq_in.slot = list_head[LIST_MB+q];
+    end
+  end
+
+  ilc_fifo #(
+    .WIDTH ($bits(mgrant_t)),
+    .DEPTH (MWQ_DEPTH)
+  ) u_mw_fifo (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_push  (i_mw_grant),
+    .i_data  (mwq_in),
+    .o_full  (mwq_full),
+    .i_pop   (mwq_pop),
+    .o_data  (mwq_head),
+    .o_empty (mwq_empty),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_mev_valid = p3_mev_r && i_rst_n;
+  assign o_mev.slot = p3_slot_r;
+  assign o_mev.kind = p3_mev_kind_r;
+  assign o_mev.soft_slot = p3_release_slot_r;
 
   // RE-READ OFFERS
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_rr
@@ -608,6 +760,7 @@ module ilc_rcv
     chase_onehot = '0;
     take_onehot = '0;
     drop_onehot = '0;
+    mw_onehot = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (i_dec_grant && i_dec_grant_q == QUEUE_W'(q)) begin
         dec_onehot = dec_onehot | list_head_onehot[LIST_DEC+q];
@@ -617,6 +770,9 @@ module ilc_rcv
       end
       if (i_chase_grant && i_chase_grant_q == QUEUE_W'(q)) begin
         chase_onehot = chase_onehot | list_head_onehot[LIST_CH+q];
+      end
+      if (i_mw_grant && i_mw_grant_q == QUEUE_W'(q)) begin
+        mw_onehot = mw_onehot | list_head_onehot[LIST_MB+q];
       end
     end
     for (int c = 0; c < NUM_CHAN; c++) begin
@@ -643,7 +799,7 @@ module ilc_rcv
           state_nxt[s] = arr_pass[c] ? RS_WRITER : RS_WAIT;
         end
       end
-      if (drop_onehot[s] || ss_onehot[s]) state_nxt[s] = RS_WAIT;
+      if (drop_onehot[s] || ss_onehot[s] || mw_onehot[s]) state_nxt[s] = RS_WAIT;
       if (dec_onehot[s]) state_nxt[s] = RS_DECODE;
       if (chase_onehot[s]) state_nxt[s] = RS_CHASE;
       if (take_onehot[s]) state_nxt[s] = RS_SEQ;
@@ -690,7 +846,7 @@ module ilc_rcv
   int                   chk_listed_cnt;
 
   always_comb begin
-    chk_popped = dec_onehot | ss_onehot | chase_onehot | take_onehot | drop_onehot;
+    chk_popped = dec_onehot | ss_onehot | chase_onehot | take_onehot | drop_onehot | mw_onehot;
     if (rec_pop) chk_popped = chk_popped | list_head_onehot[LIST_WR];
     chk_len_sum = 0;
     for (int l = 0; l < NUM_LISTS; l++) chk_len_sum += chk_len_r[l];
@@ -763,6 +919,12 @@ module ilc_rcv
       else $error("ilc_rcv: re-read take and drop of one head");
   end
 
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_chk_ss_chan
+    a_ss_chan: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      list_nonempty[LIST_SS+q] |-> (ss_chan_r[q] == i_slot_ctx[list_head[LIST_SS+q]].chan))
+      else $error("ilc_rcv: soft request of queue %0d shows a stale channel", q);
+  end
+
   for (genvar l = 0; l < NUM_LISTS; l++) begin : g_chk_list
     a_head_listed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       list_nonempty[l] |-> (state_r[list_head[l]] == RS_LIST && chk_listed_r[list_head[l]]
@@ -781,7 +943,7 @@ module ilc_rcv
       (state_r[s] == RS_LIST) == chk_listed_r[s])
       else $error("ilc_rcv: slot %0d is in state %0d and listed %0b", s, state_r[s], chk_listed_r[s]);
     a_one_move: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({dec_onehot[s], ss_onehot[s], chase_onehot[s], take_onehot[s],
+      $onehot0({dec_onehot[s], ss_onehot[s], chase_onehot[s], take_onehot[s], mw_onehot[s],
                 drop_onehot[s] && !drop_cancel,
                 rec_pop && list_head_onehot[LIST_WR][s], p3_valid_r && p3_slot_r == SLOT_W'(s),
                 i_wr_free_valid && i_wr_free_slot == SLOT_W'(s)}))
@@ -789,13 +951,20 @@ module ilc_rcv
     a_soft_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r[s] == RS_FREE || state_r[s] == RS_WRITER) |-> !soft_r[s])
       else $error("ilc_rcv: slot %0d holds a soft slot after it left recovery", s);
+    a_mbx_flag_place: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mbx_r[s] |-> (state_r[s] inside {RS_LIST, RS_WAIT, RS_SEQ}))
+      else $error("ilc_rcv: mailbox flag on slot %0d in state %0d", s, state_r[s]);
+    a_mbx_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r[s] == RS_MBX) |-> (!mbx_r[s] && !chk_listed_r[s] && chk_marked_r[s]))
+      else $error("ilc_rcv: slot %0d with the mailbox is also flagged, listed or unmarked", s);
   end
 
   a_lengths: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     chk_len_sum == chk_listed_cnt)
     else $error("ilc_rcv: %0d listed slots but lists hold %0d", chk_listed_cnt, chk_len_sum);
   a_push_unlisted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p3_push_r |-> ((state_r[p3_slot_r] inside {RS_WAIT, RS_DECODE, RS_CHASE}) && !chk_listed_r[p3_slot_r]))
+    p3_push_r |-> ((state_r[p3_slot_r] inside {RS_WAIT, RS_DECODE, RS_CHASE, RS_MBX})
+                   && !chk_listed_r[p3_slot_r]))
     else $error("ilc_rcv: slot %0d pushed while already owned", p3_slot_r);
   a_dec_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_grant |-> list_nonempty[LIST_DEC+int'(i_dec_grant_q)])
@@ -806,6 +975,19 @@ module ilc_rcv
   a_chase_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_chase_grant |-> list_nonempty[LIST_CH+int'(i_chase_grant_q)])
     else $error("ilc_rcv: Chase grant of queue %0d with an empty list", i_chase_grant_q);
+  a_mw_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mw_grant |-> o_mw_req[i_mw_grant_q])
+    else $error("ilc_rcv: mailbox grant of queue %0d without a request", i_mw_grant_q);
+  a_mdone_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_mdone_valid && o_mdone_ready) |-> (state_r[i_mdone.slot] == RS_MBX))
+    else $error("ilc_rcv: mailbox answer for slot %0d that the mailbox does not hold", i_mdone.slot);
+  a_mdone_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_mdone_valid && !o_mdone_ready) |=> (i_mdone_valid && $stable(i_mdone)))
+    else $error("ilc_rcv: mailbox answer changed while waiting");
+  a_mev_release: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mev_valid && o_mev.kind == MEV_RELEASE)
+    |-> (p3_end_r || (p3_push_r && p3_list_r == LIST_W'(LIST_WR))))
+    else $error("ilc_rcv: mailbox slot of slot %0d released while the sector goes on", o_mev.slot);
   a_ss_grant_unheld: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ss_grant |-> !chk_ss_held_r[i_ss_grant_slot])
     else $error("ilc_rcv: soft slot %0d granted while held", i_ss_grant_slot);

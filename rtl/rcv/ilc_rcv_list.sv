@@ -19,7 +19,9 @@ module ilc_rcv_list
   // HEADS
   output logic [NUM_LISTS-1:0]  o_nonempty,
   output logic [SLOT_W-1:0]     o_head [NUM_LISTS],
-  output logic [NUM_SLOTS-1:0]  o_head_onehot [NUM_LISTS]
+  output logic [NUM_SLOTS-1:0]  o_head_onehot [NUM_LISTS],
+  output logic [NUM_SLOTS-1:0]  o_next_onehot [NUM_LISTS],  // head after a pop, if not last
+  output logic [NUM_LISTS-1:0]  o_last
 );
 
   logic [SLOT_W-1:0]    head_r [NUM_LISTS];
@@ -41,6 +43,11 @@ module ilc_rcv_list
   assign o_nonempty = nonempty_r;
   assign o_head = head_r;
   assign o_head_onehot = head_onehot_r;
+  assign o_next_onehot = head_next_onehot;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LISTS; l++) o_last[l] = (head_r[l] == tail_r[l]);
+  end
 
   // LINK OF EACH HEAD
   // Read through the decoded head, which keeps the seven head bits off a
@@ -57,6 +64,16 @@ module ilc_rcv_list
     for (int s = 0; s < NUM_SLOTS; s++) push_onehot[s] = (i_push_slot == SLOT_W'(s));
   end
 
+  // LINK WRITE
+  // The link address is the pushed list's tail, picked before the pops are
+  // known, so a late grant only reaches the write enable.
+  always_comb begin
+    logic pushed_last;
+    link_slot = tail_r[i_push_list];
+    pushed_last = (head_r[i_push_list] == tail_r[i_push_list]);
+    link_we = i_push_valid && nonempty_r[i_push_list] && !(i_pop[i_push_list] && pushed_last);
+  end
+
   // HEAD AND TAIL UPDATE
   // A push onto a list whose only entry pops in the same cycle becomes the
   // new head, and the stale link of the popped entry is never written.
@@ -65,8 +82,6 @@ module ilc_rcv_list
     head_onehot_nxt = head_onehot_r;
     tail_nxt = tail_r;
     nonempty_nxt = nonempty_r;
-    link_we = 1'b0;
-    link_slot = '0;
     for (int l = 0; l < NUM_LISTS; l++) begin
       logic empty_after_pop;
       empty_after_pop = i_pop[l] ? (head_r[l] == tail_r[l]) : !nonempty_r[l];
@@ -82,9 +97,6 @@ module ilc_rcv_list
         if (empty_after_pop) begin
           head_nxt[l] = i_push_slot;
           head_onehot_nxt[l] = push_onehot;
-        end else begin
-          link_we = 1'b1;
-          link_slot = tail_r[l];
         end
         tail_nxt[l] = i_push_slot;
         nonempty_nxt[l] = 1'b1;

@@ -5,14 +5,15 @@ package ilc_rcv_pkg;
 
   // LISTS
   // Decode lists come first, one a queue, then the writer list, the re-read
-  // lists of the 32 dies (channel-major), and the soft-wait and Chase-wait
-  // lists of the queues.
+  // lists of the 32 dies (channel-major), and the soft-wait, Chase-wait and
+  // mailbox-wait lists of the queues.
   localparam int LIST_DEC = 0;
   localparam int LIST_WR = NUM_QUEUES;
   localparam int LIST_RR = LIST_WR + 1;
   localparam int LIST_SS = LIST_RR + NUM_DIES;
   localparam int LIST_CH = LIST_SS + NUM_QUEUES;
-  localparam int NUM_LISTS = LIST_CH + NUM_QUEUES;
+  localparam int LIST_MB = LIST_CH + NUM_QUEUES;
+  localparam int NUM_LISTS = LIST_MB + NUM_QUEUES;
   localparam int LIST_W = $clog2(NUM_LISTS);
 
   // Owner of a slot as seen by the recovery controller.
@@ -23,7 +24,8 @@ package ilc_rcv_pkg;
     RS_DECODE = 3'd3,
     RS_WRITER = 3'd4,
     RS_SEQ    = 3'd5,  // re-read taken by the sequencer
-    RS_CHASE  = 3'd6
+    RS_CHASE  = 3'd6,
+    RS_MBX    = 3'd7   // handed to the mailbox by MEV_FILL
   } rstate_e;
 
   typedef enum logic [2:0] {
@@ -32,7 +34,9 @@ package ilc_rcv_pkg;
     EV_DROP   = 3'd2,
     EV_SOFT   = 3'd3,
     EV_CHASE  = 3'd4,
-    EV_RRDROP = 3'd5
+    EV_RRDROP = 3'd5,
+    EV_MGRANT = 3'd6,
+    EV_MDONE  = 3'd7
   } event_e;
 
   // Read whose decode a slot waits for.

@@ -15,6 +15,7 @@ module ilc_rcv_step
     input logic    [7:0] i_bits,
     input status_e       i_status,
     input logic    [4:0] i_chase_share,
+    input mdn_e          i_mdn,
 
     // SECTOR
     /* verilator lint_off UNUSEDSIGNAL */
@@ -25,6 +26,7 @@ module ilc_rcv_step
     input step_e                    i_step,
     input logic      [ROWSEL_W-1:0] i_row,
     input logic                     i_dbl,
+    input logic                     i_mbx,
 
     // OUTCOME
     output logic                     o_push,
@@ -40,13 +42,18 @@ module ilc_rcv_step
     output logic      [ROWSEL_W-1:0] o_row,
     output logic                     o_soft_set,
     output logic                     o_rec_rcv,
-    output logic      [         7:0] o_bits
+    output logic      [         7:0] o_bits,
+    output logic                     o_mev,
+    output mev_e                     o_mev_kind,
+    output logic                     o_mbx_we,
+    output logic                     o_mbx
 );
 
   logic scrub;
   logic retry_ok;
   logic soft_ok;
   logic chase_ok;
+  logic mbx_ok;
 
   assign scrub = (i_ctx.mode.kind == KIND_SCRUB);
 
@@ -54,15 +61,26 @@ module ilc_rcv_step
   assign retry_ok = (i_step != STEP_CENTRE) && ({1'b0, i_row} + 1'b1 <= {1'b0, i_ctx.mode.retries});
   assign soft_ok = (i_step != STEP_CENTRE) && (i_ctx.mode.soft_base != '0);
   assign chase_ok = (i_step == STEP_CENTRE) && (i_ctx.mode.chase_l != '0) && (i_chase_share != '0);
+  assign mbx_ok = i_ctx.mode.mbx_en && (i_ctx.mode.soft_base != '0);
 
   always_comb begin
     logic to_writer;
     logic ending;
     logic failed;
+    logic to_mbx;
+    logic fill;
+    logic mbx_keep;
 
     to_writer = 1'b0;
     ending = 1'b0;
     failed = 1'b0;
+    to_mbx = 1'b0;
+    fill = 1'b0;
+    mbx_keep = 1'b0;
+    o_mev = 1'b0;
+    o_mev_kind = MEV_RELEASE;
+    o_mbx_we = 1'b0;
+    o_mbx = 1'b0;
     o_push = 1'b0;
     o_list = LIST_W'(LIST_DEC) + LIST_W'(i_ctx.queue);
     o_mark = 1'b0;
@@ -99,6 +117,8 @@ module ilc_rcv_step
         end else if (i_zero) begin
           to_writer = 1'b1;
           o_rec_rcv = 1'b1;
+        end else if (i_mbx) begin
+          fill = 1'b1;
         end else begin
           o_push = 1'b1;
         end
@@ -137,6 +157,8 @@ module ilc_rcv_step
           to_writer = 1'b1;
           o_rec_rcv = 1'b1;
           o_bits = i_bits;
+        end else if (mbx_ok) begin
+          to_mbx = 1'b1;
         end else begin
           ending = 1'b1;
           o_send.status = ST_UNCORRECTABLE;
@@ -146,6 +168,36 @@ module ilc_rcv_step
       EV_RRDROP: begin
         ending = 1'b1;
         o_send.status = i_status;
+      end
+
+      // A granted mailbox slot that meets a discard is given back at once.
+      EV_MGRANT: begin
+        if (i_ok && !i_disc) begin
+          o_push = 1'b1;
+          o_list = LIST_W'(LIST_SS) + LIST_W'(i_ctx.queue);
+          o_mbx_we = 1'b1;
+          o_mbx = 1'b1;
+        end else begin
+          ending = 1'b1;
+          o_send.status = i_disc ? ST_ABORTED : ST_UNCORRECTABLE;
+          o_mev = i_ok;
+        end
+      end
+
+      EV_MDONE: begin
+        if (i_mdn == MDN_SOFT) begin
+          mbx_keep = 1'b1;
+        end else if (i_disc) begin
+          ending = 1'b1;
+          o_send.status = ST_ABORTED;
+        end else if (i_status == ST_OK) begin
+          to_writer = 1'b1;
+          o_rec_rcv = 1'b1;
+          o_bits = i_bits;
+        end else begin
+          ending = 1'b1;
+          o_send.status = i_status;
+        end
       end
 
       default: begin
@@ -170,6 +222,8 @@ module ilc_rcv_step
       end else if (chase_ok) begin
         o_push = 1'b1;
         o_list = LIST_W'(LIST_CH) + LIST_W'(i_ctx.queue);
+      end else if (i_step == STEP_CENTRE && mbx_ok) begin
+        to_mbx = 1'b1;
       end else begin
         ending = 1'b1;
         o_send.status = ST_UNCORRECTABLE;
@@ -180,11 +234,31 @@ module ilc_rcv_step
       o_push = 1'b1;
       o_list = LIST_W'(LIST_WR);
     end
+    if (to_mbx) begin
+      o_push = 1'b1;
+      o_list = LIST_W'(LIST_MB) + LIST_W'(i_ctx.queue);
+    end
     o_end = ending;
-    o_state = ending ? RS_FREE : RS_LIST;
+    if (ending) o_state = RS_FREE;
+    else if (fill || mbx_keep) o_state = RS_MBX;
+    else o_state = RS_LIST;
 
-    // A soft slot goes back once its sector ends or is delivered.
-    o_release = i_holds && (ending || to_writer);
+    // MAILBOX NEWS
+    // A flagged sector that leaves before the hand-over gives its mailbox
+    // slot back. After MEV_FILL the flag is clear, so the later end of the
+    // sector sends nothing.
+    if (fill) begin
+      o_mev = 1'b1;
+      o_mev_kind = MEV_FILL;
+      o_mbx_we = 1'b1;
+    end else if (i_mbx && (ending || to_writer)) begin
+      o_mev = 1'b1;
+      o_mbx_we = 1'b1;
+    end
+
+    // A soft slot goes back once its sector ends or is delivered, before a
+    // mailbox wait, and once the mailbox has copied its map.
+    o_release = i_holds && (ending || to_writer || to_mbx || mbx_keep);
   end
 
   // ASSERTIONS
@@ -207,9 +281,22 @@ module ilc_rcv_step
   else $error("ilc_rcv_step: soft grant not sent to its die");
   a_discard_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_valid && i_disc && !(i_kind inside {EV_SOFT, EV_RRDROP}))
+    (i_valid && i_disc && !(i_kind inside {EV_SOFT, EV_RRDROP})
+     && !(i_kind == EV_MDONE && i_mdn == MDN_SOFT))
     |-> (o_end && o_send.status == ST_ABORTED))
   else $error("ilc_rcv_step: discarded sector not ended");
+  a_fill_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && o_mev && o_mev_kind == MEV_FILL) |-> (i_mbx && i_holds && i_rkind == RK_CENTRE))
+  else $error("ilc_rcv_step: mailbox fill without a flagged centre read");
+  a_mdone_soft_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && i_kind == EV_MDONE && i_mdn == MDN_SOFT) |-> i_holds)
+  else $error("ilc_rcv_step: MDN_SOFT for a sector without a soft slot");
+  a_flag_no_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && i_mbx) |-> !(o_push && o_list == LIST_W'(LIST_DEC) + LIST_W'(i_ctx.queue)))
+  else $error("ilc_rcv_step: flagged sector sent to hard decode");
 `endif
 
 endmodule

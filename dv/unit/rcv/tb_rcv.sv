@@ -59,6 +59,16 @@ module tb;
   logic [SLOT_W-1:0]     free_slot;
   logic                  rcvmark_valid;
   logic [SLOT_W-1:0]     rcvmark_slot;
+  logic [NUM_QUEUES-1:0] mw_req;
+  logic [SLOT_W-1:0]     mw_slot [NUM_QUEUES];
+  logic                  mw_grant;
+  logic [QUEUE_W-1:0]    mw_grant_q;
+  logic                  mw_grant_ok;
+  logic                  mev_valid;
+  mbx_ev_t               mev;
+  logic                  mdone_valid;
+  logic                  mdone_ready;
+  mbx_done_t             mdone;
 
   ilc_rcv u_dut (
     .i_clk              (clk),
@@ -103,6 +113,16 @@ module tb;
     .i_chase_done_valid (chase_done_valid),
     .o_chase_done_ready (chase_done_ready),
     .i_chase_done       (chase_done),
+    .o_mw_req           (mw_req),
+    .o_mw_slot          (mw_slot),
+    .i_mw_grant         (mw_grant),
+    .i_mw_grant_q       (mw_grant_q),
+    .i_mw_grant_ok      (mw_grant_ok),
+    .o_mev_valid        (mev_valid),
+    .o_mev              (mev),
+    .i_mdone_valid      (mdone_valid),
+    .o_mdone_ready      (mdone_ready),
+    .i_mdone            (mdone),
     .o_rec_valid        (rec_valid),
     .i_rec_ready        (rec_ready),
     .o_rec              (rec),
@@ -143,6 +163,12 @@ module tb;
   int     chase_lat_min = 1;
   int     chase_lat_max = 60;
   int     p_chase_ok = 50;
+  int     p_mbx = 0;           // MBX_EN set
+  int     p_mw_grant = 50;
+  int     mbx_lat_min = 5;
+  int     mbx_lat_max = 80;
+  int     p_mdone_ready_stall = 0;
+  int     mbx_cap [NUM_QUEUES];
   longint last_res [NUM_CHAN] = '{default: -100};
   int     errors = 0;
   longint cycle = 0;
@@ -178,6 +204,8 @@ module tb;
     L_CHASE,     // with Chase
     L_WRQ,       // writer list
     L_WRITER,
+    L_MWQ,       // mailbox wait
+    L_MBX,       // handed to the mailbox by a fill
     L_END,       // the controller must end it
     L_ENDING     // freed by the controller, sector end pending
   } loc_e;
@@ -207,10 +235,16 @@ module tb;
   int      t_chan [NUM_SLOTS];
   int      t_seq [NUM_SLOTS];
   int      n_reread [NUM_SLOTS];
+  bit      m_flag [NUM_SLOTS];      // holds a mailbox slot before the hand-over
+  int      m_expect [NUM_SLOTS];    // mailbox news due: 0 none, 1 fill, 2 release
+  bit      m_soft_ok [NUM_SLOTS];   // MDN_SOFT taken, soft slot may go
+  longint  m_grant_cycle [NUM_SLOTS];
+  bit      m_pend_ss [NUM_SLOTS];      // granted, not yet on the soft-wait list
 
   int      rr_fifo [NUM_DIES][$];
   int      ss_fifo [NUM_QUEUES][$];
   int      ch_fifo [NUM_QUEUES][$];
+  int      mb_fifo [NUM_QUEUES][$];
 
   int      issued = 0;
   int      ended = 0;
@@ -233,6 +267,21 @@ module tb;
   int      n_busy_cycle = 0;
   int      n_end_during_chase = 0;
   int      max_chase_hold = 0;
+  int      n_mbx_from_chase = 0;
+  int      n_mbx_from_dec = 0;
+  int      n_mgrant_ok = 0;
+  int      n_mgrant_refused = 0;
+  int      n_fill_clean = 0;
+  int      n_fill_handover = 0;
+  int      n_mdn_end [16];
+  int      n_mdn_soft = 0;
+  int      n_disc_mwq = 0;
+  int      n_disc_fill = 0;
+  int      n_disc_mbx = 0;
+  int      n_fill_rrdrop = 0;
+  int      n_mev_release = 0;
+  int      n_end_during_mbx = 0;
+  int      n_granted_push = 0;
 
   function automatic int slot_queue(int s);
     return int'(slot_ctx[s].queue);
@@ -258,7 +307,19 @@ module tb;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int i = ss_fifo[q].size() - 1; i >= 0; i--) if (ss_fifo[q][i] == s) ss_fifo[q].delete(i);
       for (int i = ch_fifo[q].size() - 1; i >= 0; i--) if (ch_fifo[q][i] == s) ch_fifo[q].delete(i);
+      for (int i = mb_fifo[q].size() - 1; i >= 0; i--) if (mb_fifo[q][i] == s) mb_fifo[q].delete(i);
     end
+  endfunction
+
+  function automatic bit mbx_ok(int s);
+    return slot_ctx[s].mode.mbx_en && slot_ctx[s].mode.soft_base != 0;
+  endfunction
+
+  // A failed centre read waits for a mailbox slot after giving back its
+  // soft slot.
+  function automatic void to_mailbox(int s);
+    loc[s] = L_MWQ;
+    mb_fifo[slot_queue(s)].push_back(s);
   endfunction
 
   // Step after a failed decode of a normal read.
@@ -276,6 +337,9 @@ module tb;
     end else if (step[s] == S_CENTRE && m.chase_l != 0 && chase_share != 0) begin
       loc[s] = L_CHQ;
       ch_fifo[slot_queue(s)].push_back(s);
+    end else if (step[s] == S_CENTRE && mbx_ok(s)) begin
+      to_mailbox(s);
+      n_mbx_from_dec++;
     end else begin
       loc[s] = L_END;
       e_status[s] = ST_UNCORRECTABLE;
@@ -297,7 +361,8 @@ module tb;
     case (kind)
       0: f = rr_fifo[idx];
       1: f = ss_fifo[idx];
-      default: f = ch_fifo[idx];
+      2: f = ch_fifo[idx];
+      default: f = mb_fifo[idx];
     endcase
     found = 1'b0;
     for (int i = 0; i < f.size() && !found; i++) begin
@@ -312,7 +377,8 @@ module tb;
     case (kind)
       0: rr_fifo[idx] = f;
       1: ss_fifo[idx] = f;
-      default: ch_fifo[idx] = f;
+      2: ch_fifo[idx] = f;
+      default: mb_fifo[idx] = f;
     endcase
     return found;
   endfunction
@@ -400,6 +466,66 @@ module tb;
     end
   end
 
+  // MAILBOX MODEL
+  // Four mailbox slots granted under per-queue caps. A queue with cap 0 is
+  // answered with a refusal. After a fill the model copies for a while,
+  // answers MDN_SOFT, holds the sector and ends it with a random status.
+  typedef struct {
+    int     slot;
+    longint due;
+    bit     soft_sent;
+    status_e status;
+    int     bits;
+  } mjob_t;
+
+  int     mbx_owner [NUM_MBX];      // buffer slot, -1 for a free mailbox slot
+  int     mbx_used [NUM_QUEUES];
+  bit     mw_en;
+  int     mw_start;
+  mjob_t  mjobs [$];
+  bit     mdone_busy;
+
+  always_comb begin
+    mw_grant = 1'b0;
+    mw_grant_q = '0;
+    mw_grant_ok = 1'b0;
+    if (mw_en && rst_n) begin
+      bit free_any;
+      free_any = 1'b0;
+      for (int m = 0; m < NUM_MBX; m++) if (mbx_owner[m] < 0) free_any = 1'b1;
+      for (int k = 0; k < NUM_QUEUES; k++) begin
+        int q;
+        q = (mw_start + k) % NUM_QUEUES;
+        if (!mw_grant && mw_req[q]) begin
+          if (mbx_cap[q] == 0) begin
+            mw_grant = 1'b1;
+            mw_grant_q = QUEUE_W'(q);
+          end else if (mbx_used[q] < mbx_cap[q] && free_any) begin
+            mw_grant = 1'b1;
+            mw_grant_q = QUEUE_W'(q);
+            mw_grant_ok = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int mbx_of(int s);
+    for (int m = 0; m < NUM_MBX; m++) if (mbx_owner[m] == s) return m;
+    return -1;
+  endfunction
+
+  function automatic void mbx_free(int s);
+    int m;
+    m = mbx_of(s);
+    if (m < 0) begin
+      fail($sformatf("mailbox slot of slot %0d freed twice", s));
+    end else begin
+      mbx_owner[m] = -1;
+      mbx_used[slot_queue(s)]--;
+    end
+  endfunction
+
   // SEQUENCER MODEL
   // Re-reads are taken in the offer cycle and answer after a delay with a
   // result or a drop.
@@ -437,6 +563,8 @@ module tb;
       chase_en <= 1'b0;
       ss_free_r <= '1;
       rr_open <= '0;
+      mw_en <= 1'b0;
+      mdone_valid <= 1'b0;
     end else begin
       bit [NUM_CHAN-1:0] port_used;
       cycle++;
@@ -481,7 +609,8 @@ module tb;
         h = ss_holder[ss_free_slot];
         if (h < 0) begin
           fail($sformatf("soft slot %0d released while free", ss_free_slot));
-        end else if (!(loc[h] == L_WRQ || (free_valid && int'(free_slot) == h))) begin
+        end else if (!(loc[h] inside {L_WRQ, L_MWQ} || (loc[h] == L_MBX && m_soft_ok[h])
+                       || (free_valid && int'(free_slot) == h))) begin
           fail($sformatf("soft slot %0d released by slot %0d in place %0d", ss_free_slot, h, loc[h]));
         end else begin
           ss_holder[ss_free_slot] = -1;
@@ -499,13 +628,26 @@ module tb;
           ss_holder[held[s]] = -1;
           held[s] = -1;
         end
+        if (m_flag[s] || m_expect[s] != 0) begin
+          if (!(mev_valid && mev.kind == MEV_RELEASE && int'(mev.slot) == s)) begin
+            fail($sformatf("slot %0d ended holding a mailbox slot without MEV_RELEASE", s));
+          end
+          if (t_cond[s] && m_flag[s]) begin
+            if (loc[s] == L_MBX) n_disc_fill++;
+            else if (loc[s] inside {L_SSQ, L_RRQ}) n_disc_fill++;
+          end
+        end
         if (loc[s] == L_END) begin
           x_natural[s] = 1'b1;
           x_status[s] = e_status[s];
           x_bits[s] = e_bits[s];
-        end else if (t_cond[s] && (loc[s] inside {L_DECQ, L_RRQ, L_SSQ, L_CHQ, L_WRQ})) begin
+        end else if (t_cond[s] && (loc[s] inside {L_DECQ, L_RRQ, L_SSQ, L_CHQ, L_WRQ, L_MWQ})) begin
           x_natural[s] = 1'b0;
-          if (loc[s] inside {L_RRQ, L_SSQ, L_CHQ}) n_drop++;
+          if (loc[s] inside {L_RRQ, L_SSQ, L_CHQ, L_MWQ}) n_drop++;
+          if (loc[s] == L_MWQ) n_disc_mwq++;
+        end else if (t_cond[s] && loc[s] == L_MBX && m_expect[s] == 1) begin
+          x_natural[s] = 1'b0;
+          m_expect[s] = 2;
         end else begin
           fail($sformatf("controller ended slot %0d in place %0d", s, loc[s]));
           x_natural[s] = 1'b0;
@@ -514,9 +656,50 @@ module tb;
           fail($sformatf("slot %0d failed hard decode but was never marked", s));
         end
         fifo_remove(s);
+        m_pend_ss[s] = 1'b0;
         loc[s] = L_ENDING;
         if (t_cond[s]) n_disc_loc[int'(disc_loc[s])]++;
         if (chase_busy && slot_queue(s) != slot_queue(chase_cur)) n_end_during_chase++;
+        for (int m = 0; m < NUM_MBX; m++) begin
+          if (mbx_owner[m] >= 0 && mbx_owner[m] != s && slot_queue(mbx_owner[m]) != slot_queue(s)
+              && loc[mbx_owner[m]] == L_MBX) begin
+            n_end_during_mbx++;
+            break;
+          end
+        end
+      end
+
+      // Mailbox news. A release also ends the model's flag; a fill hands
+      // the sector over.
+      if (mev_valid) begin
+        int s;
+        s = int'(mev.slot);
+        if (mev.kind == MEV_FILL) begin
+          if (m_expect[s] != 1 || !m_flag[s]) begin
+            fail($sformatf("MEV_FILL for slot %0d, expected %0d, flag %0b", s, m_expect[s], m_flag[s]));
+          end else if (held[s] < 0 || int'(mev.soft_slot) != held[s]) begin
+            fail($sformatf("MEV_FILL for slot %0d names soft slot %0d, holds %0d", s, mev.soft_slot, held[s]));
+          end else begin
+            mjob_t j;
+            j.slot = s;
+            j.due = cycle + longint'(rand_range(mbx_lat_min, mbx_lat_max));
+            j.soft_sent = 1'b0;
+            j.status = ST_OK;
+            j.bits = 0;
+            mjobs.push_back(j);
+            n_fill_handover++;
+          end
+          m_flag[s] = 1'b0;
+          m_expect[s] = 0;
+        end else begin
+          if (!m_flag[s] || !(m_expect[s] == 2 || (free_valid && int'(free_slot) == s))) begin
+            fail($sformatf("MEV_RELEASE for slot %0d, expected %0d, flag %0b", s, m_expect[s], m_flag[s]));
+          end
+          if (m_flag[s]) mbx_free(s);
+          m_flag[s] = 1'b0;
+          m_expect[s] = 0;
+          n_mev_release++;
+        end
       end
 
       // Sector ends.
@@ -556,6 +739,7 @@ module tb;
                          s, rec.bits, rec.recovered, e_bits[s], e_rcv[s]));
         end
         if (held[s] >= 0) fail($sformatf("slot %0d delivered holding a soft slot", s));
+        if (m_flag[s] || m_expect[s] != 0) fail($sformatf("slot %0d delivered before its mailbox news", s));
         if (e_mark[s] && marks[s] == 0 && !t_cond[s]) begin
           fail($sformatf("slot %0d failed hard decode but was never marked", s));
         end
@@ -679,7 +863,10 @@ module tb;
         int s;
         s = int'(chase_done.slot);
         if (chase_done.ok) to_writer(s, 1'b1, int'(chase_done.bits));
-        else begin
+        else if (mbx_ok(s)) begin
+          to_mailbox(s);
+          n_mbx_from_chase++;
+        end else begin
           loc[s] = L_END;
           e_status[s] = ST_UNCORRECTABLE;
           e_bits[s] = 0;
@@ -694,6 +881,110 @@ module tb;
         chase_done.bits <= 8'(rand_range(0, 78));
       end
       if (chase_busy) n_busy_cycle++;
+
+      // Mailbox grants.
+      if (mw_grant) begin
+        int q;
+        int s;
+        q = int'(mw_grant_q);
+        s = int'(mw_slot[q]);
+        if (loc[s] != L_MWQ || slot_queue(s) != q) begin
+          fail($sformatf("mailbox grant of queue %0d took slot %0d in place %0d", q, s, loc[s]));
+        end else begin
+          void'(fifo_pick(3, q, s, "mailbox grant"));
+          if (discard[s]) fail($sformatf("mailbox grant shown for discarded slot %0d", s));
+          if (held[s] >= 0) fail($sformatf("slot %0d waits for a mailbox slot holding soft slot %0d", s, held[s]));
+          if (mw_grant_ok) begin
+            int m;
+            m = mbx_of(-1);
+            mbx_owner[m] = s;
+            mbx_used[q]++;
+            m_flag[s] = 1'b1;
+            m_grant_cycle[s] = cycle;
+            loc[s] = L_SSQ;
+            m_pend_ss[s] = 1'b1;
+            n_mgrant_ok++;
+          end else begin
+            loc[s] = L_END;
+            e_status[s] = ST_UNCORRECTABLE;
+            e_bits[s] = 0;
+            n_mgrant_refused++;
+          end
+        end
+      end
+      // A granted sector joins the soft-wait list in the order in which the
+      // controller takes the grant into its pipeline, as other entries do
+      // when their results are taken, because the grant waits there.
+      if (u_dut.pick_mgr && m_pend_ss[u_dut.mwq_head.slot]) begin
+        int s;
+        s = int'(u_dut.mwq_head.slot);
+        if (loc[s] == L_SSQ) ss_fifo[slot_queue(s)].push_back(s);
+        m_pend_ss[s] = 1'b0;
+        n_granted_push++;
+      end
+      mw_en <= chance(p_mw_grant);
+      mw_start <= rand_range(0, NUM_QUEUES - 1);
+
+      // Mailbox answers: MDN_SOFT after the copy, MDN_END later.
+      if (mdone_valid && mdone_ready) begin
+        int s;
+        s = int'(mdone.slot);
+        if (loc[s] != L_MBX) fail($sformatf("mailbox answer for slot %0d in place %0d", s, loc[s]));
+        for (int i = 0; i < mjobs.size(); i++) begin
+          if (mjobs[i].slot == s) begin
+            if (mdone.kind == MDN_SOFT) begin
+              mjobs[i].soft_sent = 1'b1;
+              mjobs[i].due = cycle + longint'(rand_range(mbx_lat_min, mbx_lat_max));
+              m_soft_ok[s] = 1'b1;
+              n_mdn_soft++;
+            end else begin
+              mjobs.delete(i);
+              mbx_free(s);
+              m_soft_ok[s] = 1'b0;
+              n_mdn_end[int'(mdone.status)]++;
+              if (t_cond[s]) n_disc_mbx++;
+              if (mdone.status == ST_OK) begin
+                to_writer(s, 1'b1, int'(mdone.bits));
+              end else begin
+                loc[s] = L_END;
+                e_status[s] = mdone.status;
+                e_bits[s] = 0;
+              end
+            end
+            break;
+          end
+        end
+        mdone_valid <= 1'b0;
+      end else if (!mdone_valid) begin
+        for (int i = 0; i < mjobs.size(); i++) begin
+          if (mjobs[i].due <= cycle) begin
+            int s;
+            s = mjobs[i].slot;
+            mdone_valid <= 1'b1;
+            mdone.slot <= SLOT_W'(s);
+            mdone.bits <= '0;
+            mdone.status <= ST_OK;
+            if (!mjobs[i].soft_sent) begin
+              mdone.kind <= MDN_SOFT;
+            end else begin
+              mdone.kind <= MDN_END;
+              if (discard[s]) begin
+                mdone.status <= ST_ABORTED;
+              end else begin
+                case (rand_range(0, 2))
+                  0: begin
+                    mdone.status <= ST_OK;
+                    mdone.bits <= 8'(rand_range(1, MBX_POS_MAX));
+                  end
+                  1: mdone.status <= ST_UNCORRECTABLE;
+                  default: mdone.status <= ST_MBX_TIMEOUT;
+                endcase
+              end
+            end
+            break;
+          end
+        end
+      end
 
       // Re-read offers and takes.
       for (int c = 0; c < NUM_CHAN; c++) begin
@@ -715,7 +1006,8 @@ module tb;
             if (!rr_pend[c][got.ctx.die]) fail($sformatf("offer of slot %0d from a die with nothing pending", s));
             if (discard[s]) fail($sformatf("offer of discarded slot %0d", s));
             if (held[s] >= 0) begin
-              if (got.ctx.rkind != RK_SOFT || int'(got.soft_slot) != held[s]) begin
+              if (got.ctx.rkind != RK_SOFT || int'(got.soft_slot) != held[s]
+                  || got.rowsel != slot_ctx[s].mode.soft_base) begin
                 fail($sformatf("soft offer of slot %0d names soft slot %0d, holds %0d", s, got.soft_slot, held[s]));
               end
             end else if (got.ctx.rkind != RK_RETRY || int'(got.rowsel) != row[s]) begin
@@ -745,6 +1037,7 @@ module tb;
           loc[s] = L_END;
           e_status[s] = rr_drop_status[c];
           e_bits[s] = 0;
+          if (m_flag[s]) n_fill_rrdrop++;
           rr_drop_valid[c] <= 1'b0;
           n_rr_drop++;
         end else if (!rr_drop_valid[c]) begin
@@ -817,8 +1110,19 @@ module tb;
                 res[c].zero <= zero;
                 res[c].meta_dbl <= t_dbl[s];
                 step[s] = centre ? S_CENTRE : S_RETRY;
-                if (zero) to_writer(s, 1'b1, 0);
-                else loc[s] = L_DECQ;
+                if (m_flag[s] && !centre) fail($sformatf("flagged slot %0d re-read without a soft slot", s));
+                if (zero) begin
+                  to_writer(s, 1'b1, 0);
+                  if (m_flag[s]) begin
+                    m_expect[s] = 2;
+                    n_fill_clean++;
+                  end
+                end else if (m_flag[s]) begin
+                  loc[s] = L_MBX;
+                  m_expect[s] = 1;
+                end else begin
+                  loc[s] = L_DECQ;
+                end
                 last_res[c] = cycle;
                 port_used[c] = 1'b1;
               end
@@ -855,6 +1159,7 @@ module tb;
               ctx.mode.soft_base = chance(p_soft) ? ROWSEL_W'(rand_range(1, 15)) : '0;
               ctx.mode.soft5 = chance(50);
               ctx.mode.chase_l = chance(p_chase_l) ? 3'(rand_range(1, 6)) : '0;
+              ctx.mode.mbx_en = (p_mbx > 0) ? chance(p_mbx) : 1'b0;
               ctx.rkind = RK_NORMAL;
               slot_ctx[s] = ctx;
               zero = chance(p_zero);
@@ -869,6 +1174,11 @@ module tb;
               t_chan[s] = c;
               t_seq[s] = seq_next++;
               n_reread[s] = 0;
+              m_flag[s] = 1'b0;
+              m_expect[s] = 0;
+              m_soft_ok[s] = 1'b0;
+              m_grant_cycle[s] = -1;
+              m_pend_ss[s] = 1'b0;
               res_valid[c] <= 1'b1;
               res[c].slot <= SLOT_W'(s);
               res[c].rkind <= RK_NORMAL;
@@ -919,6 +1229,22 @@ module tb;
       n_disc_loc[k] = 0;
     end
     for (int i = 0; i < NUM_SOFT_SLOTS; i++) ss_holder[i] = -1;
+    for (int m = 0; m < NUM_MBX; m++) mbx_owner[m] = -1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      mbx_used[q] = 0;
+      mbx_cap[q] = 1 + q % 3;
+    end
+    mbx_cap[NUM_QUEUES-1] = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      m_flag[s] = 1'b0;
+      m_expect[s] = 0;
+      m_soft_ok[s] = 1'b0;
+      m_grant_cycle[s] = -1;
+      m_pend_ss[s] = 1'b0;
+    end
+    for (int k = 0; k < 16; k++) n_mdn_end[k] = 0;
+    mw_start = 0;
+    mdone = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       take_en[c] = 1'b0;
       rr_drop_slot[c] = '0;
@@ -985,6 +1311,31 @@ module tb;
         p_chase_ok = 50;
         events = 600;
       end
+      "mbx", "mbx_nochase", "mbx_abort", "mbx_slow": begin
+        p_mbx = 85;
+        p_ok = 25;
+        p_zero = 10;
+        p_scrub = 5;
+        max_retries = 1;
+        p_soft = 90;
+        p_chase_l = 50;
+        p_rr_zero = 20;
+        p_rr_drop = 8;
+        chase_lat_max = 40;
+        events = 2000;
+        if (test == "mbx_nochase") chase_share = 5'd0;
+        if (test == "mbx_abort") begin
+          p_abort = 3;
+          p_mw_grant = 10;
+          mbx_lat_max = 400;
+        end
+        if (test == "mbx_slow") begin
+          p_rr_drop = 0;
+          mbx_lat_min = 500;
+          mbx_lat_max = 3000;
+          events = 800;
+        end
+      end
       default: p_abort = 1;
     endcase
     $display("test %s seed %0d CHASE_SHARE %0d", test, seed, chase_share);
@@ -1005,10 +1356,34 @@ module tb;
       if (loc[s] != L_FREE) fail($sformatf("slot %0d left in place %0d", s, loc[s]));
     end
     if (dec_req != '0 || rec_valid || send_valid || rr_valid != '0 || rr_pend != '0
-        || ss_req != '0 || chase_req != '0) begin
+        || ss_req != '0 || chase_req != '0 || mw_req != '0 || mdone_valid) begin
       fail("lists not empty at the end");
     end
     if (ss_free_r != '1) fail($sformatf("soft slots %b not released", ~ss_free_r));
+    for (int m = 0; m < NUM_MBX; m++) begin
+      if (mbx_owner[m] >= 0) fail($sformatf("mailbox slot %0d still held by slot %0d", m, mbx_owner[m]));
+    end
+    if (test.substr(0, 2) == "mbx") begin
+      if (n_mgrant_ok == 0 || n_mgrant_refused == 0) fail("no mailbox grant or no refusal");
+      if (n_fill_clean == 0 || n_fill_handover == 0) fail("no clean fill or no hand-over");
+      if (n_mdn_soft == 0) fail("no MDN_SOFT");
+      if (test inside {"mbx", "mbx_nochase"} && (n_mdn_end[ST_OK] == 0 || n_mdn_end[ST_UNCORRECTABLE] == 0
+                                 || n_mdn_end[ST_MBX_TIMEOUT] == 0)) begin
+        fail("not every MDN_END status seen");
+      end
+      if (n_mbx_from_dec == 0) fail("no mailbox entry after a failed centre read");
+      if (chase_share != 0 && n_mbx_from_chase == 0) fail("no mailbox entry after Chase");
+      if (chase_share == 0 && n_chase != 0) fail("Chase ran with CHASE_SHARE 0");
+    end
+    if (test inside {"mbx", "mbx_nochase"} && n_fill_rrdrop == 0) fail("no re-read drop during a fill");
+    if (test == "mbx_abort") begin
+      if (n_disc_mwq == 0) fail("no sector discarded while waiting for a mailbox slot");
+      if (n_disc_fill == 0) fail("no sector discarded in its fill");
+      if (n_disc_mbx == 0 || n_mdn_end[ST_ABORTED] == 0) fail("no sector discarded with the mailbox");
+    end
+    if (test == "mbx_slow" && n_end_during_mbx < 100) begin
+      fail($sformatf("only %0d sectors of other queues ended while the mailbox held one", n_end_during_mbx));
+    end
     if (test == "random" && n_same_cycle == 0) fail("no cycle with four results");
     if (test inside {"random", "pushpop"} && n_crowded == 0) fail("no cycle with four kinds of event");
     if (test == "pushpop" && n_pushpop == 0) fail("no push and pop on a one-entry list");
@@ -1039,6 +1414,13 @@ module tb;
     $display("discarded in: soft wait %0d, re-read list %0d, re-read %0d, Chase wait %0d, Chase %0d, decode %0d",
              n_disc_loc[L_SSQ], n_disc_loc[L_RRQ], n_disc_loc[L_SEQ], n_disc_loc[L_CHQ],
              n_disc_loc[L_CHASE], n_disc_loc[L_DEC]);
+    $display("mailbox: %0d entries after Chase, %0d after a centre read, %0d grants, %0d refusals, %0d clean fills, %0d hand-overs, %0d MDN_SOFT, MDN_END OK %0d UNCORR %0d TIMEOUT %0d ABORTED %0d",
+             n_mbx_from_chase, n_mbx_from_dec, n_mgrant_ok, n_mgrant_refused, n_fill_clean,
+             n_fill_handover, n_mdn_soft, n_mdn_end[ST_OK], n_mdn_end[ST_UNCORRECTABLE],
+             n_mdn_end[ST_MBX_TIMEOUT], n_mdn_end[ST_ABORTED]);
+    $display("mailbox: %0d releases, discarded in wait %0d, in fill %0d, with the mailbox %0d, %0d fill re-read drops, %0d other-queue ends meanwhile, %0d granted pushes",
+             n_mev_release, n_disc_mwq, n_disc_fill, n_disc_mbx, n_fill_rrdrop, n_end_during_mbx,
+             n_granted_push);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
