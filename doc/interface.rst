@@ -436,7 +436,7 @@ writes to them are ignored.
      - RO
      - 0
      - [13:0] S_(2j+1), for j = 0 to 71
-   * - 0x200 + 4 j
+   * - 0x280 + 4 j
      - ``MB_LAMBDA``
      - RO
      - 0
@@ -937,8 +937,9 @@ Sharing rules
 * An abort or a channel reset ends a sector in any recovery state exactly
   once, without a host write, and frees its slot, soft slot and mailbox
   slot. It never touches another queue's sectors. A sector in a ``READY``
-  mailbox slot ends at once. One in ``APPLYING`` ends when its correction
-  has finished, and is never delivered.
+  mailbox slot ends at once. One in ``FILL`` ends once its map copy and
+  locator run are back, and one in ``APPLYING`` when its correction has
+  finished. Neither is delivered.
 * A sector in the mailbox keeps its buffer slot and still counts against
   ``DIE_RCV_CAP`` for its die and queue. Mailbox locator runs are
   foreground decodes of the sector's queue.
@@ -1095,7 +1096,7 @@ These are the cases where requests meet on one address or resource.
    * - ``MB_CMD`` or a data access meant for an earlier sector of the slot
      - rejected by ``GEN`` or ``MB_SELECT``, flagged in ``MB_ERR``, the current sector untouched
    * - queue abort or channel reset while a sector waits for a mailbox slot, holds one or is being applied
-     - the sector ends once with ``ABORTED`` or ``CHANNEL_RESET``; a ``READY`` or ``FILL`` slot is freed at once, an ``APPLYING`` one after its correction, and later commands for it are rejected
+     - the sector ends once with ``ABORTED`` or ``CHANNEL_RESET``; a ``READY`` slot is freed at once, a ``FILL`` slot once its map copy and locator run are back, an ``APPLYING`` one after its correction, and later commands for it are rejected
    * - a mailbox data read in the cycle its slot leaves ``READY``
      - the order is free; the read returns the data, or zero with ``MB_ERR`` bit 1 set
    * - ``MBX_CAP`` write that takes the sum past four while slots are held

@@ -205,7 +205,7 @@
 #define ILC_MB_ROW                0x018u
 #define ILC_MB_LOC                0x01Cu
 #define ILC_MB_SYND_BASE          0x100u
-#define ILC_MB_LAMBDA_BASE        0x200u
+#define ILC_MB_LAMBDA_BASE        0x280u
 #define ILC_MB_POS_BASE           0x400u
 #define ILC_MB_REL_BASE           0x1000u
 #define ILC_MB_SYND(j)            (ILC_MB_SYND_BASE + 4u * (uint32_t)(j))
