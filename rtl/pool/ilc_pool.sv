@@ -43,6 +43,30 @@ module ilc_pool
   input  logic                          i_apply_res_ready,
   output dec_res_t                      o_apply_res,
 
+  // LOCATOR RUNS (mailbox)
+  input  logic                          i_loc_req,
+  input  logic [QUEUE_W-1:0]            i_loc_q,
+  input  logic [SLOT_W-1:0]             i_loc_slot,
+  output logic                          o_loc_grant,
+  output logic                          o_loc_synd_valid,
+  output logic [SLOT_W-1:0]             o_loc_synd_slot,
+  output logic [SYND_BITS-1:0]          o_loc_synd,
+  output logic                          o_loc_res_valid,
+  input  logic                          i_loc_res_ready,
+  output loc_res_t                      o_loc_res,
+
+  // SECOND APPLY PORT (mailbox)
+  input  logic                          i_apply2_valid,
+  output logic                          o_apply2_ready,
+  input  logic [SLOT_W-1:0]             i_apply2_slot,
+  input  logic                          i_apply2_pos_valid,
+  output logic                          o_apply2_pos_ready,
+  input  logic [POS_W-1:0]              i_apply2_pos,
+  input  logic                          i_apply2_pos_last,
+  output logic                          o_apply2_res_valid,
+  input  logic                          i_apply2_res_ready,
+  output dec_res_t                      o_apply2_res,
+
   // SYNDROME STORE
   output logic                          o_sread_valid,
   input  logic                          i_sread_ready,
@@ -72,7 +96,8 @@ module ilc_pool
     EN_FETCH = 3'd1,                      // syndromes being read
     EN_RUN   = 3'd2,
     EN_WAIT  = 3'd3,                      // locator waits for a Chien engine
-    EN_RES   = 3'd4                       // failed or discarded, result pending
+    EN_RES   = 3'd4,                      // failed or discarded, result pending
+    EN_LOC   = 3'd5                       // locator run done, result held for the mailbox
   } eng_state_e;
 
   typedef logic [1:0][7:0][SCAN_W-1:0] scan_tab_t;
@@ -103,6 +128,7 @@ module ilc_pool
   eng_state_e              eng_state_r [NUM_BM];
   logic [NUM_BM-1:0]       eng_bg_r;
   logic [NUM_BM-1:0]       eng_pass_r;  // background granted while no foreground waited
+  logic [NUM_BM-1:0]       eng_loc_r;   // locator run for the mailbox
   logic [SLOT_W-1:0]       eng_slot_r [NUM_BM];
   logic [TAG_W-1:0]        eng_tag_r [NUM_BM];
   mode_t                   eng_mode_r [NUM_BM];
@@ -125,6 +151,14 @@ module ilc_pool
 
   // Foreground intake
   logic [NUM_QUEUES-1:0]   dec_req_r;
+  logic [NUM_QUEUES-1:0]   arb_req_r;
+  logic                    loc_req_r;
+  logic [QUEUE_W-1:0]      loc_q_r;
+  logic [NUM_QUEUES-1:0]   loc_turn_r;      // locator goes next when both ask in one queue
+  logic                    dec_live;
+  logic                    loc_live;
+  logic                    pick_loc;
+  logic                    fetch_loc_r;
   logic                    arb_valid;
   logic [QUEUE_W-1:0]      arb_idx;
   logic                    fg_take;
@@ -154,7 +188,19 @@ module ilc_pool
   logic [CREDIT_W-1:0]     bg_scan_cost;
   logic                    bg_scan_pass;
 
+  // Locator results
+  logic [NUM_BM-1:0]       loc_pend;
+  logic                    loc_sel_r;
+  logic                    loc_sel;
+
   // Apply intake
+  logic                    apl_turn_r;      // port that wins the next tie
+  logic                    apl_port_r;
+  logic                    apl_take2;
+  logic [SLOT_W-1:0]       apl_in_slot;
+  logic                    apl_pos_valid;
+  logic [POS_W-1:0]        apl_pos;
+  logic                    apl_pos_last;
   logic                    apl_busy_r;      // accepted, positions not all taken
   logic                    apl_run_r;       // started on a Chien engine
   logic                    apl_ch_r;
@@ -190,6 +236,8 @@ module ilc_pool
   logic [INFLIGHT-1:0]     fl_valid_r [NUM_CH];
   chien_op_e               fl_op_r [NUM_CH][INFLIGHT];
   logic [SLOT_W-1:0]       fl_slot_r [NUM_CH][INFLIGHT];
+  logic [INFLIGHT-1:0]     fl_port_r [NUM_CH];    // apply port of an apply job
+  logic [NUM_CH-1:0]       ch_res_port;
   logic [NUM_BM-1:0]       eng_in_flight;
 
   // Results
@@ -206,9 +254,9 @@ module ilc_pool
   logic                    bg_res_valid_r;
   logic                    bg_res_ok_r;
   logic [TAG_W-1:0]        bg_res_tag_r;
-  logic                    apl_res_full;
-  logic                    apl_res_empty;
-  logic                    apl_res_push;
+  logic [1:0]              apl_res_full;
+  logic [1:0]              apl_res_empty;
+  logic [1:0]              apl_res_push;
   logic                    apl_res_src;
   dec_res_t                apl_res_in;
 
@@ -244,13 +292,13 @@ module ilc_pool
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (i_bg_slot == SLOT_W'(s)) bg_mode = i_slot_ctx[s].mode;
       if (fetch_slot_r == SLOT_W'(s)) fetch_mode = i_slot_ctx[s].mode;
-      if (i_apply_slot == SLOT_W'(s)) apl_mode = i_slot_ctx[s].mode;
+      if (apl_in_slot == SLOT_W'(s)) apl_mode = i_slot_ctx[s].mode;
     end
   end
 
   // The registered copy of the requests keeps the ports off the Chien
   // assignment; a request is seen waiting from its second cycle.
-  assign fg_waiting = (|dec_req_r) || (|eng_wait_fg);
+  assign fg_waiting = (|dec_req_r) || loc_req_r || (|eng_wait_fg);
   assign bg_active = |(eng_bg_r & ~eng_free);
 
   // BACKGROUND GRANT
@@ -280,9 +328,22 @@ module ilc_pool
   // update off the request wires, and a grant also needs the request still
   // up. A list emptied by a grant cannot be granted again before its late
   // copy drops, because the syndrome fetch holds the next grant longer.
+  // The locator request joins its queue's bit before the register, so the
+  // arbiter input stays a flop.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) dec_req_r <= '0;
-    else dec_req_r <= i_dec_req;
+    if (!i_rst_n) begin
+      dec_req_r <= '0;
+      arb_req_r <= '0;
+      loc_req_r <= 1'b0;
+      loc_q_r <= '0;
+    end else begin
+      dec_req_r <= i_dec_req;
+      loc_req_r <= i_loc_req;
+      loc_q_r <= i_loc_q;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        arb_req_r[q] <= i_dec_req[q] || (i_loc_req && i_loc_q == QUEUE_W'(q));
+      end
+    end
   end
 
   ilc_wdrr #(
@@ -291,7 +352,7 @@ module ilc_pool
   ) u_arb (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_req         (dec_req_r),
+    .i_req         (arb_req_r),
     .i_cost        ({NUM_QUEUES{1'b1}}),
     .i_weight      (i_weights),
     .o_grant_valid (arb_valid),
@@ -299,10 +360,23 @@ module ilc_pool
     .i_grant_take  (fg_take)
   );
 
+  // Decode list or locator
+  // A queue that has both takes them in turn. The locator's queue is compared
+  // from its registered copy, which is current whenever a grant can happen,
+  // because a grant holds the next one off for the whole syndrome fetch.
+  assign dec_live = i_dec_req[arb_idx];
+  assign loc_live = loc_req_r && i_loc_req && (loc_q_r == arb_idx);
+  assign pick_loc = loc_live && (!dec_live || loc_turn_r[arb_idx]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) loc_turn_r <= '0;
+    else if (fg_take) loc_turn_r[arb_idx] <= !pick_loc;
+  end
+
   always_comb begin
     fg_eng = 1'b0;
     fg_take = 1'b0;
-    if (arb_valid && i_dec_req[arb_idx] && !fetch_req_r && !fetch_wait_r && i_rst_n) begin
+    if (arb_valid && (dec_live || loc_live) && !fetch_req_r && !fetch_wait_r && i_rst_n) begin
       for (int e = NUM_BM - 1; e >= 0; e--) begin
         if (eng_free[e] && !(bg_take && bg_eng == 1'(e))) begin
           fg_eng = 1'(e);
@@ -312,8 +386,9 @@ module ilc_pool
     end
   end
 
-  assign o_dec_grant = fg_take;
+  assign o_dec_grant = fg_take && !pick_loc;
   assign o_dec_grant_q = arb_idx;
+  assign o_loc_grant = fg_take && pick_loc;
 
   // SYNDROME FETCH
   always_ff @(posedge i_clk) begin
@@ -331,13 +406,18 @@ module ilc_pool
   always_ff @(posedge i_clk) begin
     if (fg_take) begin
       fetch_eng_r <= fg_eng;
-      fetch_slot_r <= i_dec_slot[arb_idx];
+      fetch_loc_r <= pick_loc;
+      fetch_slot_r <= pick_loc ? i_loc_slot : i_dec_slot[arb_idx];
     end
   end
 
   assign o_sread_valid = fetch_req_r && i_rst_n;
   assign o_sread_slot = fetch_slot_r;
   assign fetch_start = fetch_wait_r && i_sread_rvalid;
+
+  assign o_loc_synd_valid = fetch_start && fetch_loc_r;
+  assign o_loc_synd_slot = fetch_slot_r;
+  assign o_loc_synd = i_sread_data;
 
   // BERLEKAMP-MASSEY ENGINES
   for (genvar e = 0; e < NUM_BM; e++) begin : g_bm
@@ -368,6 +448,7 @@ module ilc_pool
         eng_state_r[e] <= EN_FREE;
         eng_bg_r[e] <= 1'b0;
         eng_pass_r[e] <= 1'b0;
+        eng_loc_r[e] <= 1'b0;
       end else begin
         case (eng_state_r[e])
           EN_FREE: begin
@@ -375,17 +456,22 @@ module ilc_pool
               eng_state_r[e] <= EN_RUN;
               eng_bg_r[e] <= 1'b1;
               eng_pass_r[e] <= !fg_waiting;
+              eng_loc_r[e] <= 1'b0;
             end else if (fg_take && fg_eng == 1'(e)) begin
               eng_state_r[e] <= EN_FETCH;
               eng_bg_r[e] <= 1'b0;
               eng_pass_r[e] <= 1'b0;
+              eng_loc_r[e] <= pick_loc;
             end
           end
           EN_FETCH: begin
             if (from_fetch) eng_state_r[e] <= EN_RUN;
           end
           EN_RUN: begin
-            if (bm_done[e]) eng_state_r[e] <= (bm_fail[e] || eng_discard_r[e]) ? EN_RES : EN_WAIT;
+            if (bm_done[e]) begin
+              if (eng_loc_r[e]) eng_state_r[e] <= EN_LOC;
+              else eng_state_r[e] <= (bm_fail[e] || eng_discard_r[e]) ? EN_RES : EN_WAIT;
+            end
           end
           EN_WAIT: begin
             if (eng_to_ch[e]) eng_state_r[e] <= EN_FREE;
@@ -393,6 +479,9 @@ module ilc_pool
           end
           EN_RES: begin
             if (eng_res_take[e]) eng_state_r[e] <= EN_FREE;
+          end
+          EN_LOC: begin
+            if (i_loc_res_ready && loc_sel == 1'(e)) eng_state_r[e] <= EN_FREE;
           end
           default: eng_state_r[e] <= EN_FREE;
         endcase
@@ -405,7 +494,7 @@ module ilc_pool
         eng_tag_r[e] <= i_bg_tag;
         eng_mode_r[e] <= bg_mode_r;
       end else if (fg_take && fg_eng == 1'(e)) begin
-        eng_slot_r[e] <= i_dec_slot[arb_idx];
+        eng_slot_r[e] <= pick_loc ? i_loc_slot : i_dec_slot[arb_idx];
       end else if (from_fetch) begin
         eng_mode_r[e] <= fetch_mode;
       end
@@ -421,6 +510,27 @@ module ilc_pool
       else if (eng_state_r[1] == EN_WAIT && eng_state_r[0] != EN_WAIT) wait_first_r <= 1'b1;
     end
   end
+
+  // LOCATOR RESULTS
+  // The engine holds its answer until the mailbox takes it, which works
+  // because the BM outputs do not move while it is idle. The engine shown is
+  // kept until taken, to hold the port stable when the other one finishes.
+  always_comb begin
+    for (int e = 0; e < NUM_BM; e++) loc_pend[e] = (eng_state_r[e] == EN_LOC);
+  end
+
+  assign loc_sel = loc_pend[loc_sel_r] ? loc_sel_r : !loc_sel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) loc_sel_r <= 1'b0;
+    else loc_sel_r <= loc_sel;
+  end
+
+  assign o_loc_res_valid = (|loc_pend) && i_rst_n;
+  assign o_loc_res.slot = eng_slot_r[loc_sel];
+  assign o_loc_res.fail = bm_fail[loc_sel];
+  assign o_loc_res.degree = bm_degree[loc_sel];
+  assign o_loc_res.lambda = bm_lambda[loc_sel];
 
   // BACKGROUND CREDIT
   // Counted in sixteenths of a search cycle, refilled by the share of both engines each cycle.
@@ -440,21 +550,36 @@ module ilc_pool
   end
 
   // APPLY INTAKE
-  // One apply at a time. It is taken into a register with its mode, then
-  // starts on the first Chien engine whose front end is free, ahead of any
-  // locator, and holds that front end until its last position.
-  assign o_apply_ready = !apl_busy_r && i_rst_n;
-  assign apl_take = i_apply_valid && o_apply_ready;
+  // One apply at a time, from either port, round-robin when both ask. It is
+  // taken into a register with its mode and port, then starts on the first
+  // Chien engine whose front end is free, ahead of any locator, and holds
+  // that front end until its last position.
+  assign o_apply_ready = !apl_busy_r && (!i_apply2_valid || !apl_turn_r) && i_rst_n;
+  assign o_apply2_ready = !apl_busy_r && (!i_apply_valid || apl_turn_r) && i_rst_n;
+  assign apl_take2 = i_apply2_valid && o_apply2_ready;
+  assign apl_take = (i_apply_valid && o_apply_ready) || apl_take2;
+  assign apl_in_slot = apl_take2 ? i_apply2_slot : i_apply_slot;
   assign apl_ch = !ch_ready[0];
   assign apl_start = apl_busy_r && !apl_run_r && (|ch_ready);
-  assign o_apply_pos_ready = apl_run_r && ch_pos_ready[apl_ch_r];
-  assign apl_pos_end = i_apply_pos_valid && o_apply_pos_ready && i_apply_pos_last;
+
+  assign apl_pos_valid = apl_port_r ? i_apply2_pos_valid : i_apply_pos_valid;
+  assign apl_pos = apl_port_r ? i_apply2_pos : i_apply_pos;
+  assign apl_pos_last = apl_port_r ? i_apply2_pos_last : i_apply_pos_last;
+  assign o_apply_pos_ready = apl_run_r && !apl_port_r && ch_pos_ready[apl_ch_r];
+  assign o_apply2_pos_ready = apl_run_r && apl_port_r && ch_pos_ready[apl_ch_r];
+  assign apl_pos_end = apl_pos_valid && apl_run_r && ch_pos_ready[apl_ch_r] && apl_pos_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       apl_busy_r <= 1'b0;
       apl_run_r <= 1'b0;
+      apl_turn_r <= 1'b0;
+      apl_port_r <= 1'b0;
     end else begin
+      if (apl_take) begin
+        apl_turn_r <= !apl_take2;
+        apl_port_r <= apl_take2;
+      end
       if (apl_take) apl_busy_r <= 1'b1;
       else if (apl_pos_end) apl_busy_r <= 1'b0;
       if (apl_start) apl_run_r <= 1'b1;
@@ -464,7 +589,7 @@ module ilc_pool
 
   always_ff @(posedge i_clk) begin
     if (apl_take) begin
-      apl_slot_r <= i_apply_slot;
+      apl_slot_r <= apl_in_slot;
       apl_mode_r <= apl_mode;
     end
     if (apl_start) apl_ch_r <= apl_ch;
@@ -561,10 +686,10 @@ module ilc_pool
       .i_mode       (mode),
       .i_lambda     (bm_lambda[ch_src[c]]),
       .i_degree     (bm_degree[ch_src[c]]),
-      .i_pos_valid  (i_apply_pos_valid && apl_run_r && (apl_ch_r == 1'(c))),
+      .i_pos_valid  (apl_pos_valid && apl_run_r && (apl_ch_r == 1'(c))),
       .o_pos_ready  (ch_pos_ready[c]),
-      .i_pos        (i_apply_pos),
-      .i_pos_last   (i_apply_pos_last),
+      .i_pos        (apl_pos),
+      .i_pos_last   (apl_pos_last),
       .o_root_valid (o_bg_root_valid[c]),
       .o_root_pos   (o_bg_root_pos[c]),
       .o_root_tag   (o_bg_root_tag[c]),
@@ -611,6 +736,7 @@ module ilc_pool
       end
     end
 
+    assign ch_res_port[c] = |(fl_clear & fl_port_r[c]);
     assign ch_res_bg[c] = (ch_res_op[c] == CH_LIST);
     assign ch_res_apply[c] = (ch_res_op[c] == CH_APPLY);
     assign ch_res_take[c] = ch_res_valid[c] && ch_res_ready[c];
@@ -629,6 +755,7 @@ module ilc_pool
         if (ch_start[c] && fl_alloc[k]) begin
           fl_slot_r[c][k] <= slot;
           fl_op_r[c][k] <= ch_op[c];
+          fl_port_r[c][k] <= ch_apply[c] && apl_port_r;
         end
       end
     end
@@ -725,15 +852,16 @@ module ilc_pool
         taken = 1'b1;
       end
     end
-    apl_res_push = 1'b0;
+    apl_res_push = '0;
     apl_res_src = 1'b0;
     for (int c = NUM_CH - 1; c >= 0; c--) begin
-      if (ch_res_valid[c] && ch_res_apply[c] && !apl_res_full) begin
-        apl_res_push = 1'b1;
+      if (ch_res_valid[c] && ch_res_apply[c] && !apl_res_full[ch_res_port[c]]) begin
+        apl_res_push = '0;
+        apl_res_push[ch_res_port[c]] = 1'b1;
         apl_res_src = 1'(c);
       end
     end
-    if (apl_res_push) ch_res_ready[apl_res_src] = 1'b1;
+    if (|apl_res_push) ch_res_ready[apl_res_src] = 1'b1;
     for (int e = 0; e < NUM_BM; e++) begin
       if (res_push && fg_pick == $clog2(RES_SRC)'(e)) eng_res_take[e] = 1'b1;
     end
@@ -775,24 +903,43 @@ module ilc_pool
   assign apl_res_in.ok = ch_res_ok[apl_res_src];
   assign apl_res_in.bits = ch_res_count[apl_res_src];
 
+  // One queue a port, because results of the two Chien engines can overtake each other.
   ilc_fifo #(
     .WIDTH ($bits(dec_res_t)),
     .DEPTH (2)
   ) u_apply_fifo (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
-    .i_push  (apl_res_push),
+    .i_push  (apl_res_push[0]),
     .i_data  (apl_res_in),
-    .o_full  (apl_res_full),
+    .o_full  (apl_res_full[0]),
     .i_pop   (o_apply_res_valid && i_apply_res_ready),
     .o_data  (o_apply_res),
-    .o_empty (apl_res_empty),
+    .o_empty (apl_res_empty[0]),
     /* verilator lint_off PINCONNECTEMPTY */
     .o_count ()
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign o_apply_res_valid = !apl_res_empty && i_rst_n;
+  ilc_fifo #(
+    .WIDTH ($bits(dec_res_t)),
+    .DEPTH (2)
+  ) u_apply2_fifo (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_push  (apl_res_push[1]),
+    .i_data  (apl_res_in),
+    .o_full  (apl_res_full[1]),
+    .i_pop   (o_apply2_res_valid && i_apply2_res_ready),
+    .o_data  (o_apply2_res),
+    .o_empty (apl_res_empty[1]),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_apply_res_valid = !apl_res_empty[0] && i_rst_n;
+  assign o_apply2_res_valid = !apl_res_empty[1] && i_rst_n;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -850,6 +997,78 @@ module ilc_pool
   a_res_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_dec_res_valid && !i_dec_res_ready) |=> (o_dec_res_valid && $stable(o_dec_res)))
     else $error("ilc_pool: result changed before it was taken");
+
+  // Locator runs
+  logic [NUM_SLOTS-1:0]       loc_open;
+  logic [NUM_SLOTS-1:0]       apl_open [2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loc_open <= '0;
+    end else begin
+      if (o_loc_grant) loc_open[i_loc_slot] <= 1'b1;
+      if (o_loc_res_valid && i_loc_res_ready) loc_open[o_loc_res.slot] <= 1'b0;
+    end
+  end
+
+  a_loc_req_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_loc_req && !o_loc_grant) |=> (i_loc_req && $stable(i_loc_q) && $stable(i_loc_slot)))
+    else $error("ilc_pool: locator request dropped or changed before its grant");
+  a_loc_grant_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_loc_grant |-> (i_loc_req && i_loc_q == o_dec_grant_q))
+    else $error("ilc_pool: locator grant without a request of that queue");
+  a_loc_grant_fresh: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_loc_grant |-> !loc_open[i_loc_slot])
+    else $error("ilc_pool: locator run for slot %0d granted while one is open", i_loc_slot);
+  a_loc_synd_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_loc_synd_valid |-> loc_open[o_loc_synd_slot])
+    else $error("ilc_pool: locator syndromes for slot %0d without a grant", o_loc_synd_slot);
+  a_loc_one_result: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_loc_res_valid && i_loc_res_ready) |-> loc_open[o_loc_res.slot])
+    else $error("ilc_pool: locator result for slot %0d that holds no grant", o_loc_res.slot);
+  a_loc_res_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_loc_res_valid && !i_loc_res_ready) |=> (o_loc_res_valid && $stable(o_loc_res)))
+    else $error("ilc_pool: locator result changed before it was taken");
+  for (genvar e = 0; e < NUM_BM; e++) begin : g_loc_engine
+    a_loc_states: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (eng_state_r[e] == EN_WAIT || eng_state_r[e] == EN_RES) |-> !eng_loc_r[e])
+      else $error("ilc_pool: locator run of engine %0d left on the decode path", e);
+    a_loc_done: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (eng_state_r[e] == EN_LOC) |-> (eng_loc_r[e] && bm_idle[e]))
+      else $error("ilc_pool: engine %0d holds a locator result while busy", e);
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_loc_chien
+    a_loc_no_chien: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (ch_start[c] && !ch_apply[c]) |-> !eng_loc_r[ch_src[c]])
+      else $error("ilc_pool: Chien %0d started for a locator run", c);
+  end
+
+  // Apply ports
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apl_open[0] <= '0;
+      apl_open[1] <= '0;
+    end else begin
+      if (i_apply_valid && o_apply_ready) apl_open[0][i_apply_slot] <= 1'b1;
+      if (i_apply2_valid && o_apply2_ready) apl_open[1][i_apply2_slot] <= 1'b1;
+      if (o_apply_res_valid && i_apply_res_ready) apl_open[0][o_apply_res.slot] <= 1'b0;
+      if (o_apply2_res_valid && i_apply2_res_ready) apl_open[1][o_apply2_res.slot] <= 1'b0;
+    end
+  end
+
+  a_apply_one_take: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_apply_valid && o_apply_ready && i_apply2_valid && o_apply2_ready))
+    else $error("ilc_pool: both apply ports taken in one cycle");
+  a_apply_res_port: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_apply_res_valid && i_apply_res_ready) |-> apl_open[0][o_apply_res.slot])
+    else $error("ilc_pool: apply result for slot %0d on the first port, not applied there", o_apply_res.slot);
+  a_apply2_res_port: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_apply2_res_valid && i_apply2_res_ready) |-> apl_open[1][o_apply2_res.slot])
+    else $error("ilc_pool: apply result for slot %0d on the second port, not applied there", o_apply2_res.slot);
+  a_apply2_res_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_apply2_res_valid && !i_apply2_res_ready) |=> (o_apply2_res_valid && $stable(o_apply2_res)))
+    else $error("ilc_pool: second apply result changed before it was taken");
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Decoder pool with rcv-like requesters, a syndrome store, a slot buffer, a background requester and an apply client.
+// Decoder pool with rcv-like requesters, a syndrome store, a slot buffer, a background requester, a locator client and two apply clients.
 module tb;
   import ilc_pkg::*;
 
@@ -6,6 +6,11 @@ module tb;
   import "DPI-C" function int ref_add_error(input int pos);
   import "DPI-C" function void ref_set_odd(input int i, input int value);
   import "DPI-C" function int ref_odd(input int i);
+  import "DPI-C" function int ref_bm(input int t);
+  import "DPI-C" function int ref_coef(input int j);
+  import "DPI-C" function void ref_set_hw(input int j, input int value);
+  import "DPI-C" function int ref_hw_eval(input int pos);
+  import "DPI-C" function int ref_mul(input int a, input int b);
 
   localparam int NUM_WP = 4;
   localparam int BG_SLOT = NUM_SLOTS - 1;
@@ -21,7 +26,8 @@ module tb;
   logic [4:0]                 chase_share;
   sect_ctx_t                  slot_ctx [NUM_SLOTS];
   logic [NUM_SLOTS-1:0]       discard;
-  logic [NUM_SLOTS-1:0]       apl_discard;
+  logic [NUM_SLOTS-1:0]       apl_discard [2];
+  logic [NUM_SLOTS-1:0]       loc_discard;
   logic [NUM_QUEUES-1:0]      dec_req;
   logic [SLOT_W-1:0]          dec_slot [NUM_QUEUES];
   logic                       dec_grant;
@@ -40,16 +46,27 @@ module tb;
   logic                       bg_res_valid;
   logic                       bg_res_ok;
   logic [TAG_W-1:0]           bg_res_tag;
-  logic                       apply_valid;
-  logic                       apply_ready;
-  logic [SLOT_W-1:0]          apply_slot;
-  logic                       apply_pos_valid;
-  logic                       apply_pos_ready;
-  logic [POS_W-1:0]           apply_pos;
-  logic                       apply_pos_last;
-  logic                       apply_res_valid;
-  logic                       apply_res_ready;
-  dec_res_t                   apply_res;
+  logic                       apl_valid [2];
+  logic                       apl_ready [2];
+  logic [SLOT_W-1:0]          apl_slot_out [2];
+  logic                       apl_pos_valid [2];
+  logic                       apl_pos_ready [2];
+  logic [POS_W-1:0]           apl_pos [2];
+  logic                       apl_pos_last [2];
+  logic                       apl_res_valid [2];
+  logic                       apl_res_ready [2];
+  dec_res_t                   apl_res [2];
+  logic                       loc_req;
+  logic [QUEUE_W-1:0]         loc_q;
+  logic [SLOT_W-1:0]          loc_slot;
+  logic                       loc_grant;
+  logic                       loc_synd_valid;
+  logic [SLOT_W-1:0]          loc_synd_slot;
+  logic [SYND_BITS-1:0]       loc_synd;
+  logic                       loc_res_valid;
+  logic                       loc_res_ready;
+  loc_res_t                   loc_res;
+  logic [QUEUE_W-1:0]         loc_grant_q;
   logic                       sread_valid;
   logic                       sread_ready;
   logic [SLOT_W-1:0]          sread_slot;
@@ -67,7 +84,7 @@ module tb;
     .i_weights       (weights),
     .i_chase_share   (chase_share),
     .i_slot_ctx      (slot_ctx),
-    .i_discard       (discard | apl_discard),
+    .i_discard       (discard | apl_discard[0] | apl_discard[1] | loc_discard),
     .i_dec_req       (dec_req),
     .i_dec_slot      (dec_slot),
     .o_dec_grant     (dec_grant),
@@ -86,16 +103,36 @@ module tb;
     .o_bg_res_valid  (bg_res_valid),
     .o_bg_res_ok     (bg_res_ok),
     .o_bg_res_tag    (bg_res_tag),
-    .i_apply_valid     (apply_valid),
-    .o_apply_ready     (apply_ready),
-    .i_apply_slot      (apply_slot),
-    .i_apply_pos_valid (apply_pos_valid),
-    .o_apply_pos_ready (apply_pos_ready),
-    .i_apply_pos       (apply_pos),
-    .i_apply_pos_last  (apply_pos_last),
-    .o_apply_res_valid (apply_res_valid),
-    .i_apply_res_ready (apply_res_ready),
-    .o_apply_res       (apply_res),
+    .i_apply_valid     (apl_valid[0]),
+    .o_apply_ready     (apl_ready[0]),
+    .i_apply_slot      (apl_slot_out[0]),
+    .i_apply_pos_valid (apl_pos_valid[0]),
+    .o_apply_pos_ready (apl_pos_ready[0]),
+    .i_apply_pos       (apl_pos[0]),
+    .i_apply_pos_last  (apl_pos_last[0]),
+    .o_apply_res_valid (apl_res_valid[0]),
+    .i_apply_res_ready (apl_res_ready[0]),
+    .o_apply_res       (apl_res[0]),
+    .i_loc_req         (loc_req),
+    .i_loc_q           (loc_q),
+    .i_loc_slot        (loc_slot),
+    .o_loc_grant       (loc_grant),
+    .o_loc_synd_valid  (loc_synd_valid),
+    .o_loc_synd_slot   (loc_synd_slot),
+    .o_loc_synd        (loc_synd),
+    .o_loc_res_valid   (loc_res_valid),
+    .i_loc_res_ready   (loc_res_ready),
+    .o_loc_res         (loc_res),
+    .i_apply2_valid     (apl_valid[1]),
+    .o_apply2_ready     (apl_ready[1]),
+    .i_apply2_slot      (apl_slot_out[1]),
+    .i_apply2_pos_valid (apl_pos_valid[1]),
+    .o_apply2_pos_ready (apl_pos_ready[1]),
+    .i_apply2_pos       (apl_pos[1]),
+    .i_apply2_pos_last  (apl_pos_last[1]),
+    .o_apply2_res_valid (apl_res_valid[1]),
+    .i_apply2_res_ready (apl_res_ready[1]),
+    .o_apply2_res       (apl_res[1]),
     .o_sread_valid   (sread_valid),
     .i_sread_ready   (sread_ready),
     .o_sread_slot    (sread_slot),
@@ -107,6 +144,9 @@ module tb;
     .i_wp_rvalid     (wp_rvalid),
     .i_wp_rdata      (wp_rdata)
   );
+
+  // The locator grant names its queue on the decode grant's queue lines
+  assign loc_grant_q = dec_grant_q;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -123,6 +163,7 @@ module tb;
   int          depth;
   int          run_sectors;
   int          share_arg;
+  int          window;
   bit          produce;
   bit          bg_on;
   bit [NUM_QUEUES-1:0] active_q;
@@ -494,21 +535,25 @@ module tb;
     end
   end
 
-  // APPLY CLIENT
-  // Takes a free slot out of the foreground pool, fills it with an error
-  // pattern and applies the pattern, sometimes with one position missing or
-  // one too many. Discards on the slot must not change the answer.
-  bit                apply_on;
-  int                apl_state;      // 0 idle, 1 request, 2 positions, 3 result
-  int                apl_slot;
-  int                apl_list [$];
-  int                apl_idx;
+  // APPLY CLIENTS
+  // Each port takes a free slot out of the foreground pool, fills it with an
+  // error pattern and applies the pattern, sometimes with one position
+  // missing or one too many. Discards on the slot must not change the answer.
+  bit                apl_on [2];
+  int                apl_state [2];  // 0 idle, 1 request, 2 positions, 3 result
+  int                apl_slot [2];
+  int                apl_list [2][$];
+  int                apl_idx [2];
   int                apl_count;
   int                apl_ok_count;
   int                apl_discarded;
-  logic [AXI_DW-1:0] apl_image [SLOT_WORDS];
+  int                apl_port_count [2];
+  int                apl_ties;
+  int                apl_last_port;
+  bit                apl_pair;
+  logic [AXI_DW-1:0] apl_image [2][SLOT_WORDS];
 
-  task automatic apply_setup();
+  task automatic apply_setup(int port);
     int s;
     int n;
     int nerr;
@@ -526,94 +571,341 @@ module tb;
     slot_ctx[s] <= ctx;
     fill_slot(s, m, nerr);
     info[s].busy = 1'b1;
-    apl_list = slot_pos[s];
-    apl_list.shuffle();
+    apl_list[port] = slot_pos[s];
+    apl_list[port].shuffle();
     variant = int'($urandom_range(0, 9));
-    if (variant == 0 && apl_list.size() > 1) begin
-      void'(apl_list.pop_back());
+    if (variant == 0 && apl_list[port].size() > 1) begin
+      void'(apl_list[port].pop_back());
     end else if (variant == 1) begin
       int p;
-      do p = int'($urandom_range(0, n - 1)); while (p inside {apl_list});
-      apl_list.push_back(p);
-      apl_list.shuffle();
+      do p = int'($urandom_range(0, n - 1)); while (p inside {apl_list[port]});
+      apl_list[port].push_back(p);
+      apl_list[port].shuffle();
     end
-    for (int w = 0; w < SLOT_WORDS; w++) apl_image[w] = mem[s][w];
-    foreach (apl_list[k]) begin
+    for (int w = 0; w < SLOT_WORDS; w++) apl_image[port][w] = mem[s][w];
+    foreach (apl_list[port][k]) begin
       int b;
-      b = (n - 1 - apl_list[k]) / 8;
-      apl_image[b / 16][8 * (b % 16) + (apl_list[k] % 8)] ^= 1'b1;
+      b = (n - 1 - apl_list[port][k]) / 8;
+      apl_image[port][b / 16][8 * (b % 16) + (apl_list[port][k] % 8)] ^= 1'b1;
     end
-    apl_slot = s;
-    apl_idx = 0;
+    apl_slot[port] = s;
+    apl_idx[port] = 0;
+  endtask
+
+  task automatic apply_result(int port);
+    bit want_ok;
+    int s;
+    s = apl_slot[port];
+    if (apl_state[port] != 3) begin
+      fail_msg($sformatf("apply result on port %0d with no apply waiting", port));
+      return;
+    end
+    want_ok = 1'b1;
+    for (int w = 0; w < SLOT_WORDS; w++) begin
+      if (apl_image[port][w] != '0) want_ok = 1'b0;
+      if (mem[s][w] != apl_image[port][w]) begin
+        fail_msg($sformatf("apply slot %0d word %0d: %032h, expected %032h", s, w, mem[s][w],
+                           apl_image[port][w]));
+        break;
+      end
+    end
+    if (int'(apl_res[port].slot) != s || apl_res[port].ok !== want_ok ||
+        int'(apl_res[port].bits) != apl_list[port].size()) begin
+      fail_msg($sformatf("apply result on port %0d: slot %0d ok %0b bits %0d, expected slot %0d ok %0b bits %0d",
+                         port, apl_res[port].slot, apl_res[port].ok, apl_res[port].bits, s, want_ok,
+                         apl_list[port].size()));
+    end
+    apl_count++;
+    apl_port_count[port]++;
+    if (apl_res[port].ok) apl_ok_count++;
+    if (apl_discard[port][s]) apl_discarded++;
+    apl_discard[port][s] <= 1'b0;
+    info[s].busy = 1'b0;
+    free_slots.push_back(s);
+    apl_state[port] = 0;
   endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      apply_valid <= 1'b0;
-      apply_pos_valid <= 1'b0;
-      apply_pos_last <= 1'b0;
-      apply_res_ready <= 1'b0;
-      apl_discard <= '0;
-      apl_state = 0;
+      for (int p = 0; p < 2; p++) begin
+        apl_valid[p] <= 1'b0;
+        apl_pos_valid[p] <= 1'b0;
+        apl_pos_last[p] <= 1'b0;
+        apl_res_ready[p] <= 1'b0;
+        apl_discard[p] <= '0;
+        apl_state[p] = 0;
+      end
+      apl_last_port = 1;
     end else begin
-      apply_res_ready <= chance(ready_pct);
-      if (apply_res_valid && apply_res_ready) begin
-        if (apl_state != 3) begin
-          fail_msg("apply result with no apply waiting");
-        end else begin
-          bit want_ok;
-          want_ok = 1'b1;
-          for (int w = 0; w < SLOT_WORDS; w++) begin
-            if (apl_image[w] != '0) want_ok = 1'b0;
-            if (mem[apl_slot][w] != apl_image[w]) begin
-              fail_msg($sformatf("apply slot %0d word %0d: %032h, expected %032h", apl_slot, w,
-                                 mem[apl_slot][w], apl_image[w]));
-              break;
-            end
+      // Round-robin at acceptance
+      if (apl_valid[0] && apl_ready[0] && apl_valid[1] && apl_ready[1]) begin
+        fail_msg("both apply ports taken in one cycle");
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (apl_valid[p] && apl_ready[p]) begin
+          if (apl_valid[1-p]) begin
+            apl_ties++;
+            if (apl_last_port == p) fail_msg($sformatf("apply port %0d taken twice in a row over the other", p));
           end
-          if (int'(apply_res.slot) != apl_slot || apply_res.ok !== want_ok ||
-              int'(apply_res.bits) != apl_list.size()) begin
-            fail_msg($sformatf("apply result slot %0d ok %0b bits %0d, expected slot %0d ok %0b bits %0d",
-                               apply_res.slot, apply_res.ok, apply_res.bits, apl_slot, want_ok, apl_list.size()));
-          end
-          apl_count++;
-          if (apply_res.ok) apl_ok_count++;
-          if (apl_discard[apl_slot]) apl_discarded++;
-          apl_discard[apl_slot] <= 1'b0;
-          info[apl_slot].busy = 1'b0;
-          free_slots.push_back(apl_slot);
-          apl_state = 0;
+          apl_last_port = p;
         end
       end
-      case (apl_state)
-        0: begin
-          if (apply_on && free_slots.size() > 8) begin
-            apply_setup();
-            apply_valid <= 1'b1;
-            apply_slot <= SLOT_W'(apl_slot);
-            apl_state = 1;
+
+      for (int p = 0; p < 2; p++) begin
+        apl_res_ready[p] <= chance(ready_pct);
+        if (apl_res_valid[p] && apl_res_ready[p]) apply_result(p);
+        case (apl_state[p])
+          0: begin
+            // Paired starts make both ports ask in the same cycle
+            if (apl_on[p] && free_slots.size() > 8 &&
+                (!apl_pair || apl_state[1-p] < 2)) begin
+              apply_setup(p);
+              apl_valid[p] <= 1'b1;
+              apl_slot_out[p] <= SLOT_W'(apl_slot[p]);
+              apl_state[p] = 1;
+            end
           end
-        end
-        1: begin
-          if (apply_valid && apply_ready) begin
-            apply_valid <= 1'b0;
-            apl_state = 2;
-            if (chance(25)) apl_discard[apl_slot] <= 1'b1;
+          1: begin
+            if (apl_valid[p] && apl_ready[p]) begin
+              apl_valid[p] <= 1'b0;
+              apl_state[p] = 2;
+              if (chance(25)) apl_discard[p][apl_slot[p]] <= 1'b1;
+            end
           end
+          default: ;
+        endcase
+        if (apl_state[p] == 2) begin
+          if (apl_pos_valid[p] && apl_pos_ready[p]) begin
+            apl_idx[p]++;
+            if (apl_pos_last[p]) apl_state[p] = 3;
+          end
+          if (apl_state[p] == 2 && !(apl_pos_valid[p] && !apl_pos_ready[p])) begin
+            apl_pos_valid[p] <= chance(ready_pct);
+            apl_pos[p] <= POS_W'(apl_list[p][apl_idx[p]]);
+            apl_pos_last[p] <= (apl_idx[p] == apl_list[p].size() - 1);
+          end else if (apl_state[p] == 3) begin
+            apl_pos_valid[p] <= 1'b0;
+          end
+        end else if (apl_pos_valid[p] && apl_pos_ready[p]) begin
+          fail_msg($sformatf("apply port %0d took a position outside an apply", p));
         end
-        default: ;
-      endcase
-      if (apl_state == 2) begin
-        if (apply_pos_valid && apply_pos_ready) begin
-          apl_idx++;
-          if (apply_pos_last) apl_state = 3;
+      end
+    end
+  end
+
+  // LOCATOR CLIENT
+  // Asks for locator runs of random queues, one at a time, and may ask again
+  // in the cycle of the grant. Results are checked against a textbook BM on
+  // the same syndromes, against Newton's identities and, when the errors are
+  // at most t, against the error positions.
+  bit                loc_on;
+  bit [NUM_QUEUES-1:0] loc_queues;
+  int                loc_over_pct;
+  int                loc_discard_pct;
+  int                loc_granted;
+  int                loc_answered;
+  int                loc_failed;
+  int                loc_discarded;
+  int                loc_per_q [NUM_QUEUES];
+  bit                loc_open [NUM_SLOTS];
+  bit                loc_synd_seen [NUM_SLOTS];
+
+  function automatic int gf_synd(int s, int j, int t);
+    // S_j with even indexes as squares of S_(j/2)
+    if (j % 2 == 1) return (j <= 2 * t - 1) ? int'(synd_store[s][((j-1)/2)*GF_M+:GF_M]) : 0;
+    begin
+      int h;
+      h = gf_synd(s, j / 2, t);
+      return ref_mul(h, h);
+    end
+  endfunction
+
+  task automatic check_locator(loc_res_t r);
+    int s;
+    int t;
+    int len;
+    int coef [T_MAX+1];
+    s = int'(r.slot);
+    t = info[s].t;
+    for (int j = 0; j <= T_MAX; j++) coef[j] = int'(r.lambda[j*GF_M+:GF_M]);
+    ref_clear();
+    for (int i = 0; i < t; i++) ref_set_odd(i, int'(synd_store[s][i*GF_M+:GF_M]));
+    len = ref_bm(t);
+    if (r.fail !== (len > t) || int'(r.degree) != ((len > T_MAX) ? 127 : len)) begin
+      fail_msg($sformatf("locator slot %0d t=%0d errors %0d: fail %0b degree %0d, reference degree %0d",
+                         s, t, info[s].nerr, r.fail, r.degree, len));
+      return;
+    end
+    if (r.fail) return;
+    if (info[s].nerr <= t && len != info[s].nerr) begin
+      fail_msg($sformatf("locator slot %0d: degree %0d for %0d errors", s, len, info[s].nerr));
+    end
+    if (coef[0] == 0) fail_msg($sformatf("locator slot %0d: Lambda_0 is zero", s));
+    for (int j = 0; j <= T_MAX; j++) begin
+      int want;
+      want = (j <= len) ? ref_mul(coef[0], ref_coef(j)) : 0;
+      if (coef[j] != want) begin
+        fail_msg($sformatf("locator slot %0d: Lambda_%0d %0h, reference %0h", s, j, coef[j], want));
+        break;
+      end
+    end
+    for (int j = len + 1; j <= 2 * t; j++) begin
+      int acc;
+      acc = 0;
+      for (int i = 0; i <= len; i++) acc ^= ref_mul(coef[i], gf_synd(s, j - i, t));
+      if (acc != 0) begin
+        fail_msg($sformatf("locator slot %0d: Newton identity %0d fails", s, j));
+        break;
+      end
+    end
+    if (info[s].nerr <= t) begin
+      for (int j = 0; j <= T_MAX; j++) ref_set_hw(j, coef[j]);
+      foreach (slot_pos[s][k]) begin
+        if (ref_hw_eval(slot_pos[s][k]) != 0) begin
+          fail_msg($sformatf("locator slot %0d: error position %0d is not a root", s, slot_pos[s][k]));
+          break;
         end
-        if (apl_state == 2 && !(apply_pos_valid && !apply_pos_ready)) begin
-          apply_pos_valid <= chance(ready_pct);
-          apply_pos <= POS_W'(apl_list[apl_idx]);
-          apply_pos_last <= (apl_idx == apl_list.size() - 1);
-        end else if (apl_state == 3) begin
-          apply_pos_valid <= 1'b0;
+      end
+    end
+  endtask
+
+  task automatic loc_setup();
+    int s;
+    int q;
+    int pick [$];
+    mode_t m;
+    sect_ctx_t ctx;
+    for (int k = 0; k < NUM_QUEUES; k++) if (loc_queues[k]) pick.push_back(k);
+    pick.shuffle();
+    q = pick[0];
+    free_slots.shuffle();
+    s = free_slots.pop_front();
+    m = pick_mode();
+    m.kind = KIND_NORMAL;
+    ctx = '0;
+    ctx.mode = m;
+    ctx.queue = QUEUE_W'(q);
+    slot_ctx[s] <= ctx;
+    if (chance(loc_over_pct)) begin
+      // Random odd syndromes after a run of zeros. Zeros up to S_(t+1)
+      // and beyond give a locator above t, which random values alone almost
+      // never do.
+      int zeros;
+      fill_slot(s, m, 0);
+      zeros = int'($urandom_range(0, t_of(m.tsel) - 1));
+      for (int i = zeros; i < t_of(m.tsel); i++) begin
+        synd_store[s][i*GF_M+:GF_M] = GF_M'($urandom_range(1, 16383));
+      end
+      info[s].nerr = T_MAX + 1;
+    end else if (chance(loc_over_pct)) begin
+      fill_slot(s, m, t_of(m.tsel) + int'($urandom_range(1, 4)));
+    end else begin
+      fill_slot(s, m, int'($urandom_range(1, t_of(m.tsel))));
+    end
+    info[s].busy = 1'b1;
+    info[s].queue = q;
+    loc_req <= 1'b1;
+    loc_q <= QUEUE_W'(q);
+    loc_slot <= SLOT_W'(s);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loc_req <= 1'b0;
+      loc_q <= '0;
+      loc_slot <= '0;
+      loc_res_ready <= 1'b0;
+      loc_discard <= '0;
+    end else begin
+      if (loc_synd_valid) begin
+        int s;
+        s = int'(loc_synd_slot);
+        if (!loc_open[s] || loc_synd_seen[s]) fail_msg($sformatf("locator syndromes for slot %0d out of turn", s));
+        if (loc_synd !== synd_store[s]) fail_msg($sformatf("locator syndromes for slot %0d differ from the store", s));
+        loc_synd_seen[s] = 1'b1;
+      end
+
+      if (loc_res_valid && loc_res_ready) begin
+        int s;
+        s = int'(loc_res.slot);
+        if (s >= FG_SLOTS || !loc_open[s] || !loc_synd_seen[s]) begin
+          fail_msg($sformatf("locator result for slot %0d that holds no grant", s));
+        end else begin
+          check_locator(loc_res);
+          if (loc_discard[s]) loc_discarded++;
+          if (loc_res.fail) loc_failed++;
+          loc_open[s] = 1'b0;
+          loc_discard[s] <= 1'b0;
+          info[s].busy = 1'b0;
+          free_slots.push_back(s);
+          loc_answered++;
+        end
+      end
+
+      if (loc_grant) begin
+        int s;
+        s = int'(loc_slot);
+        if (!loc_req) fail_msg("locator grant without a request");
+        if (loc_grant_q != loc_q) fail_msg("locator grant names another queue");
+        loc_open[s] = 1'b1;
+        loc_synd_seen[s] = 1'b0;
+        loc_granted++;
+        loc_per_q[int'(loc_q)]++;
+        grant_seq.push_back(int'(loc_q));
+        grants_per_q[int'(loc_q)]++;
+        loc_req <= 1'b0;
+        if (loc_on && free_slots.size() > 8) loc_setup();
+      end else if (!loc_req && loc_on && free_slots.size() > 8) begin
+        loc_setup();
+      end
+
+      // Discards of granted slots still bring their results back
+      if (loc_discard_pct > 0 && chance(loc_discard_pct)) begin
+        int s;
+        s = int'($urandom_range(0, FG_SLOTS - 1));
+        if (loc_open[s]) loc_discard[s] <= 1'b1;
+      end
+      loc_res_ready <= chance(ready_pct);
+    end
+  end
+
+  // Turns inside a queue: a kind of request that was already waiting at the
+  // queue's previous grant must win this one.
+  int  wait_since [NUM_QUEUES][2];   // 0 decode list, 1 locator; -1 when idle
+  int  last_grant [NUM_QUEUES];
+  int  last_kind [NUM_QUEUES];
+  int  turn_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        wait_since[q] = '{-1, -1};
+        last_grant[q] = -1;
+        last_kind[q] = -1;
+      end
+    end else begin
+      if (dec_grant || loc_grant) begin
+        int q;
+        int kind;
+        int other;
+        q = loc_grant ? int'(loc_grant_q) : int'(dec_grant_q);
+        kind = loc_grant ? 1 : 0;
+        other = 1 - kind;
+        if (last_grant[q] >= 0 && wait_since[q][other] >= 0 && wait_since[q][other] < last_grant[q]) begin
+          turn_checks++;
+          if (last_kind[q] == kind) fail_msg($sformatf("queue %0d: second grant in a row for the %0s", q,
+                                                       (kind == 1) ? "locator" : "decode list"));
+        end
+        last_grant[q] = cycles;
+        last_kind[q] = kind;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        bit asks [2];
+        asks[0] = dec_req[q];
+        asks[1] = loc_req && int'(loc_q) == q && !(loc_grant && int'(loc_grant_q) == q);
+        for (int k = 0; k < 2; k++) begin
+          if (!asks[k]) wait_since[q][k] = -1;
+          else if (wait_since[q][k] < 0) wait_since[q][k] = cycles;
         end
       end
     end
@@ -623,17 +915,20 @@ module tb;
   task automatic wait_drain(int limit);
     int start;
     start = cycles;
-    while ((answered != granted || produced != granted || bg_out != 0 || apl_state != 0) && cycles - start < limit) begin
+    while ((answered != granted || produced != granted || bg_out != 0 || apl_state[0] != 0 || apl_state[1] != 0 ||
+            loc_answered != loc_granted || loc_req) && cycles - start < limit) begin
       @(posedge clk);
     end
     if (answered != granted) fail_msg($sformatf("%0d grants not answered", granted - answered));
     if (produced != granted) fail_msg($sformatf("%0d sectors never granted", produced - granted));
     if (!bg_on && bg_out != 0) fail_msg($sformatf("%0d background requests not answered", bg_out));
-    if (!apply_on && apl_state != 0) fail_msg("apply not answered");
+    for (int p = 0; p < 2; p++) if (!apl_on[p] && apl_state[p] != 0) fail_msg($sformatf("apply on port %0d not answered", p));
+    if (loc_answered != loc_granted) fail_msg($sformatf("%0d locator runs not answered", loc_granted - loc_answered));
+    if (!loc_on && loc_req) fail_msg("locator request never granted");
   endtask
 
-  // Every window of WINDOW consecutive grants, against the weights.
-  task automatic check_fairness();
+  // Every window of consecutive grants, against the weights.
+  task automatic check_fairness(string target);
     int count [NUM_QUEUES];
     int wsum;
     real worst;
@@ -642,21 +937,21 @@ module tb;
     for (int q = 0; q < NUM_QUEUES; q++) if (active_q[q]) wsum += int'(weights[q]);
     worst = 0.0;
     windows = 0;
-    if (grant_seq.size() < WINDOW) begin
-      fail_msg($sformatf("only %0d grants, need %0d", grant_seq.size(), WINDOW));
+    if (grant_seq.size() < window) begin
+      fail_msg($sformatf("only %0d grants, need %0d", grant_seq.size(), window));
       return;
     end
     foreach (count[q]) count[q] = 0;
     for (int i = 0; i < grant_seq.size(); i++) begin
       count[grant_seq[i]]++;
-      if (i >= WINDOW) count[grant_seq[i-WINDOW]]--;
-      if (i >= WINDOW - 1) begin
+      if (i >= window) count[grant_seq[i-window]]--;
+      if (i >= window - 1) begin
         windows++;
         for (int q = 0; q < NUM_QUEUES; q++) begin
           if (active_q[q]) begin
             real want;
             real dev;
-            want = real'(WINDOW) * real'(weights[q]) / real'(wsum);
+            want = real'(window) * real'(weights[q]) / real'(wsum);
             dev = (real'(count[q]) - want) / want;
             if (dev < 0.0) dev = -dev;
             if (dev > worst) worst = dev;
@@ -668,7 +963,7 @@ module tb;
     end
     $display("fairness: %0d grants, %0d windows, worst deviation %0.2f%%", grant_seq.size(), windows,
              100.0 * worst);
-    $display("TARGET pool_fairness_4211 %0.2f%% 5%% %0s", 100.0 * worst, (worst <= 0.05) ? "MET" : "MISSED");
+    $display("TARGET %0s %0.2f%% 5%% %0s", target, 100.0 * worst, (worst <= 0.05) ? "MET" : "MISSED");
     if (worst > 0.05) fail_msg("grant shares outside 5% of the weights");
   endtask
 
@@ -694,7 +989,20 @@ module tb;
     bg_root_count = 0;
     bg_ok_seen = 0;
     foreach (tag_set[k]) tag_set[k] = -1;
-    apply_on = 1'b0;
+    apl_on = '{0, 0};
+    apl_port_count = '{0, 0};
+    apl_ties = 0;
+    apl_pair = 1'b0;
+    loc_on = 1'b0;
+    loc_queues = '1;
+    loc_over_pct = 15;
+    loc_discard_pct = 0;
+    loc_granted = 0;
+    loc_answered = 0;
+    loc_failed = 0;
+    loc_discarded = 0;
+    turn_checks = 0;
+    window = WINDOW;
     apl_count = 0;
     apl_ok_count = 0;
     apl_discarded = 0;
@@ -717,12 +1025,15 @@ module tb;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       weights[q] = 8'd1;
       grants_per_q[q] = 0;
+      loc_per_q[q] = 0;
     end
     for (int s = 0; s < NUM_SLOTS; s++) begin
       info[s] = '{default: 0};
       slot_ctx[s] = '0;
       synd_store[s] = '0;
       for (int w = 0; w < SLOT_WORDS; w++) mem[s][w] = '0;
+      loc_open[s] = 1'b0;
+      loc_synd_seen[s] = 1'b0;
       if (s < FG_SLOTS) free_slots.push_back(s);
     end
     chase_share = 5'(share_arg);
@@ -774,7 +1085,7 @@ module tb;
         while (granted < 3 * WINDOW + WINDOW / 2) @(posedge clk);
         produce = 1'b0;
         wait_drain(200_000);
-        check_fairness();
+        check_fairness("pool_fairness_4211");
       end
       // Background under foreground load, then alone
       "bgcap": begin
@@ -894,7 +1205,7 @@ module tb;
         int target;
         fail_pct = 30;
         ready_pct = 70;
-        apply_on = 1'b1;
+        apl_on[0] = 1'b1;
         target = 60;
         while (apl_count < target) @(posedge clk);
         active_q = 8'b0011_0011;
@@ -902,12 +1213,117 @@ module tb;
         bg_on = 1'b1;
         run_sectors = 200;
         while (produced < run_sectors || apl_count < 2 * target) @(posedge clk);
-        apply_on = 1'b0;
+        apl_on[0] = 1'b0;
         bg_on = 1'b0;
         wait_drain(400_000);
         $display("apply: %0d applied, %0d recomputed to zero, %0d on discarded slots", apl_count, apl_ok_count,
                  apl_discarded);
         if (apl_ok_count == 0 || apl_ok_count == apl_count || apl_discarded == 0) fail_msg("apply outcomes not covered");
+        if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
+      end
+      // Locator runs among hard decodes, background work and discards
+      "loc": begin
+        active_q = 8'b0110_1011;
+        for (int q = 0; q < NUM_QUEUES; q++) weights[q] = 8'($urandom_range(1, 4));
+        discard_pct = 2;
+        ready_pct = 60;
+        run_sectors = 300;
+        loc_discard_pct = 20;
+        loc_over_pct = 20;
+        produce = 1'b1;
+        bg_on = 1'b1;
+        loc_on = 1'b1;
+        while (produced < run_sectors || loc_answered < 300) @(posedge clk);
+        loc_on = 1'b0;
+        bg_on = 1'b0;
+        wait_drain(600_000);
+        if (loc_failed == 0 || loc_discarded == 0 || loc_failed == loc_answered ||
+            loc_discarded == loc_answered) fail_msg("locator outcomes not covered");
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (loc_per_q[q] == 0) fail_msg($sformatf("no locator run granted for queue %0d", q));
+        end
+        if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
+      end
+      // Locator runs and saturating decode lists weighted 4:2:1:1
+      "locfair": begin
+        weights[0] = 8'd4;
+        weights[1] = 8'd2;
+        active_q = 8'b0000_1111;
+        loc_queues = 8'b0000_1111;
+        loc_over_pct = 0;
+        fail_pct = 70;
+        ready_pct = 90;
+        depth = 8;
+        rand_modes = 1'b0;
+        fixed_mode.tsel = TSEL_8;
+        window = 1024;
+        produce = 1'b1;
+        loc_on = 1'b1;
+        while (granted + loc_granted < 4 * window) @(posedge clk);
+        produce = 1'b0;
+        loc_on = 1'b0;
+        wait_drain(200_000);
+        check_fairness("pool_fairness_4211_locator");
+        if (loc_granted < window / 4) fail_msg($sformatf("only %0d locator runs", loc_granted));
+        if (turn_checks < window / 4) fail_msg($sformatf("only %0d grants met both kinds waiting", turn_checks));
+      end
+      // Both apply ports at once, alone and under foreground and background load
+      "apply2": begin
+        fail_pct = 30;
+        ready_pct = 70;
+        apl_on = '{1, 1};
+        apl_pair = 1'b1;
+        while (apl_count < 80) @(posedge clk);
+        apl_pair = 1'b0;
+        active_q = 8'b1100_0011;
+        produce = 1'b1;
+        bg_on = 1'b1;
+        loc_on = 1'b1;
+        run_sectors = 200;
+        while (produced < run_sectors || apl_count < 200) @(posedge clk);
+        apl_on = '{0, 0};
+        bg_on = 1'b0;
+        loc_on = 1'b0;
+        wait_drain(400_000);
+        $display("apply: %0d applied, %0d recomputed to zero, %0d on discarded slots", apl_count, apl_ok_count,
+                 apl_discarded);
+        if (apl_ok_count == 0 || apl_ok_count == apl_count || apl_discarded == 0) fail_msg("apply outcomes not covered");
+        if (apl_port_count[0] < 50 || apl_port_count[1] < 50 || apl_ties < 20) fail_msg("apply ports not both busy");
+        if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
+      end
+      // Background against a waiting locator run and no decode lists
+      "bgloc": begin
+        real used;
+        real cap;
+        real slack;
+        int phase;
+        int expected;
+        ready_pct = 100;
+        loc_over_pct = 0;
+        rand_modes = 1'b0;
+        fixed_mode.sect_1k = 1'b0;
+        fixed_mode.tsel = TSEL_8;
+        loc_on = 1'b1;
+        bg_on = 1'b1;
+        phase = 60_000;
+        repeat (2000) @(posedge clk);
+        measure = 1'b1;
+        repeat (phase) @(posedge clk);
+        measure = 1'b0;
+        used = real'(bg_busy_cycles) / (2.0 * real'(bg_window_cycles));
+        cap = real'(chase_share) / 16.0;
+        slack = real'(u_dut.CREDIT_MAX) / 16.0 / (2.0 * real'(bg_window_cycles));
+        expected = int'(cap * 2.0 * real'(phase) / real'(scan_len(bg_mode)));
+        $display("background beside locator runs: %0d busy cycles of %0d, %0.2f%% of the engines, %0d results (%0d at the cap), %0d locator runs",
+                 bg_busy_cycles, 2 * bg_window_cycles, 100.0 * used, bg_results, expected, loc_answered);
+        $display("TARGET pool_bg_share_locator %0.2f%% %0.2f%% %0s", 100.0 * used, 100.0 * cap,
+                 (used <= cap + slack) ? "MET" : "MISSED");
+        if (used > cap + slack) fail_msg("background above its share while a locator run waits");
+        if (bg_results < expected / 2) fail_msg("background starved beside locator runs");
+        if (u_dut.fg_waiting !== 1'b1) fail_msg("locator runs did not keep a request waiting");
+        loc_on = 1'b0;
+        bg_on = 1'b0;
+        wait_drain(100_000);
         if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
       end
       // Random modes, errors, discards, backpressure and background traffic
@@ -919,10 +1335,10 @@ module tb;
         run_sectors = 400;
         produce = 1'b1;
         bg_on = 1'b1;
-        apply_on = 1'b1;
+        apl_on[0] = 1'b1;
         while (produced < run_sectors) @(posedge clk);
         bg_on = 1'b0;
-        apply_on = 1'b0;
+        apl_on[0] = 1'b0;
         wait_drain(600_000);
         if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
       end
@@ -936,7 +1352,10 @@ module tb;
     $display("results: %0d ok (%0d bits), %0d failed, %0d discarded, %0d scrub", res_ok_count, res_bits,
              res_fail_count, res_discard_count, res_scrub_count);
     for (int q = 0; q < NUM_QUEUES; q++) $display("  queue %0d: %0d grants", q, grants_per_q[q]);
-    if (errors == 0 && answered > 0) $display("TEST PASSED");
+    $display("locator runs: %0d granted, %0d answered, %0d failed, %0d discarded, %0d turn checks", loc_granted,
+             loc_answered, loc_failed, loc_discarded, turn_checks);
+    $display("applies by port: %0d, %0d, %0d ties", apl_port_count[0], apl_port_count[1], apl_ties);
+    if (errors == 0 && answered + loc_answered + apl_count > 0) $display("TEST PASSED");
     $finish;
   end
 
