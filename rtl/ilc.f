@@ -8,5 +8,6 @@
 -F rtl/rcv/rcv.f
 -F rtl/pool/pool.f
 -F rtl/chase/chase.f
+-F rtl/mbx/mbx.f
 -F rtl/wr/wr.f
 rtl/top/ilc_top.sv

@@ -62,7 +62,12 @@ module ilc_jobq
   input  logic                                   i_cpl_ready,
   output cpl_req_t                               o_cpl,
   input  logic                                   i_cpl_done_valid,
-  input  cpl_done_t                              i_cpl_done
+  input  cpl_done_t                              i_cpl_done,
+
+  // JOB TAGS AT ADMISSION
+  output logic                                   o_tag_we,
+  output logic [JOB_W-1:0]                       o_tag_job,
+  output logic [15:0]                            o_tag
 );
 
   localparam int SPEC_W = 4;
@@ -521,6 +526,11 @@ module ilc_jobq
     .i_cpl_done_valid (i_cpl_done_valid),
     .i_cpl_done       (i_cpl_done)
   );
+
+  // TAG COPY
+  assign o_tag_we = adm_r;
+  assign o_tag_job = adm_job_r;
+  assign o_tag = adm_desc_r.tag;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

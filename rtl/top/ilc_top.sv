@@ -103,6 +103,7 @@ module ilc_top
   logic [NUM_QUEUES-1:0][7:0]         weights;
   logic [NUM_QUEUES-1:0][5:0]         shared_caps;
   logic [NUM_QUEUES-1:0][2:0]         soft_caps;
+  logic [NUM_QUEUES-1:0][2:0]         mbx_caps;
 
   // DISPATCH AND JOB EVENTS
   logic [NUM_CHAN-1:0]                disp_valid;
@@ -157,6 +158,56 @@ module ilc_top
   logic [NUM_CHAN-1:0]                sp_rvalid;
   logic [SOFT_WORD_BITS-1:0]          sp_rdata [NUM_CHAN];
   lrb_t                               lrb [NUM_SOFT_SLOTS];
+
+  // MAILBOX
+  logic [NUM_QUEUES-1:0]              mw_req;
+  logic [SLOT_W-1:0]                  mw_slot [NUM_QUEUES];
+  logic                               mw_grant;
+  logic [QUEUE_W-1:0]                 mw_grant_q;
+  logic                               mw_grant_ok;
+  logic                               mev_valid;
+  mbx_ev_t                            mev;
+  logic                               mdone_valid;
+  logic                               mdone_ready;
+  mbx_done_t                          mdone;
+  logic                               tag_we;
+  logic [JOB_W-1:0]                   tag_job;
+  logic [15:0]                        tag;
+  logic                               mcr_valid;
+  logic                               mcr_ready;
+  soft_req_t                          mcr_req;
+  logic                               mcr_rvalid;
+  logic [SOFT_WORD_BITS-1:0]          mcr_rdata;
+  logic                               ccr_valid;
+  logic                               ccr_ready;
+  soft_req_t                          ccr_req;
+  logic                               ccr_rvalid;
+  logic [SOFT_WORD_BITS-1:0]          ccr_rdata;
+  logic                               loc_req;
+  logic [QUEUE_W-1:0]                 loc_q;
+  logic [SLOT_W-1:0]                  loc_slot;
+  logic                               loc_grant;
+  logic                               loc_synd_valid;
+  logic [SLOT_W-1:0]                  loc_synd_slot;
+  logic [SYND_BITS-1:0]               loc_synd;
+  logic                               loc_res_valid;
+  logic                               loc_res_ready;
+  loc_res_t                           loc_res;
+  logic                               apply2_valid;
+  logic                               apply2_ready;
+  logic [SLOT_W-1:0]                  apply2_slot;
+  logic                               apply2_pos_valid;
+  logic                               apply2_pos_ready;
+  logic [POS_W-1:0]                   apply2_pos;
+  logic                               apply2_pos_last;
+  logic                               apply2_res_valid;
+  logic                               apply2_res_ready;
+  dec_res_t                           apply2_res;
+  logic                               mbx_reg_valid;
+  mbx_reg_t                           mbx_reg;
+  logic                               mbx_reg_rvalid;
+  logic [CSR_DW-1:0]                  mbx_reg_rdata;
+  logic [NUM_MBX-1:0]                 mbx_irq;
 
   // CHASE
   logic [NUM_QUEUES-1:0]              chase_req;
@@ -268,6 +319,7 @@ module ilc_top
       weights[q] = qcfg[q].weight;
       shared_caps[q] = qcfg[q].shared_cap;
       soft_caps[q] = qcfg[q].soft_cap;
+      mbx_caps[q] = qcfg[q].mbx_cap;
     end
   end
 
@@ -309,6 +361,11 @@ module ilc_top
     .i_cq_halt        (cq_halt),
     .i_chan_busy      (chan_busy),
     .i_chan_rst_busy  (chan_rst_busy),
+    .o_mbx_reg_valid  (mbx_reg_valid),
+    .o_mbx_reg        (mbx_reg),
+    .i_mbx_reg_rvalid (mbx_reg_rvalid),
+    .i_mbx_reg_rdata  (mbx_reg_rdata),
+    .i_mbx_irq        (mbx_irq),
     .o_irq            (o_irq)
   );
 
@@ -361,7 +418,10 @@ module ilc_top
     .i_cpl_ready      (cpl_ready),
     .o_cpl            (cpl),
     .i_cpl_done_valid (cpl_done_valid),
-    .i_cpl_done       (cpl_done)
+    .i_cpl_done       (cpl_done),
+    .o_tag_we         (tag_we),
+    .o_tag_job        (tag_job),
+    .o_tag            (tag)
   );
 
   assign o_m_arid = '0;
@@ -582,7 +642,17 @@ module ilc_top
     .i_chase_grant_q (chase_grant_q),
     .i_chase_done_valid(chase_done_valid),
     .o_chase_done_ready(chase_done_ready),
-    .i_chase_done    (chase_done)
+    .i_chase_done    (chase_done),
+    .o_mw_req        (mw_req),
+    .o_mw_slot       (mw_slot),
+    .i_mw_grant      (mw_grant),
+    .i_mw_grant_q    (mw_grant_q),
+    .i_mw_grant_ok   (mw_grant_ok),
+    .o_mev_valid     (mev_valid),
+    .o_mev           (mev),
+    .i_mdone_valid   (mdone_valid),
+    .o_mdone_ready   (mdone_ready),
+    .i_mdone         (mdone)
   );
 
   // CHASE
@@ -605,11 +675,11 @@ module ilc_top
     .o_sread_slot       (sread2_slot),
     .i_sread_rvalid     (sread2_rvalid),
     .i_sread_data       (sread2_data),
-    .o_cr_valid         (cr_valid),
-    .i_cr_ready         (cr_ready),
-    .o_cr_req           (cr_req),
-    .i_cr_rvalid        (cr_rvalid),
-    .i_cr_rdata         (cr_rdata),
+    .o_cr_valid         (ccr_valid),
+    .i_cr_ready         (ccr_ready),
+    .o_cr_req           (ccr_req),
+    .i_cr_rvalid        (ccr_rvalid),
+    .i_cr_rdata         (ccr_rdata),
     .o_bg_req           (bg_req),
     .i_bg_grant         (bg_grant),
     .o_bg_synd          (bg_synd),
@@ -631,6 +701,79 @@ module ilc_top
     .i_apply_res_valid  (apply_res_valid),
     .o_apply_res_ready  (apply_res_ready),
     .i_apply_res        (apply_res)
+  );
+
+  // MAILBOX
+  ilc_mbx_share u_mbx_share (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_chase_valid  (ccr_valid),
+    .o_chase_ready  (ccr_ready),
+    .i_chase_req    (ccr_req),
+    .o_chase_rvalid (ccr_rvalid),
+    .o_chase_rdata  (ccr_rdata),
+    .i_mbx_valid    (mcr_valid),
+    .o_mbx_ready    (mcr_ready),
+    .i_mbx_req      (mcr_req),
+    .o_mbx_rvalid   (mcr_rvalid),
+    .o_mbx_rdata    (mcr_rdata),
+    .o_cr_valid     (cr_valid),
+    .i_cr_ready     (cr_ready),
+    .o_cr_req       (cr_req),
+    .i_cr_rvalid    (cr_rvalid),
+    .i_cr_rdata     (cr_rdata)
+  );
+
+  ilc_mbx u_mbx (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_mbx_cap         (mbx_caps),
+    .i_mbx_timeout     (gcfg.mbx_timeout),
+    .i_slot_ctx        (slot_ctx),
+    .i_discard         (discard),
+    .i_tag_we          (tag_we),
+    .i_tag_job         (tag_job),
+    .i_tag             (tag),
+    .i_mw_req          (mw_req),
+    .i_mw_slot         (mw_slot),
+    .o_mw_grant        (mw_grant),
+    .o_mw_grant_q      (mw_grant_q),
+    .o_mw_grant_ok     (mw_grant_ok),
+    .i_mev_valid       (mev_valid),
+    .i_mev             (mev),
+    .o_mdone_valid     (mdone_valid),
+    .i_mdone_ready     (mdone_ready),
+    .o_mdone           (mdone),
+    .o_cr_valid        (mcr_valid),
+    .i_cr_ready        (mcr_ready),
+    .o_cr_req          (mcr_req),
+    .i_cr_rvalid       (mcr_rvalid),
+    .i_cr_rdata        (mcr_rdata),
+    .o_loc_req         (loc_req),
+    .o_loc_q           (loc_q),
+    .o_loc_slot        (loc_slot),
+    .i_loc_grant       (loc_grant),
+    .i_loc_synd_valid  (loc_synd_valid),
+    .i_loc_synd_slot   (loc_synd_slot),
+    .i_loc_synd        (loc_synd),
+    .i_loc_res_valid   (loc_res_valid),
+    .o_loc_res_ready   (loc_res_ready),
+    .i_loc_res         (loc_res),
+    .o_apply_valid     (apply2_valid),
+    .i_apply_ready     (apply2_ready),
+    .o_apply_slot      (apply2_slot),
+    .o_apply_pos_valid (apply2_pos_valid),
+    .i_apply_pos_ready (apply2_pos_ready),
+    .o_apply_pos       (apply2_pos),
+    .o_apply_pos_last  (apply2_pos_last),
+    .i_apply_res_valid (apply2_res_valid),
+    .o_apply_res_ready (apply2_res_ready),
+    .i_apply_res       (apply2_res),
+    .i_reg_valid       (mbx_reg_valid),
+    .i_reg             (mbx_reg),
+    .o_reg_rvalid      (mbx_reg_rvalid),
+    .o_reg_rdata       (mbx_reg_rdata),
+    .o_ready_irq       (mbx_irq)
   );
 
   // DECODER POOL
@@ -669,6 +812,26 @@ module ilc_top
     .o_apply_res_valid(apply_res_valid),
     .i_apply_res_ready(apply_res_ready),
     .o_apply_res     (apply_res),
+    .i_loc_req       (loc_req),
+    .i_loc_q         (loc_q),
+    .i_loc_slot      (loc_slot),
+    .o_loc_grant     (loc_grant),
+    .o_loc_synd_valid(loc_synd_valid),
+    .o_loc_synd_slot (loc_synd_slot),
+    .o_loc_synd      (loc_synd),
+    .o_loc_res_valid (loc_res_valid),
+    .i_loc_res_ready (loc_res_ready),
+    .o_loc_res       (loc_res),
+    .i_apply2_valid  (apply2_valid),
+    .o_apply2_ready  (apply2_ready),
+    .i_apply2_slot   (apply2_slot),
+    .i_apply2_pos_valid(apply2_pos_valid),
+    .o_apply2_pos_ready(apply2_pos_ready),
+    .i_apply2_pos    (apply2_pos),
+    .i_apply2_pos_last(apply2_pos_last),
+    .o_apply2_res_valid(apply2_res_valid),
+    .i_apply2_res_ready(apply2_res_ready),
+    .o_apply2_res    (apply2_res),
     .o_sread_valid   (sread_valid),
     .i_sread_ready   (sread_ready),
     .o_sread_slot    (sread_slot),
