@@ -80,8 +80,8 @@ module ilc_mbx
   logic [NUM_MBX-1:0] filled_r;  // MEV_FILL seen, the sector is ours
   logic [NUM_MBX-1:0] copied_r;
   logic [NUM_MBX-1:0] located_r;
-  logic [NUM_MBX-1:0] aborted_r;
   logic [NUM_MBX-1:0] discard_r;
+  logic [NUM_MBX-1:0] discard_now;
   logic [NUM_MBX-1:0] soft_pend_r;
   logic [NUM_MBX-1:0] end_pend_r;
   status_e end_status_r[NUM_MBX];
@@ -374,6 +374,7 @@ module ilc_mbx
       apply_hit[m] = i_apply_res_valid && (state_r[m] == MB_APPLYING) &&
           (slot_r[m] == i_apply_res.slot);
       fill_end[m] = (state_r[m] == MB_FILL) && filled_r[m] && copied_r[m] && located_r[m];
+      discard_now[m] = i_discard[slot_r[m]];
     end
   end
 
@@ -429,7 +430,6 @@ module ilc_mbx
       filled_r <= '0;
       copied_r <= '0;
       located_r <= '0;
-      aborted_r <= '0;
       discard_r <= '0;
       soft_pend_r <= '0;
       end_pend_r <= '0;
@@ -454,14 +454,13 @@ module ilc_mbx
               filled_r[m] <= 1'b0;
               copied_r[m] <= 1'b0;
               located_r[m] <= 1'b0;
-              aborted_r[m] <= 1'b0;
             end
           end
           MB_FILL: begin
             if (release_ev[m]) begin
               state_r[m] <= MB_FREE;
             end else if (fill_end[m]) begin
-              if (aborted_r[m] || discard_r[m]) begin
+              if (discard_r[m] || discard_now[m]) begin
                 finish = 1'b1;
                 status = ST_ABORTED;
               end else begin
@@ -470,7 +469,6 @@ module ilc_mbx
               end
             end
             if (mev_hit[m] && i_mev.kind == MEV_FILL) filled_r[m] <= 1'b1;
-            if (filled_r[m] && discard_r[m]) aborted_r[m] <= 1'b1;
           end
           MB_READY: begin
             if (discard_r[m]) begin
@@ -486,10 +484,9 @@ module ilc_mbx
             end
           end
           default: begin
-            if (discard_r[m]) aborted_r[m] <= 1'b1;
             if (apply_hit[m]) begin
               finish = 1'b1;
-              if (aborted_r[m] || discard_r[m]) begin
+              if (discard_r[m] || discard_now[m]) begin
                 status = ST_ABORTED;
               end else if (i_apply_res.ok) begin
                 status = ST_OK;
@@ -594,6 +591,14 @@ module ilc_mbx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A discard flag stays up until the slot is freed, which the ends above rely on.
+  for (genvar m = 0; m < NUM_MBX; m++) begin : g_sticky
+    a_discard_sticky :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r[m] != MB_FREE) && i_discard[slot_r[m]]) |=> ((state_r[m] == MB_FREE) || i_discard[slot_r[m]]))
+    else $error("ilc_mbx: discard flag of a held slot dropped");
+  end
+
   logic    [  NUM_MBX-1:0] soft_sent_r;  // MDN_SOFT of the current sector has left
   logic    [  NUM_MBX-1:0] granted_r;
   logic    [  NUM_MBX-1:0] end_pend_prev_r;
