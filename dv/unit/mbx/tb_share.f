@@ -1,0 +1,3 @@
+rtl/common/ilc_pkg.sv
+rtl/mbx/ilc_mbx_share.sv
+dv/unit/mbx/tb_share.sv
