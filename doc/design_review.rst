@@ -4,9 +4,7 @@ Design review
 The plan was reviewed twice by readers who had no part in it and who were
 given only the requirements and the plan. Each finding below is a case they
 worked through by hand. The fix is in the plan, the specification or the RTL,
-as noted, and the last column names the test or run that covers it. A test
-named there that is not in the suite yet is marked "planned", because the part
-it exercises is not built.
+as noted, and the last column names the test or run that covers it.
 
 First review
 ------------
@@ -34,27 +32,27 @@ First review
      - One queue's sectors hold every shared soft slot through slow Chase and a slow mailbox, and another queue's soft reads wait.
      - serious
      - Per-queue caps on shared soft slots, round-robin grants, release at Chase end or on mailbox entry.
-     - ``unit.buf.*`` soft-slot allocator, ``top.rcv_soft_share`` (queue A at its ``SOFT_CAP`` while queue B's soft reads proceed); the mailbox part is planned with the mailbox
+     - ``unit.buf.*`` soft-slot allocator, ``top.rcv_soft_share`` (queue A at its ``SOFT_CAP`` while queue B's soft reads proceed), ``top.mbx_isolation`` (queue A holds its mailbox slots with silent firmware while queue B's clean and failing jobs on the same dies keep their rate)
    * - 4
      - Chase candidates written into the syndrome store leave it describing a flipped word, so the mailbox's syndromes disagree with the slot.
      - serious
      - The BM takes syndromes from the store or from Chase's candidate registers. Chase never writes the store.
-     - pool background port (``unit.pool.*``), ``unit.chase.*`` (Chase reads the store through its own port and never writes it); the top-level test with firmware positions after a failed Chase is planned with the mailbox
+     - pool background port (``unit.pool.*``), ``unit.chase.*`` (Chase reads the store through its own port and never writes it), ``top.mbx_chase_then_fw`` (Chase fails on every pattern, then firmware positions are accepted)
    * - 5
      - The invariant allows t flips from the raw read, but every Chase result flips more, because Chase runs only after hard decode fails.
      - serious
      - The specification reads it as at most t decoder flips of the word given, at most L test flips at the selected positions, and more only from the mailbox. The README lists it as an open question.
-     - flip-count assertions in ``ilc_chien`` and ``ilc_chase``, and the flip count in the top-level scoreboard (``top.dec_*``, ``top.rcv_*``: at most t, or t + L after Chase)
+     - flip-count assertions in ``ilc_chien`` and ``ilc_chase``, and the flip count in the top-level scoreboard (``top.dec_*``, ``top.rcv_*``: at most t, or t + L after Chase), and ``top.mbx_accept`` (more than t + L flips, all at firmware positions, counted apart)
    * - 6
      - A channel reset leaves slots in mid-fill with no owner, and an abort waits for an event that a starved Chase sector never gets.
      - serious
      - One owner per slot, discard flags set for all matching slots in one cycle, list heads that pop discarded entries for free, per-job live counts, and ``CHASE_SHARE`` = 0 meaning off.
-     - ``top.ctl_abort_*`` and ``top.ctl_chan_reset_*`` (reset during data-out, with writes outstanding, with jobs queued), ``unit.seq.chanrst``, ``unit.rcv.*`` discards in every recovery state, ``unit.seq.rr_chanrst`` and ``unit.seq.rr_abort``, ``unit.jobq.*`` abort and channel reset, ``top.rcv_abort`` and ``top.rcv_chan_reset`` (during retry, soft reads and Chase, with another queue's traffic checked); the mailbox part is planned with the mailbox
+     - ``top.ctl_abort_*`` and ``top.ctl_chan_reset_*`` (reset during data-out, with writes outstanding, with jobs queued), ``unit.seq.chanrst``, ``unit.rcv.*`` discards in every recovery state, ``unit.seq.rr_chanrst`` and ``unit.seq.rr_abort``, ``unit.jobq.*`` abort and channel reset, ``top.rcv_abort`` and ``top.rcv_chan_reset`` (during retry, soft reads and Chase, with another queue's traffic checked), ``unit.rcv.mbx_abort``, ``unit.mbx.discard``, ``top.mbx_abort`` (waiting for a slot, granted, applying) and ``top.mbx_chan_reset``
    * - 7
      - A mailbox timeout or abort frees a slot while an accepted apply is still correcting it, so the next sector in that slot is corrupted and reported OK.
      - serious
      - An accepted apply moves the slot to APPLYING and stops its timer. A timeout wins a tie. A discard during APPLYING is freed by the correction stage.
-     - planned with the mailbox
+     - ``unit.mbx.timeout`` (apply one cycle before, in and after the timeout cycle), ``unit.mbx.discard``, ``top.mbx_tie``, ``top.mbx_timeout``, ``top.mbx_gen`` and ``top.mbx_abort`` (abort during APPLYING)
    * - 8
      - Mode registers read live, so a change in mid-job writes 1 KiB from a 512-byte slot or drops the centre read.
      - serious
@@ -141,10 +139,47 @@ Second review
    * - 5
      - One queue's mailbox waits hold its die's recovery allowance and the soft slots, so other queues' reads on that die stall.
      - serious
-     - To be settled with the mailbox: the recovery allowance is counted per die and queue, and the soft slot is released before a mailbox wait.
-     - planned with the mailbox
+     - The recovery allowance is counted per die and queue, the soft slot is released before a mailbox wait, and mailbox slots are capped per queue. A sector takes a soft slot again only once it holds a mailbox slot.
+     - ``unit.rcv.mbx``, ``unit.mbx.grants``, ``top.mbx_isolation``, ``top.rcv_storm_mbx`` and ``top.mbx_caps``
    * - 6
      - Dropping background scans whenever foreground work arrives can stop a Chase candidate for ever under steady foreground load.
      - serious
      - Background scans are never dropped. The share credit is charged when a scan starts.
      - ``unit.pool.*`` background tests
+
+Mailbox review
+--------------
+
+The mailbox changed the recovery controller, the pool and the register
+block, so its specification and RTL were read once more by a reviewer who
+had not written them. No serious fault was found. The minor ones:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A discard that reaches a mailbox slot in the last cycle of its fill moves the slot to ``READY`` and raises the ready interrupt for a sector that ends ``ABORTED`` one cycle later.
+     - minor
+     - The fill's end looks at the live discard flag as well as its registered copy, and an assertion states that a held slot's discard flag never drops.
+     - ``unit.mbx.discard``, ``top.mbx_abort``
+   * - 2
+     - A slot that has returned to ``FREE`` stops counting against ``MBX_CAP`` before the recovery controller has taken the sector's end, so for a few cycles a queue has one sector more in the mailbox than its cap.
+     - minor
+     - None yet. The specification counts slots, and the slot is free. Listed in the README's known issues.
+     - not covered
+   * - 3
+     - The mailbox has one locator request line and serves its slots lowest first, so a run of one queue can wait for another queue's run.
+     - minor
+     - None yet. The wait is bounded by one run. Listed in the README's known issues.
+     - not covered
+   * - 4
+     - The mailbox grant is combinational from the recovery controller's list heads through the mailbox's round-robin and back to the list pops.
+     - minor
+     - None yet. To be checked in the next synthesis run, and registered like the pool's request copy if it fails.
+     - not run
