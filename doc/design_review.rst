@@ -171,8 +171,8 @@ had not written them. No serious fault was found. The minor ones:
    * - 2
      - A slot that has returned to ``FREE`` stops counting against ``MBX_CAP`` before the recovery controller has taken the sector's end, so for a few cycles a queue has one sector more in the mailbox than its cap.
      - minor
-     - None yet. The specification counts slots, and the slot is free. Listed in the README's known issues.
-     - not covered
+     - A slot counts against its queue's cap until the recovery controller has taken the sector's end.
+     - ``unit.mbx.grants``, ``top.mbx_caps``
    * - 3
      - The mailbox has one locator request line and serves its slots lowest first, so a run of one queue can wait for another queue's run.
      - minor

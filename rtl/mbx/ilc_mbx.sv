@@ -108,7 +108,7 @@ module ilc_mbx
     for (int q = 0; q < NUM_QUEUES; q++) begin
       held[q] = '0;
       for (int m = 0; m < NUM_MBX; m++) begin
-        if (state_r[m] != MB_FREE && queue_r[m] == QUEUE_W'(q)) held[q] = held[q] + 3'd1;
+        if (!grantable[m] && queue_r[m] == QUEUE_W'(q)) held[q] = held[q] + 3'd1;
       end
       eligible[q] = i_mw_req[q] &&
           ((i_mbx_cap[q] == '0) || ((held[q] < i_mbx_cap[q]) && (grantable != '0)));
