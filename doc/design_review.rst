@@ -176,7 +176,7 @@ had not written them. No serious fault was found. The minor ones:
    * - 3
      - The mailbox has one locator request line and serves its slots lowest first, so a run of one queue can wait for another queue's run.
      - minor
-     - None yet. The wait is bounded by one run. Listed in the README's known issues.
+     - Pending runs are served round-robin over the slots, so a run waits for at most three others. The single request line stays, and the README lists it.
      - not covered
    * - 4
      - The mailbox grant is combinational from the recovery controller's list heads through the mailbox's round-robin and back to the list pops.

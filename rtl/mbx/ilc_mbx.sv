@@ -270,15 +270,19 @@ module ilc_mbx
   logic [  MBX_W-1:0] loc_mslot_r;
   logic               loc_load;
   logic [  MBX_W-1:0] loc_next;
+  logic [  MBX_W-1:0] loc_rr_r;
   logic [NUM_MBX-1:0] synd_hit;
   logic [NUM_MBX-1:0] res_hit;
   logic [  MBX_W-1:0] synd_mslot;
   logic [  MBX_W-1:0] res_mslot;
 
+  // Pending runs round-robin
   always_comb begin
-    loc_next = '0;
-    for (int m = NUM_MBX - 1; m >= 0; m--) begin
-      if (loc_pend_r[m]) loc_next = MBX_W'(m);
+    loc_next = loc_rr_r;
+    for (int k = NUM_MBX - 1; k >= 0; k--) begin
+      logic [MBX_W-1:0] m;
+      m = loc_rr_r + MBX_W'(k);
+      if (loc_pend_r[m]) loc_next = m;
     end
   end
 
@@ -289,9 +293,14 @@ module ilc_mbx
       loc_pend_r <= '0;
       loc_run_r  <= '0;
       loc_req_r  <= 1'b0;
+      loc_rr_r   <= '0;
     end else begin
-      if (loc_load) loc_req_r <= 1'b1;
-      else if (i_loc_grant) loc_req_r <= 1'b0;
+      if (loc_load) begin
+        loc_req_r <= 1'b1;
+        loc_rr_r  <= loc_next + MBX_W'(1);
+      end else if (i_loc_grant) begin
+        loc_req_r <= 1'b0;
+      end
       for (int m = 0; m < NUM_MBX; m++) begin
         if (fill && mev_mslot == MBX_W'(m)) loc_pend_r[m] <= 1'b1;
         else if (loc_load && loc_next == MBX_W'(m)) loc_pend_r[m] <= 1'b0;
