@@ -98,6 +98,10 @@ module ilc_mbx
   logic [QUEUE_W-1:0] grant_q;
   logic grant_ok;
   logic [2:0] held[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] allow;
+  logic [NUM_QUEUES-1:0] allow_r;  // queue may be granted, from the last cycle's state
+  logic [NUM_QUEUES-1:0] no_cap_r;
+  logic grant_r;
 
   always_comb begin
     free_mslot = '0;
@@ -110,9 +114,26 @@ module ilc_mbx
       for (int m = 0; m < NUM_MBX; m++) begin
         if (!grantable[m] && queue_r[m] == QUEUE_W'(q)) held[q] = held[q] + 3'd1;
       end
-      eligible[q] = i_mw_req[q] &&
-          ((i_mbx_cap[q] == '0) || ((held[q] < i_mbx_cap[q]) && (grantable != '0)));
+      allow[q] = (i_mbx_cap[q] == '0) || ((held[q] < i_mbx_cap[q]) && (grantable != '0));
+      eligible[q] = i_mw_req[q] && allow_r[q] && !grant_r;
     end
+  end
+
+  // The caps are compared a cycle ahead to keep them off the grant path
+  // into the recovery controller. A grant therefore blocks the next cycle,
+  // whose copy does not yet see the slot taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      allow_r <= '0;
+      grant_r <= 1'b0;
+    end else begin
+      allow_r <= allow;
+      grant_r <= grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) no_cap_r[q] <= (i_mbx_cap[q] == '0);
   end
 
   always_comb begin
@@ -127,7 +148,7 @@ module ilc_mbx
       end
     end
     grant = grant && i_rst_n;
-    grant_ok = grant && (i_mbx_cap[grant_q] != '0);
+    grant_ok = grant && !no_cap_r[grant_q];
   end
 
   assign o_mw_grant = grant;
@@ -681,9 +702,12 @@ module ilc_mbx
   a_grant_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> i_mw_req[grant_q])
   else $error("ilc_mbx: grant of queue %0d without a request", grant_q);
+  // The cap may have been lowered by a write one cycle ago.
+  logic [NUM_QUEUES-1:0][2:0] cap_prev_r;
+  always_ff @(posedge i_clk) cap_prev_r <= i_mbx_cap;
   a_grant_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_ok |-> (held[grant_q] < i_mbx_cap[grant_q] && grantable[free_mslot]))
+      grant_ok |-> (held[grant_q] < cap_prev_r[grant_q] && grantable[free_mslot]))
   else $error("ilc_mbx: grant to queue %0d past its cap", grant_q);
   a_mev_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mev_valid |-> $onehot(mev_hit))

@@ -350,9 +350,14 @@ module tb;
   int  held_model[NUM_QUEUES];
   int  rr_model = 0;
   bit  exact_grants = 0;          // check every grant against the arbiter model
+  bit  allow_model[NUM_QUEUES];   // caps and free slots as seen one cycle late
+  int  cap_prev[NUM_QUEUES];
+  bit  grant_prev = 0;
   int  ended = 0;
   int  fills = 0;
   int  status_seen[16];
+
+  always @(posedge clk) foreach (cap_prev[q]) cap_prev[q] <= int'(mbx_cap[q]);
 
   function automatic int lowest_free();
     for (int m = 0; m < NUM_MBX; m++) if (free_model[m] != 0) return m;
@@ -364,6 +369,8 @@ module tb;
       mw_req <= '0;
       mev_valid <= 1'b0;
       rr_model = 0;
+      grant_prev = 0;
+      foreach (allow_model[q]) allow_model[q] = 0;
     end else begin
       // Arbiter reference for the directed grant test
       if (exact_grants) begin
@@ -374,7 +381,7 @@ module tb;
         for (int k = 0; k < NUM_QUEUES && !want; k++) begin
           int q;
           q = (rr_model + k) % NUM_QUEUES;
-          if (mw_req[q] && (mbx_cap[q] == 0 || (held_model[q] < int'(mbx_cap[q]) && lowest_free() >= 0))) begin
+          if (mw_req[q] && allow_model[q] && !grant_prev) begin
             want = 1;
             want_q = q;
           end
@@ -384,6 +391,11 @@ module tb;
         end
         if (want) rr_model = (want_q + 1) % NUM_QUEUES;
       end
+      // The block compares caps a cycle ahead and skips the cycle after a grant
+      foreach (allow_model[q]) begin
+        allow_model[q] = (mbx_cap[q] == 0 || (held_model[q] < int'(mbx_cap[q]) && lowest_free() >= 0));
+      end
+      grant_prev = mw_grant;
       if (mw_grant) begin
         int q;
         int id;
@@ -392,7 +404,7 @@ module tb;
           fail_msg($sformatf("grant of queue %0d without a request", q));
         end else begin
           id = mw_list[q].pop_front();
-          if (mw_grant_ok !== (mbx_cap[q] != 0)) fail_msg($sformatf("grant ok %0b with cap %0d", mw_grant_ok, mbx_cap[q]));
+          if (mw_grant_ok !== (cap_prev[q] != 0)) fail_msg($sformatf("grant ok %0b with cap %0d", mw_grant_ok, cap_prev[q]));
           if (mw_grant_ok) begin
             int m;
             m = lowest_free();
@@ -1185,7 +1197,11 @@ module tb;
     for (int k = 0; k < 40; k++) begin
       int pick [$];
       foreach (ids[i]) if (sect[ids[i]].phase == 1 && !sect[ids[i]].rel_queued) pick.push_back(ids[i]);
-      if (pick.size() == 0) break;
+      // A grant follows a release by two cycles or more
+      if (pick.size() == 0) begin
+        repeat (4) @(posedge clk);
+        continue;
+      end
       pick.shuffle();
       send_release(pick[0]);
       repeat ($urandom_range(1, 6)) @(posedge clk);
