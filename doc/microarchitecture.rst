@@ -237,8 +237,9 @@ Mailbox
 ``ilc_rcv`` keeps a mailbox-wait list per queue and raises ``mw_req[q]``
 with the head's slot, under the protocol of the soft-slot grant.
 ``ilc_mbx`` pulses ``mw_grant`` with the queue, and ``ilc_rcv`` pops the
-head in that cycle. ``ilc_mbx`` compares the caps and free slots a cycle
-ahead and grants at most every other cycle. ``mw_req`` is also low while ``ilc_rcv`` holds two
+head in that cycle. ``ilc_mbx`` picks the queue a cycle before the grant
+pulse, from caps and free slots registered a cycle before that, and grants
+only if the picked queue still asks, at most once in three cycles. ``mw_req`` is also low while ``ilc_rcv`` holds two
 grants that its event pipeline has not yet taken. With ``mw_grant_ok`` low (the queue's cap is zero) the
 sector ends ``UNCORRECTABLE``. Otherwise it goes to the soft-wait list with
 a per-slot mailbox flag and runs the soft set again. ``ilc_mbx`` records

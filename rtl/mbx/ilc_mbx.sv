@@ -102,6 +102,11 @@ module ilc_mbx
   logic [NUM_QUEUES-1:0] allow_r;  // queue may be granted, from the last cycle's state
   logic [NUM_QUEUES-1:0] no_cap_r;
   logic grant_r;
+  logic pick;
+  logic [QUEUE_W-1:0] pick_q;
+  logic cand_r;  // queue picked last cycle, granted now if it still asks
+  logic [QUEUE_W-1:0] cand_q_r;
+  logic cand_ok_r;
 
   always_comb begin
     free_mslot = '0;
@@ -115,20 +120,31 @@ module ilc_mbx
         if (!grantable[m] && queue_r[m] == QUEUE_W'(q)) held[q] = held[q] + 3'd1;
       end
       allow[q] = (i_mbx_cap[q] == '0) || ((held[q] < i_mbx_cap[q]) && (grantable != '0));
-      eligible[q] = i_mw_req[q] && allow_r[q] && !grant_r;
+      eligible[q] = i_mw_req[q] && allow_r[q] && !grant_r && !cand_r;
     end
   end
 
-  // The caps are compared a cycle ahead to keep them off the grant path
-  // into the recovery controller. A grant therefore blocks the next cycle,
-  // whose copy does not yet see the slot taken.
+  // The queue is picked a cycle before its grant, and the caps a cycle
+  // before the pick, so the recovery controller's pop sees only flops and
+  // the live request. A grant blocks the next pick until the copy of the
+  // caps and free slots has seen the slot taken, which gives one grant in
+  // three cycles at most.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       allow_r <= '0;
       grant_r <= 1'b0;
+      cand_r  <= 1'b0;
     end else begin
       allow_r <= allow;
       grant_r <= grant;
+      cand_r  <= pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick) begin
+      cand_q_r  <= pick_q;
+      cand_ok_r <= !no_cap_r[pick_q];
     end
   end
 
@@ -137,19 +153,22 @@ module ilc_mbx
   end
 
   always_comb begin
-    grant   = 1'b0;
-    grant_q = rr_r;
+    pick   = 1'b0;
+    pick_q = rr_r;
     for (int k = NUM_QUEUES - 1; k >= 0; k--) begin
       logic [QUEUE_W-1:0] q;
       q = rr_r + QUEUE_W'(k);
       if (eligible[q]) begin
-        grant   = 1'b1;
-        grant_q = q;
+        pick   = 1'b1;
+        pick_q = q;
       end
     end
-    grant = grant && i_rst_n;
-    grant_ok = grant && !no_cap_r[grant_q];
+    pick = pick && i_rst_n;
   end
+
+  assign grant = cand_r && i_mw_req[cand_q_r] && i_rst_n;
+  assign grant_q = cand_q_r;
+  assign grant_ok = grant && cand_ok_r;
 
   assign o_mw_grant = grant;
   assign o_mw_grant_q = grant_q;
@@ -705,10 +724,13 @@ module ilc_mbx
   // The cap may have been lowered by a write one cycle ago.
   logic [NUM_QUEUES-1:0][2:0] cap_prev_r;
   always_ff @(posedge i_clk) cap_prev_r <= i_mbx_cap;
-  a_grant_cap :
+  a_pick_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_ok |-> (held[grant_q] < cap_prev_r[grant_q] && grantable[free_mslot]))
-  else $error("ilc_mbx: grant to queue %0d past its cap", grant_q);
+      (pick && !no_cap_r[pick_q]) |-> (held[pick_q] < cap_prev_r[pick_q] && grantable != '0))
+  else $error("ilc_mbx: queue %0d picked past its cap", pick_q);
+  a_grant_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_ok |-> grantable[free_mslot])
+  else $error("ilc_mbx: grant without a free slot");
   a_mev_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mev_valid |-> $onehot(mev_hit))
   else

@@ -353,6 +353,9 @@ module tb;
   bit  allow_model[NUM_QUEUES];   // caps and free slots as seen one cycle late
   int  cap_prev[NUM_QUEUES];
   bit  grant_prev = 0;
+  bit  cand_valid = 0;            // queue picked last cycle
+  int  cand_q = 0;
+  bit  cand_ok = 0;
   int  ended = 0;
   int  fills = 0;
   int  status_seen[16];
@@ -370,28 +373,35 @@ module tb;
       mev_valid <= 1'b0;
       rr_model = 0;
       grant_prev = 0;
+      cand_valid = 0;
       foreach (allow_model[q]) allow_model[q] = 0;
     end else begin
       // Arbiter reference for the directed grant test
       if (exact_grants) begin
         int want_q;
         bit want;
-        want = 0;
-        want_q = -1;
-        for (int k = 0; k < NUM_QUEUES && !want; k++) begin
-          int q;
-          q = (rr_model + k) % NUM_QUEUES;
-          if (mw_req[q] && allow_model[q] && !grant_prev) begin
-            want = 1;
-            want_q = q;
-          end
-        end
+        bit picked;
+        want = cand_valid && mw_req[cand_q];
+        want_q = cand_q;
         if (mw_grant !== want || (want && int'(mw_grant_q) != want_q)) begin
           fail_msg($sformatf("grant %0b queue %0d, arbiter model %0b queue %0d", mw_grant, mw_grant_q, want, want_q));
         end
+        if (want && mw_grant_ok !== cand_ok) fail_msg($sformatf("grant ok %0b, model %0b", mw_grant_ok, cand_ok));
         if (want) rr_model = (want_q + 1) % NUM_QUEUES;
+        // The next queue is picked a cycle ahead of its grant
+        picked = 0;
+        for (int k = 0; k < NUM_QUEUES && !picked && !cand_valid && !grant_prev; k++) begin
+          int q;
+          q = (rr_model + k) % NUM_QUEUES;
+          if (mw_req[q] && allow_model[q]) begin
+            picked = 1;
+            cand_q = q;
+            cand_ok = (cap_prev[q] != 0);
+          end
+        end
+        cand_valid = picked;
       end
-      // The block compares caps a cycle ahead and skips the cycle after a grant
+      // Caps and free slots are seen a cycle late
       foreach (allow_model[q]) begin
         allow_model[q] = (mbx_cap[q] == 0 || (held_model[q] < int'(mbx_cap[q]) && lowest_free() >= 0));
       end
@@ -404,7 +414,6 @@ module tb;
           fail_msg($sformatf("grant of queue %0d without a request", q));
         end else begin
           id = mw_list[q].pop_front();
-          if (mw_grant_ok !== (cap_prev[q] != 0)) fail_msg($sformatf("grant ok %0b with cap %0d", mw_grant_ok, cap_prev[q]));
           if (mw_grant_ok) begin
             int m;
             m = lowest_free();
