@@ -878,7 +878,8 @@ A command with neither bit set does nothing.
 
 A ``READY`` slot times out in its ``MBX_TIMEOUT``-th cycle in ``READY``
 (the first one when ``MBX_TIMEOUT`` is 0 or 1), and its sector ends
-``MBX_TIMEOUT``. At the ports, let R be the first cycle in which
+``MBX_TIMEOUT``. The register is read live, so a value lowered below a
+slot's time in ``READY`` times that slot out at once. At the ports, let R be the first cycle in which
 ``o_irq`` is high for the slot's ready bit (its mask bit set and no other
 bit pending). The timeout falls in cycle R + ``MBX_TIMEOUT`` - 2. An
 ``MB_CMD`` write whose later address or data handshake is in cycle h, with

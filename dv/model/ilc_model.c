@@ -375,6 +375,42 @@ int ilc_decode(int t, int s_bytes, uint8_t *code, int *positions)
     return L;
 }
 
+// MAILBOX LOCATOR
+// Register length of Berlekamp-Massey over S_1 .. S_2t, the degree the mailbox
+// reports, and the locator it leaves in lambda[0..2t].
+int ilc_locator_degree(int t, const int *synd, int *lambda)
+{
+    int seq[2 * ILC_T_MAX];
+    int local[2 * ILC_T_MAX + 2];
+
+    gf_init();
+    for (int j = 1; j <= 2 * t; j++)
+        seq[j - 1] = (j & 1) ? synd[j >> 1] : gf_mul(seq[j / 2 - 1], seq[j / 2 - 1]);
+    return berlekamp_massey(seq, 2 * t, lambda ? lambda : local);
+}
+
+// Newton's identities of a locator of degree L: lambda_0 is not zero and
+// lambda_0 S_j + ... + lambda_L S_(j-L) = 0 for j = L+1 .. 2t. Returns 1 when
+// they hold.
+int ilc_locator_check(int t, const int *synd, const int *lambda, int degree)
+{
+    int seq[2 * ILC_T_MAX + 1];
+
+    gf_init();
+    if (degree < 0 || degree > t || lambda[0] == 0)
+        return 0;
+    for (int j = 1; j <= 2 * t; j++)
+        seq[j] = (j & 1) ? synd[j >> 1] : gf_mul(seq[j / 2], seq[j / 2]);
+    for (int j = degree + 1; j <= 2 * t; j++) {
+        int sum = 0;
+        for (int i = 0; i <= degree; i++)
+            sum ^= gf_mul(lambda[i], seq[j - i]);
+        if (sum)
+            return 0;
+    }
+    return 1;
+}
+
 // SOFT COMBINING
 // Bit x^i of a flash image, with the parity field inverted back.
 static int flash_code_bit(int t, int s_bytes, const uint8_t *raw, int position)
@@ -420,6 +456,17 @@ void ilc_least_reliable(int t, int s_bytes, const int *rel, int *positions)
         if (held < ILC_LRB_COUNT)
             held++;
     }
+}
+
+// Mailbox classes of a fill: (r - 1) / 2 for stream bit s, which is x^(n-1-s).
+void ilc_mbx_classes(int t, int s_bytes, int nreads, const uint8_t *reads, uint8_t *classes)
+{
+    static int rel[ILC_MAX_CODE_BITS];
+    int n = 8 * (s_bytes + ilc_parity_bytes(t));
+
+    ilc_soft_reliability(t, s_bytes, nreads, reads, NULL, rel);
+    for (int s = 0; s < n; s++)
+        classes[s] = (uint8_t)((rel[n - 1 - s] - 1) / 2);
 }
 
 // CHASE
@@ -819,6 +866,55 @@ int ilc_m_chase(int t, int s_bytes, const svOpenArrayHandle code, const svOpenAr
         ilc_dpi_put_bytes(code, word, length);
     ilc_dpi_put_ints(positions, found, ILC_T_MAX + ILC_LRB_COUNT);
     return result;
+}
+
+void ilc_m_mbx_classes(int t, int s_bytes, int nreads, const svOpenArrayHandle reads,
+                       const svOpenArrayHandle classes)
+{
+    static uint8_t in[ILC_SOFT_MAX * ILC_MAX_SECTOR];
+    static uint8_t out[ILC_MAX_CODE_BITS];
+
+    if (!check_args("ilc_m_mbx_classes", t, s_bytes) || nreads < 1 || nreads > ILC_SOFT_MAX)
+        return;
+    ilc_dpi_get_bytes(reads, in, nreads * ilc_sector_bytes(t, s_bytes));
+    ilc_mbx_classes(t, s_bytes, nreads, in, out);
+    ilc_dpi_put_bytes(classes, out, 8 * (s_bytes + ilc_parity_bytes(t)));
+}
+
+int ilc_m_locator_degree(int t, const svOpenArrayHandle synd)
+{
+    int in[ILC_NUM_SYND];
+
+    if (!ilc_t_valid(t))
+        return -1;
+    ilc_dpi_get_ints(synd, in, ILC_NUM_SYND);
+    return ilc_locator_degree(t, in, NULL);
+}
+
+int ilc_m_locator(int t, const svOpenArrayHandle synd, const svOpenArrayHandle lambda)
+{
+    int in[ILC_NUM_SYND], coeff[2 * ILC_T_MAX + 1];
+    int degree;
+
+    if (!ilc_t_valid(t))
+        return -1;
+    memset(coeff, 0, sizeof(coeff));
+    ilc_dpi_get_ints(synd, in, ILC_NUM_SYND);
+    degree = ilc_locator_degree(t, in, coeff);
+    ilc_dpi_put_ints(lambda, coeff, ILC_T_MAX + 1);
+    return degree;
+}
+
+int ilc_m_locator_check(int t, const svOpenArrayHandle synd, const svOpenArrayHandle lambda,
+                        int degree)
+{
+    int in[ILC_NUM_SYND], coeff[ILC_T_MAX + 1];
+
+    if (!ilc_t_valid(t))
+        return 0;
+    ilc_dpi_get_ints(synd, in, ILC_NUM_SYND);
+    ilc_dpi_get_ints(lambda, coeff, ILC_T_MAX + 1);
+    return ilc_locator_check(t, in, coeff, degree);
 }
 
 void ilc_m_completion(int tag, int status, int phase, int sq_index, int count, int fail,

@@ -19,6 +19,8 @@ extern "C" {
 #define ILC_LRB_COUNT 6
 #define ILC_SOFT_MAX  5
 #define ILC_RCV_MAX_READS (1 + 15 + ILC_SOFT_MAX)
+#define ILC_MBX_MAX_READS (ILC_RCV_MAX_READS + ILC_SOFT_MAX)
+#define ILC_MBX_POS_MAX 128
 
 // GEOMETRY
 int ilc_t_valid(int t);
@@ -34,6 +36,8 @@ int  ilc_decode(int t, int s_bytes, uint8_t *code, int *positions);
 int  ilc_code_bit(int t, int s_bytes, const uint8_t *code, int position);
 void ilc_flip_code_bit(int t, int s_bytes, uint8_t *code, int position);
 int  ilc_locate(int t, int s_bytes, const int *synd, int *positions);
+int  ilc_locator_degree(int t, const int *synd, int *lambda);
+int  ilc_locator_check(int t, const int *synd, const int *lambda, int degree);
 
 // SOFT READS AND CHASE
 void ilc_soft_reliability(int t, int s_bytes, int nreads, const uint8_t *reads, int *count,
@@ -43,6 +47,10 @@ int  ilc_chase_candidate(int t, int s_bytes, const int *synd, const int *lrb, in
                          int *differ);
 int  ilc_chase(int t, int s_bytes, uint8_t *code, const int *rel, const int *lrb, int L,
                int *winner, int *distance, int *positions);
+void ilc_mbx_classes(int t, int s_bytes, int nreads, const uint8_t *reads, uint8_t *classes);
+
+// MAILBOX ANSWERS
+enum { ILC_MBX_APPLY = 0, ILC_MBX_RELEASE = 1, ILC_MBX_TIMEOUT = 2 };
 
 // METADATA, SCRAMBLER, SECTOR IMAGE
 int  ilc_secded_check(uint64_t data);
@@ -78,6 +86,11 @@ int ilc_rcv_sector_core(int mode, int chase_share, int row, int sector, int nrea
                         const uint8_t *reads, int *rows, int *needed, int *stage, int *source,
                         uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits,
                         int *meta_status, int *positions);
+int ilc_rcv_sector_mbx_core(int mode, int chase_share, int mbx_cap, int answer, int count,
+                            const int *apply, int row, int sector, int nreads,
+                            const uint8_t *reads, int *rows, int *needed, int *stage, int *source,
+                            uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits,
+                            int *meta_status, int *positions, int *lrb);
 int ilc_sb_flip_distance_core(int t, int s_bytes, int row, int sector, const uint8_t *raw,
                               const uint8_t *host);
 int64_t ilc_sb_job_address_core(int segs, const uint32_t *seg_addr, const uint32_t *seg_len,

@@ -78,7 +78,7 @@ int ilc_sb_read_core(int chan, int die, int row, int sector, int t, int s_bytes,
 }
 
 // RECOVERY OF ONE SECTOR
-enum { STAGE_FIRST = 0, STAGE_RETRY = 1, STAGE_SOFT = 2, STAGE_CHASE = 3 };
+enum { STAGE_FIRST = 0, STAGE_RETRY = 1, STAGE_SOFT = 2, STAGE_CHASE = 3, STAGE_MBX = 4 };
 
 // Hard decode of one flash image with the flipped positions, for the flow below.
 static int hard_read(int t, int s_bytes, int row, int sector, const uint8_t *raw, uint8_t *host,
@@ -102,15 +102,19 @@ static int hard_read(int t, int s_bytes, int row, int sector, const uint8_t *raw
 }
 
 // Outcome of a normal-read sector from the reads the block made of it, in
-// order: the first read, retry rows 1..R, then N soft reads. rows[] gets the
-// retry-table row of every read the flow can ask for and needed the number
-// it asks for with these bytes. Returns 0 delivered, 1 failed, 2 when fewer
-// reads were given than the flow needs. stage is the last step run and
-// source the read delivered.
-int ilc_rcv_sector_core(int mode, int chase_share, int row, int sector, int nreads,
-                        const uint8_t *reads, int *rows, int *needed, int *stage, int *source,
-                        uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits,
-                        int *meta_status, int *positions)
+// order: the first read, retry rows 1..R, N soft reads, then the N fill reads
+// of the mailbox. rows[] gets the retry-table row of every read the flow can
+// ask for and needed the number it asks for with these bytes. Returns 0
+// delivered, 1 failed, 2 when fewer reads were given than the flow needs, 3
+// when the mailbox slot timed out. stage is the last step run and source the
+// read delivered. mbx_cap is the queue's MBX_CAP when the sector reached the
+// mailbox. The firmware answer is an apply of count positions (x^i indexes),
+// a release or a timeout, and counts only once the fill centre read fails.
+int ilc_rcv_sector_mbx_core(int mode, int chase_share, int mbx_cap, int answer, int count,
+                            const int *apply, int row, int sector, int nreads,
+                            const uint8_t *reads, int *rows, int *needed, int *stage, int *source,
+                            uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits,
+                            int *meta_status, int *positions, int *lrb)
 {
     static uint8_t code[1024 + 126];
     static int rel[ILC_MAX_CODE_BITS];
@@ -123,9 +127,12 @@ int ilc_rcv_sector_core(int mode, int chase_share, int row, int sector, int nrea
     int chase_l = (mode >> 7) & 7;
     int retries = (mode >> 10) & 15;
     int soft_base = (mode >> 14) & 15;
+    int mbx_en = (mode >> 18) & 1;
     int len = ilc_sector_bytes(t, s_bytes);
-    int lrb[ILC_LRB_COUNT];
-    int total, first_soft, centre, winner, distance, result;
+    int p_bytes = ilc_parity_bytes(t);
+    int n = 8 * (s_bytes + p_bytes);
+    int synd[ILC_NUM_SYND];
+    int total, first_soft, centre, winner, distance, result, clean;
 
     if (chase_l > 6)
         chase_l = 6;
@@ -134,13 +141,18 @@ int ilc_rcv_sector_core(int mode, int chase_share, int row, int sector, int nrea
         soft_base = 0;
     }
     total = 1 + retries + (soft_base ? soft_reads : 0);
-    for (int k = 0; k < ILC_RCV_MAX_READS; k++)
+    for (int k = 0; k < ILC_MBX_MAX_READS; k++)
         rows[k] = -1;
     rows[0] = 0;
     for (int k = 1; k <= retries; k++)
         rows[k] = k;
-    for (int k = 0; soft_base && k < soft_reads; k++)
+    for (int k = 0; soft_base && k < soft_reads; k++) {
         rows[1 + retries + k] = (soft_base + k) % 16;
+        if (mbx_en)
+            rows[total + k] = (soft_base + k) % 16;
+    }
+    for (int k = 0; lrb && k < ILC_LRB_COUNT; k++)
+        lrb[k] = -1;
     *stage = STAGE_FIRST;
     *source = -1;
     *needed = 1;
@@ -176,29 +188,87 @@ int ilc_rcv_sector_core(int mode, int chase_share, int row, int sector, int nrea
     if (hard_read(t, s_bytes, row, sector, reads + (size_t)centre * (size_t)len, host, meta0, meta1,
                   bits, meta_status, positions) == 0)
         return 0;
-    if (chase_l == 0 || chase_share == 0) {
-        *source = -1;
-        return 1;
-    }
-
-    // Chase on the centre read
-    *stage = STAGE_CHASE;
     ilc_soft_reliability(t, s_bytes, soft_reads, reads + (size_t)first_soft * (size_t)len, NULL,
                          rel);
-    ilc_least_reliable(t, s_bytes, rel, lrb);
-    memcpy(code, reads + (size_t)centre * (size_t)len, (size_t)(s_bytes + ilc_parity_bytes(t)));
-    for (int k = 0; k < ilc_parity_bytes(t); k++)
-        code[s_bytes + k] ^= 0xff;
-    result = ilc_chase(t, s_bytes, code, rel, lrb, chase_l, &winner, &distance, positions);
-    if (result < 0) {
-        *source = -1;
-        *bits = 0;
-        return 1;
+    if (lrb)
+        ilc_least_reliable(t, s_bytes, rel, lrb);
+
+    // Chase on the centre read
+    if (chase_l > 0 && chase_share > 0) {
+        int least[ILC_LRB_COUNT];
+        *stage = STAGE_CHASE;
+        ilc_least_reliable(t, s_bytes, rel, least);
+        memcpy(code, reads + (size_t)centre * (size_t)len, (size_t)(s_bytes + p_bytes));
+        for (int k = 0; k < p_bytes; k++)
+            code[s_bytes + k] ^= 0xff;
+        result = ilc_chase(t, s_bytes, code, rel, least, chase_l, &winner, &distance, positions);
+        if (result >= 0) {
+            *bits = result;
+            memcpy(host, code, (size_t)s_bytes);
+            ilc_scramble(row, sector, s_bytes, host);
+            return 0;
+        }
     }
-    *bits = result;
+    *source = -1;
+    *bits = 0;
+    if (!mbx_en)
+        return 1;
+
+    // Mailbox: the sector waits for a slot, then repeats its soft reads
+    *stage = STAGE_MBX;
+    if (mbx_cap <= 0)
+        return 1;
+    *needed = total + soft_reads;
+    if (nreads < *needed)
+        return 2;
+    centre = total + soft_reads - 1;
+    memcpy(code, reads + (size_t)centre * (size_t)len, (size_t)(s_bytes + p_bytes));
+    for (int k = 0; k < p_bytes; k++)
+        code[s_bytes + k] ^= 0xff;
+    ilc_sb_sector_core(t, s_bytes, KIND_META, row, sector, reads + (size_t)centre * (size_t)len,
+                       NULL, meta0, meta1, bits, meta_status);
+    *bits = 0;
+    ilc_syndromes(t, s_bytes, code, synd);
+    clean = 1;
+    for (int j = 0; j < t; j++)
+        clean &= synd[j] == 0;
+    if (!clean) {
+        if (answer == ILC_MBX_TIMEOUT)
+            return 3;
+        if (answer != ILC_MBX_APPLY || count <= 0 || count > ILC_MBX_POS_MAX)
+            return 1;
+        for (int k = 0; k < count; k++)
+            if (apply[k] < 0 || apply[k] >= n)
+                return 1;
+        for (int k = 0; k < count; k++)
+            ilc_flip_code_bit(t, s_bytes, code, apply[k]);
+        ilc_syndromes(t, s_bytes, code, synd);
+        for (int j = 0; j < t; j++)
+            if (synd[j])
+                return 1;
+        *bits = count;
+    }
+    *source = centre;
     memcpy(host, code, (size_t)s_bytes);
     ilc_scramble(row, sector, s_bytes, host);
     return 0;
+}
+
+// The flow without a mailbox answer, for modes and callers from before the
+// mailbox: a sector that reaches it ends there.
+int ilc_rcv_sector_core(int mode, int chase_share, int row, int sector, int nreads,
+                        const uint8_t *reads, int *rows, int *needed, int *stage, int *source,
+                        uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits,
+                        int *meta_status, int *positions)
+{
+    int all_rows[ILC_MBX_MAX_READS];
+    int result;
+
+    result = ilc_rcv_sector_mbx_core(mode, chase_share, 0, ILC_MBX_RELEASE, 0, NULL, row, sector,
+                                     nreads, reads, all_rows, needed, stage, source, host, meta0,
+                                     meta1, bits, meta_status, positions, NULL);
+    memcpy(rows, all_rows, sizeof(int) * ILC_RCV_MAX_READS);
+    return result;
 }
 
 // Bits in which the codeword of delivered host data differs from a flash
@@ -328,6 +398,41 @@ int ilc_m_rcv_sector(int mode, int chase_share, int row, int sector, int nreads,
     ilc_dpi_put_ints(rows, row_list, ILC_RCV_MAX_READS);
     ilc_dpi_put_bytes(host, out, s_bytes);
     ilc_dpi_put_ints(positions, found, ILC_T_MAX + ILC_LRB_COUNT);
+    return result;
+}
+
+int ilc_m_rcv_sector_mbx(int mode, int chase_share, int mbx_cap, int answer, int count,
+                         const svOpenArrayHandle apply, int row, int sector, int nreads,
+                         const svOpenArrayHandle reads, const svOpenArrayHandle rows, int *needed,
+                         int *stage, int *source, const svOpenArrayHandle host, uint64_t *meta0,
+                         uint64_t *meta1, int *bits, int *meta_status,
+                         const svOpenArrayHandle positions, const svOpenArrayHandle lrb)
+{
+    static uint8_t in[ILC_MBX_MAX_READS * ILC_MAX_SECTOR];
+    uint8_t out[1024];
+    int row_list[ILC_MBX_MAX_READS], found[ILC_T_MAX + ILC_LRB_COUNT];
+    int list[ILC_MBX_POS_MAX], least[ILC_LRB_COUNT];
+    int t_list[6] = {8, 16, 24, 40, 60, 72};
+    int tsel = (mode >> 1) & 7;
+    int t = t_list[tsel > 5 ? 5 : tsel];
+    int s_bytes = (mode & 1) ? 1024 : 512;
+    int result;
+
+    if (nreads > ILC_MBX_MAX_READS)
+        nreads = ILC_MBX_MAX_READS;
+    if (nreads < 0)
+        nreads = 0;
+    memset(found, 0, sizeof(found));
+    ilc_dpi_get_ints(apply, list, ILC_MBX_POS_MAX);
+    ilc_dpi_get_bytes(reads, in, nreads * ilc_sector_bytes(t, s_bytes));
+    result = ilc_rcv_sector_mbx_core(mode, chase_share, mbx_cap, answer,
+                                     count > ILC_MBX_POS_MAX ? ILC_MBX_POS_MAX + 1 : count, list,
+                                     row, sector, nreads, in, row_list, needed, stage, source, out,
+                                     meta0, meta1, bits, meta_status, found, least);
+    ilc_dpi_put_ints(rows, row_list, ILC_MBX_MAX_READS);
+    ilc_dpi_put_bytes(host, out, s_bytes);
+    ilc_dpi_put_ints(positions, found, ILC_T_MAX + ILC_LRB_COUNT);
+    ilc_dpi_put_ints(lrb, least, ILC_LRB_COUNT);
     return result;
 }
 

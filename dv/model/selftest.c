@@ -472,6 +472,149 @@ static void test_rcv(void)
           rows[6]);
 }
 
+// MAILBOX STEP
+// Codeword bits (x^i) in which a flash read differs from the stored image.
+static int true_errors(int t, int s_bytes, const uint8_t *image, const uint8_t *raw, int *positions)
+{
+    int n = 8 * (s_bytes + ilc_parity_bytes(t)), count = 0;
+
+    for (int i = 0; i < n; i++)
+        if (ilc_code_bit(t, s_bytes, image, i) != ilc_code_bit(t, s_bytes, raw, i))
+            positions[count++] = i;
+    return count;
+}
+
+static void test_mbx(void)
+{
+    static uint8_t host[1024], image[ILC_MAX_SECTOR], out[1024], classes[ILC_MAX_CODE_BITS];
+    static uint8_t reads[ILC_MBX_MAX_READS * ILC_MAX_SECTOR], clean_reads[ILC_MBX_MAX_READS * ILC_MAX_SECTOR];
+    int rows[ILC_MBX_MAX_READS], positions[ILC_T_MAX + ILC_LRB_COUNT], lrb[ILC_LRB_COUNT];
+    int apply[ILC_MBX_POS_MAX + 2], synd[ILC_NUM_SYND], lambda[2 * ILC_T_MAX + 1];
+    int needed, stage, source, bits, meta_status, result, count;
+    uint64_t meta0, meta1;
+    int t = 24, tsel = 2, len = ilc_sector_bytes(t, 512), n = 8 * (512 + ilc_parity_bytes(t));
+    int row = 0x700, stuck = t + 2 + 14, weak = 3;
+    int levels[9] = {0, -8, -16, 10, 20, 30, 10, 20, 30};
+    int mode = make_rcv_mode(tsel, 0, 2, 2, 5) | (1 << 18);
+
+    ilc_nand_init(12);
+    for (int j = 0; j < 512; j++)
+        host[j] = (uint8_t)rng();
+    ilc_sector_image(t, 512, row, 4, host, 0x3333, 0x4444, image);
+    ilc_nand_set_sector_soft(0, 3, row, 4, stuck, weak, 5, 25, 0, 0, 0);
+    read_levels(0, 3, row, 4, len, image, 9, levels, reads);
+    for (int k = 0; k < ILC_MBX_MAX_READS * ILC_MAX_SECTOR; k++)
+        clean_reads[k] = reads[k];
+    for (int k = 6; k < 9; k++)
+        memcpy(clean_reads + k * len, image, (size_t)len);
+
+    // Stored image with parity inverted back, as the codeword
+    {
+        static uint8_t sent[1024 + 126], fill[1024 + 126];
+        memcpy(sent, image, 512 + (size_t)ilc_parity_bytes(t));
+        memcpy(fill, reads + 8 * len, 512 + (size_t)ilc_parity_bytes(t));
+        for (int k = 512; k < 512 + ilc_parity_bytes(t); k++) {
+            sent[k] ^= 0xff;
+            fill[k] ^= 0xff;
+        }
+        count = true_errors(t, 512, sent, fill, apply);
+        check(count == stuck + weak, "mailbox true error count", count, stuck + weak);
+
+        // Fill syndromes, locator degree and Newton's identities
+        ilc_syndromes(t, 512, fill, synd);
+        int degree = ilc_locator_degree(t, synd, lambda);
+        check(degree >= t && (degree > t || ilc_locator_check(t, synd, lambda, degree)),
+              "mailbox locator past t errors", degree, t);
+        for (int k = 0; k < 5; k++)
+            ilc_flip_code_bit(t, 512, sent, apply[k]);
+        ilc_syndromes(t, 512, sent, synd);
+        degree = ilc_locator_degree(t, synd, lambda);
+        check(degree == 5 && ilc_locator_check(t, synd, lambda, degree), "mailbox locator of five",
+              degree, 5);
+        for (int k = 0; k <= degree; k++)
+            lambda[k] = lambda[k] ? 0 : 1;
+        check(!ilc_locator_check(t, synd, lambda, degree), "mailbox locator damaged", degree, 0);
+    }
+
+    // Classes of the fill: stuck bits class 1 (r = 3), weak bits class 0
+    ilc_mbx_classes(t, 512, 3, reads + 6 * len, classes);
+    {
+        int low = 0, high = 0;
+        for (int s = 0; s < n; s++) {
+            low += classes[s] == 0;
+            high += classes[s] == 1;
+        }
+        check(low == weak && high == n - weak, "mailbox classes", low, high);
+        for (int k = 0; k < count; k++)
+            check(classes[n - 1 - apply[k]] <= 1, "mailbox class of an error", k, classes[n - 1 - apply[k]]);
+    }
+
+    // True positions are accepted, COUNT is BITS
+    result = ilc_rcv_sector_mbx_core(mode, 4, 1, ILC_MBX_APPLY, count, apply, row, 4, 9, reads, rows,
+                                     &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions, lrb);
+    check(result == 0 && stage == 4 && source == 8 && needed == 9 && bits == count,
+          "mailbox apply delivers", result, bits);
+    check(memcmp(out, host, 512) == 0 && meta0 == 0x3333 && meta1 == 0x4444, "mailbox data", 0, 0);
+    check(rows[6] == 5 && rows[8] == 7 && rows[9] == -1, "mailbox fill rows", rows[6], rows[8]);
+    check(lrb[0] >= 0, "mailbox least reliable positions", lrb[0], 0);
+
+    // A pair of repeats flips twice and still counts
+    apply[count] = apply[0];
+    apply[count + 1] = apply[0];
+    result = ilc_rcv_sector_mbx_core(mode, 4, 1, ILC_MBX_APPLY, count + 2, apply, row, 4, 9, reads,
+                                     rows, &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions, lrb);
+    check(result == 0 && bits == count + 2, "mailbox repeated position", result, bits);
+
+    // One position short, one too many, release, count 0, timeout
+    result = ilc_rcv_sector_mbx_core(mode, 4, 1, ILC_MBX_APPLY, count - 1, apply, row, 4, 9, reads,
+                                     rows, &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions, lrb);
+    check(result == 1 && stage == 4 && bits == 0, "mailbox wrong positions", result, bits);
+    apply[count] = apply[0] == 0 ? 1 : 0;
+    result = ilc_rcv_sector_mbx_core(mode, 4, 1, ILC_MBX_APPLY, count + 1, apply, row, 4, 9, reads,
+                                     rows, &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions, lrb);
+    check(result == 1, "mailbox extra position", result, 0);
+    result = ilc_rcv_sector_mbx_core(mode, 4, 1, ILC_MBX_RELEASE, count, apply, row, 4, 9, reads,
+                                     rows, &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions, lrb);
+    check(result == 1, "mailbox release", result, 0);
+    result = ilc_rcv_sector_mbx_core(mode, 4, 1, ILC_MBX_APPLY, 0, apply, row, 4, 9, reads, rows,
+                                     &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions, lrb);
+    check(result == 1, "mailbox count 0", result, 0);
+    result = ilc_rcv_sector_mbx_core(mode, 4, 1, ILC_MBX_TIMEOUT, count, apply, row, 4, 9, reads,
+                                     rows, &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions, lrb);
+    check(result == 3 && stage == 4, "mailbox timeout", result, stage);
+
+    // No slot for a cap of 0, no mailbox without MBX_EN, fill reads missing
+    result = ilc_rcv_sector_mbx_core(mode, 4, 0, ILC_MBX_APPLY, count, apply, row, 4, 6, reads, rows,
+                                     &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions, lrb);
+    check(result == 1 && stage == 4 && needed == 6, "mailbox cap 0", result, needed);
+    result = ilc_rcv_sector_mbx_core(mode & ~(1 << 18), 4, 1, ILC_MBX_APPLY, count, apply, row, 4, 9,
+                                     reads, rows, &needed, &stage, &source, out, &meta0, &meta1,
+                                     &bits, &meta_status, positions, lrb);
+    check(result == 1 && stage == 3 && needed == 6 && rows[6] == -1, "mailbox off", result, stage);
+    result = ilc_rcv_sector_mbx_core(mode, 4, 1, ILC_MBX_APPLY, count, apply, row, 4, 8, reads, rows,
+                                     &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions, lrb);
+    check(result == 2 && needed == 9, "mailbox fill stopped early", result, needed);
+    result = ilc_rcv_sector_core(mode, 4, row, 4, 9, reads, rows, &needed, &stage, &source, out,
+                                 &meta0, &meta1, &bits, &meta_status, positions);
+    check(result == 1 && stage == 4 && needed == 6, "flow without an answer", result, stage);
+
+    // A clean fill centre read is delivered with no flips, whatever the answer
+    result = ilc_rcv_sector_mbx_core(mode, 4, 1, ILC_MBX_TIMEOUT, 0, apply, row, 4, 9, clean_reads,
+                                     rows, &needed, &stage, &source, out, &meta0, &meta1, &bits,
+                                     &meta_status, positions, lrb);
+    check(result == 0 && stage == 4 && bits == 0 && source == 8 && memcmp(out, host, 512) == 0,
+          "mailbox clean fill", result, bits);
+}
+
 // VT MODEL SUMMARY
 static void report_vt(void)
 {
@@ -511,6 +654,7 @@ int main(void)
     test_soft();
     test_chase();
     test_rcv();
+    test_mbx();
     report_vt();
     if (failures) {
         printf("%d checks failed\n", failures);

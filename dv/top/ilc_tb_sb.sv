@@ -4,6 +4,34 @@ package ilc_tb_sb_pkg;
   import ilc_tb_dpi_pkg::*;
   import ilc_tb_env_pkg::*;
 
+  // MAILBOX MODEL
+  import "DPI-C" function int ilc_m_rcv_sector_mbx(input int mode, input int chase_share,
+      input int mbx_cap, input int answer, input int count, input int apply[], input int row,
+      input int sector, input int nreads, input byte unsigned reads[], output int rows[],
+      output int needed, output int stage, output int source, output byte unsigned host[],
+      output longint unsigned meta0, output longint unsigned meta1, output int bits,
+      output int meta_status, output int positions[], output int lrb[]);
+  import "DPI-C" function void ilc_m_mbx_classes(input int t, input int s_bytes, input int nreads,
+      input byte unsigned reads[], output byte unsigned classes[]);
+  import "DPI-C" function int ilc_m_locator_degree(input int t, input int synd[]);
+  import "DPI-C" function int ilc_m_locator(input int t, input int synd[], output int lambda[]);
+  import "DPI-C" function int ilc_m_locator_check(input int t, input int synd[], input int lambda[],
+      input int degree);
+
+  localparam int MBX_APPLY = 0;
+  localparam int MBX_RELEASE = 1;
+  localparam int MBX_TIMEOUT = 2;
+  localparam int MBX_POS_MAX = 128;
+  localparam int RCV_MAX_READS = 26;
+  localparam int STAGE_MBX = 4;
+
+  // Firmware's last answer for one sector that held a mailbox slot.
+  class mbx_note;
+    int answer;
+    int positions[$];
+    longint unsigned cycle;
+  endclass
+
   class tb_job;
     int id;
     int queue;
@@ -113,7 +141,12 @@ package ilc_tb_sb_pkg;
     wr_burst outstanding[$];
     int write_serial;
 
+    // MAILBOX STATE
+    int mbx_cap[8];
+    mbx_note mbx_notes[longint];
+
     // INTERRUPT MODEL
+    bit [3:0] irq_mbx_mask;      // IRQ_MASK bits 19:16, set by the firmware model
     bit [15:0] irq_status;
     bit [15:0] irq_mask;
     bit [15:0] irq_maybe;
@@ -227,6 +260,9 @@ package ilc_tb_sb_pkg;
       irq_status = 0;
       irq_mask = 0;
       irq_maybe = 0;
+      irq_mbx_mask = 0;
+      mbx_notes.delete();
+      mbx_cap = '{default: 0};
     endfunction
 
     // READ CHECKS
@@ -447,12 +483,48 @@ package ilc_tb_sb_pkg;
     endfunction
 
     // RECOVERY
-    byte unsigned rcv_reads[21 * MAX_L];
-    int rcv_rows[21];
+    byte unsigned rcv_reads[RCV_MAX_READS * MAX_L];
+    int rcv_rows[RCV_MAX_READS];
     int rcv_positions[78];
-    int rcv_stage_count[4];
+    int rcv_lrb[6];
+    int rcv_apply[MBX_POS_MAX];
+    int rcv_stage_count[5];
     int rcv_failed;
     int rcv_max_flips;
+    int rcv_max_decoder_flips;
+    int rcv_max_chase_flips;     // flips at the least reliable positions
+    int rcv_max_mbx_flips;
+    int rcv_mbx_timeouts;
+
+    // MAILBOX
+    function longint mbx_key(int id, int sector);
+      return longint'(id) * 64 + sector;
+    endfunction
+
+    // Firmware's answer for a sector, the last one standing when the sector ends.
+    function void mbx_answer(tb_job j, int sector, int answer, int positions[$]);
+      mbx_note note;
+      note = new;
+      note.answer = answer;
+      note.positions = positions;
+      note.cycle = cycle;
+      mbx_notes[mbx_key(j.id, sector)] = note;
+    endfunction
+
+    function mbx_note mbx_note_of(tb_job j, int sector);
+      if (mbx_notes.exists(mbx_key(j.id, sector))) return mbx_notes[mbx_key(j.id, sector)];
+      return null;
+    endfunction
+
+    // MBX_CAP write: returns 0 when the sum over the queues would pass four.
+    function bit mbx_cap_written(int q, int value);
+      int sum;
+      sum = value & 7;
+      for (int k = 0; k < 8; k++) if (k != q) sum += mbx_cap[k];
+      if (sum > 4) return 0;
+      mbx_cap[q] = value & 7;
+      return 1;
+    endfunction
 
     // A read of a sector must be at the offsets of its retry-table row.
     function void check_offsets(tb_job j, int sector, sector_read r, int index, int row);
@@ -463,8 +535,9 @@ package ilc_tb_sb_pkg;
                        j.tag, j.chan, j.die, sector, index, pack_offsets(r.ofs), row, j.ptype, want));
     endfunction
 
-    // Outcome of a sector in a recovering mode from the whole reads the die returned for it.
-    // Returns 0 delivered, 1 failed, 2 when the block stopped short of the reads it needs.
+    // Outcome of a sector in a recovering mode from the whole reads the die returned for it
+    // and firmware's mailbox answer. Returns 0 delivered, 1 failed, 2 when the block stopped
+    // short of the reads it needs, 3 when its mailbox slot timed out.
     function int rcv_outcome(tb_job j, int sector, sector_read found[$], output int nbits,
                              output bit recovered, output byte unsigned data[],
                              output longint unsigned w0, output longint unsigned w1,
@@ -472,6 +545,9 @@ package ilc_tb_sb_pkg;
       sector_read whole[$];
       byte unsigned host[1024];
       byte unsigned raw[MAX_L];
+      mbx_note note;
+      int answer;
+      int apply_count;
       int len;
       int nreads;
       int needed;
@@ -483,12 +559,23 @@ package ilc_tb_sb_pkg;
       len = sector_len(j.t(), j.s_bytes());
       loose = j.timeout_ok || j.alt_status.size() != 0;
       foreach (found[f]) if (found[f].first == 0 && found[f].last == len - 1) whole.push_back(found[f]);
-      nreads = whole.size() > 21 ? 21 : whole.size();
+      nreads = whole.size() > RCV_MAX_READS ? RCV_MAX_READS : whole.size();
       for (int r = 0; r < nreads; r++)
         for (int b = 0; b < len; b++) rcv_reads[r * len + b] = whole[r].raw[b];
-      result = ilc_m_rcv_sector(j.mode, chase_share, j.row, sector, nreads, rcv_reads, rcv_rows,
-                                needed, stage, source, host, w0, w1, nbits, meta_status,
-                                rcv_positions);
+      note = mbx_note_of(j, sector);
+      answer = note == null ? MBX_TIMEOUT : note.answer;
+      apply_count = 0;
+      if (note != null) begin
+        foreach (note.positions[k]) if (k < MBX_POS_MAX) rcv_apply[k] = note.positions[k];
+        apply_count = note.positions.size();
+      end
+      result = ilc_m_rcv_sector_mbx(j.mode, chase_share, note != null || mbx_cap[j.queue] != 0,
+                                    answer, apply_count, rcv_apply, j.row, sector, nreads,
+                                    rcv_reads, rcv_rows, needed, stage, source, host, w0, w1,
+                                    nbits, meta_status, rcv_positions, rcv_lrb);
+      if (result == 3 && note == null && !loose)
+        fail($sformatf("tag %0h chan %0d die %0d sector %0d: mailbox sector with no firmware answer",
+                       j.tag, j.chan, j.die, sector));
       dbl = (meta_status & 3) != 0;
       recovered = result == 0 && stage != 0;
       data = new[j.s_bytes()];
@@ -506,24 +593,73 @@ package ilc_tb_sb_pkg;
         return 2;
       end
       rcv_stage_count[stage]++;
+      if (result == 3) begin
+        rcv_mbx_timeouts++;
+        return 3;
+      end
       if (result != 0) begin
         rcv_failed++;
         return 1;
       end
-
-      // Flips against the read delivered, without the model's decode
-      begin
-        int flips;
-        int limit;
-        for (int b = 0; b < len; b++) raw[b] = whole[source].raw[b];
-        flips = ilc_m_flip_distance(j.t(), j.s_bytes(), j.row, sector, raw, host);
-        limit = j.t() + (stage == 3 ? mode_chase_l(j.mode) : 0);
-        if (flips > rcv_max_flips) rcv_max_flips = flips;
-        if (flips > limit)
-          fail($sformatf("tag %0h sector %0d: delivered word is %0d bits from read %0d, limit %0d",
-                         j.tag, sector, flips, source, limit));
-      end
+      for (int b = 0; b < len; b++) raw[b] = whole[source].raw[b];
+      check_flips(j, sector, stage, source, raw, host, note);
       return 0;
+    endfunction
+
+    // Flips of a delivered sector against the read it came from. A decode flips at most t
+    // bits, Chase at most L more at its least reliable positions, and only the mailbox may go
+    // past t + L, by exactly the positions firmware applied (a position given twice cancels).
+    function void check_flips(tb_job j, int sector, int stage, int source, byte unsigned raw[MAX_L],
+                              byte unsigned host[1024], mbx_note note);
+      int flips;
+      int t;
+      int chase_l;
+      t = j.t();
+      chase_l = mode_chase_l(j.mode);
+      flips = ilc_m_flip_distance(t, j.s_bytes(), j.row, sector, raw, host);
+      if (flips > rcv_max_flips) rcv_max_flips = flips;
+      case (stage)
+        STAGE_MBX: begin
+          int odd[int];
+          int n;
+          n = 8 * (j.s_bytes() + parity_len(t));
+          if (note != null && note.answer == MBX_APPLY) begin
+            foreach (note.positions[k]) begin
+              if (odd.exists(note.positions[k])) odd.delete(note.positions[k]);
+              else odd[note.positions[k]] = 1;
+            end
+          end
+          foreach (odd[p]) raw[(n - 1 - p) / 8] ^= byte'(1 << (p % 8));
+          if (flips != odd.num() || ilc_m_flip_distance(t, j.s_bytes(), j.row, sector, raw, host) != 0)
+            fail($sformatf("tag %0h sector %0d: mailbox word is %0d bits from read %0d, firmware applied %0d",
+                           j.tag, sector, flips, source, odd.num()));
+          if (flips > rcv_max_mbx_flips) rcv_max_mbx_flips = flips;
+        end
+        3: begin
+          int at_lrb;
+          int others;
+          at_lrb = 0;
+          others = 0;
+          for (int k = 0; k < flips && k < 78; k++) begin
+            bit hit;
+            hit = 0;
+            for (int b = 0; b < chase_l; b++) if (rcv_lrb[b] == rcv_positions[k]) hit = 1;
+            if (hit) at_lrb++;
+            else others++;
+          end
+          if (at_lrb > chase_l || others > t)
+            fail($sformatf("tag %0h sector %0d: Chase word is %0d bits from read %0d, %0d at the %0d least reliable positions",
+                           j.tag, sector, flips, source, at_lrb, chase_l));
+          if (others > rcv_max_decoder_flips) rcv_max_decoder_flips = others;
+          if (at_lrb > rcv_max_chase_flips) rcv_max_chase_flips = at_lrb;
+        end
+        default: begin
+          if (flips > t)
+            fail($sformatf("tag %0h sector %0d: delivered word is %0d bits from read %0d, limit %0d",
+                           j.tag, sector, flips, source, t));
+          if (flips > rcv_max_decoder_flips) rcv_max_decoder_flips = flips;
+        end
+      endcase
     endfunction
 
     function void check_entry(tb_job j, int unsigned got[8], bit phase);
@@ -620,6 +756,7 @@ package ilc_tb_sb_pkg;
               dbl_free[i] = 1;
               no_meta[i] = 1;
               if (result == 2 && status < ST_NAND_TIMEOUT && j.timeout_ok) status = ST_NAND_TIMEOUT;
+              else if (result == 3 && status < ST_MBX_TIMEOUT) status = ST_MBX_TIMEOUT;
               else if (status < ST_UNCORRECTABLE) status = ST_UNCORRECTABLE;
             end
             continue;
@@ -849,7 +986,7 @@ package ilc_tb_sb_pkg;
     // Called every cycle with o_irq. Rise and fall may lag the model by 32 cycles.
     function void irq_tick(bit irq);
       bit want;
-      if ((irq_maybe & irq_mask) != 0 || irq_mask[15:8] != 0) begin
+      if ((irq_maybe & irq_mask) != 0 || irq_mask[15:8] != 0 || irq_mbx_mask != 0) begin
         irq_wrong_since = 0;
         return;
       end

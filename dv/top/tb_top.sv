@@ -260,10 +260,20 @@ module tb;
       ilc_tb_ctl_pkg::tb_tests_ctl ctl_env;
       ctl_env = new(u_ctl);
       env = ctl_env;
+    end else if (test_name inside {"mbx_abort", "mbx_chan_reset", "mbx_isolation", "mbx_caps",
+                                   "rcv_storm_mbx"}) begin
+      ilc_tb_mbx_iso_pkg::tb_tests_mbx_iso iso_env;
+      iso_env = new(u_ctl);
+      env = iso_env;
     end else if (test_name.substr(0, 3) == "rcv_") begin
       ilc_tb_rcv_pkg::tb_tests_rcv rcv_env;
       rcv_env = new(u_ctl);
       env = rcv_env;
+    end else if (test_name inside {"mbx_accept", "mbx_wrong", "mbx_timeout", "mbx_tie", "mbx_gen",
+                                   "mbx_regs_reset", "mbx_chase_then_fw"}) begin
+      ilc_tb_mbx_pkg::tb_tests_mbx mbx_env;
+      mbx_env = new(u_ctl);
+      env = mbx_env;
     end else begin
       env = new(u_ctl);
     end
