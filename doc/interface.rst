@@ -453,7 +453,8 @@ writes to them are ignored.
      - reliability classes of stream bits 80 k + 16 j + b for b = 0 to 15, class of bit b in [2b+1:2b], for k = 0 to 114 and j = 0 to 4
 
 ``MB_SYND``, ``MB_LAMBDA``, ``MB_POS``, ``MB_REL``, ``MB_TAG``, ``MB_ADDR``,
-``MB_ROW`` and ``MB_LOC`` are data registers. A data access is served only
+``MB_ROW`` and ``MB_LOC`` are data registers. Stream bit s is the s-th
+codeword bit in flash order, that is codeword bit n - 1 - s. A data access is served only
 while the slot is ``READY`` or ``APPLYING`` and ``MB_SELECT`` equals the
 slot's ``GEN``, and a write only while it is ``READY``. Any other data read
 returns zero, any other data write is ignored, and both set ``MB_ERR`` bit
