@@ -121,6 +121,7 @@ module ilc_csr
 
   // MAILBOX WINDOW STATE
   logic                  mbx_wr;
+  logic                  mbx_wr_pend;
   logic                  mbx_rd;
   logic                  mbx_wait_r;  // read forwarded, answer not yet in
   logic                  mbx_done;
@@ -267,8 +268,11 @@ module ilc_csr
   // timeout rule counts from the handshakes, and a read gives way to it. The
   // read keeps the AR slot until its answer arrives, and R is free for that
   // answer because nothing else can fill it in the meantime.
-  assign mbx_wr = wr_do && wdec_r.region == REG_MBX && w_strb_r == 4'hF;
-  assign mbx_rd = ar_full_r && r_free && rdec_r.region == REG_MBX && !mbx_wait_r && !mbx_wr;
+  // The address mux is steered by flops alone, so a read also gives way to
+  // a mailbox write that waits for B or has a partial strobe.
+  assign mbx_wr_pend = wr_pend && wdec_r.region == REG_MBX;
+  assign mbx_wr = wr_do && mbx_wr_pend && w_strb_r == 4'hF;
+  assign mbx_rd = ar_full_r && r_free && rdec_r.region == REG_MBX && !mbx_wait_r && !mbx_wr_pend;
   assign mbx_done = mbx_wait_r && i_mbx_reg_rvalid;
 
   assign o_mbx_reg_valid = i_rst_n && (mbx_wr || mbx_rd);
@@ -276,8 +280,8 @@ module ilc_csr
   always_comb begin
     o_mbx_reg.we = mbx_wr;
     o_mbx_reg.wdata = w_data_r;
-    o_mbx_reg.mslot = mbx_wr ? wdec_r.mslot : rdec_r.mslot;
-    o_mbx_reg.index = mbx_wr ? wdec_r.mindex : rdec_r.mindex;
+    o_mbx_reg.mslot = mbx_wr_pend ? wdec_r.mslot : rdec_r.mslot;
+    o_mbx_reg.index = mbx_wr_pend ? wdec_r.mindex : rdec_r.mindex;
   end
 
   // SHADOW PORT

@@ -205,6 +205,8 @@ module ilc_mbx_regs
   assign pos_reg_read = rd && is_pos;
   assign o_pos_gnt = !pos_reg_read;
 
+  // The syndrome and locator stores read every cycle, to keep the request
+  // decode off the enables of their thousand-odd output flops.
   ilc_ram_1r1w #(
       .WIDTH(SYND_BITS),
       .DEPTH(NUM_MBX)
@@ -213,7 +215,7 @@ module ilc_mbx_regs
       .i_we   (i_synd_we),
       .i_waddr(i_synd_mslot),
       .i_wdata(i_synd),
-      .i_re   (rd && is_synd),
+      .i_re   (1'b1),
       .i_raddr(mslot),
       .o_rdata(synd_word)
   );
@@ -226,7 +228,7 @@ module ilc_mbx_regs
       .i_we   (i_lambda_we),
       .i_waddr(i_lambda_mslot),
       .i_wdata(i_lambda),
-      .i_re   (rd && is_lambda),
+      .i_re   (1'b1),
       .i_raddr(mslot),
       .o_rdata(lambda_word)
   );
