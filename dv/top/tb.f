@@ -16,6 +16,7 @@ dv/top/ilc_tb_tests_ctl.sv
 dv/top/ilc_tb_tests_rcv.sv
 dv/top/ilc_tb_tests_mbx.sv
 dv/top/ilc_tb_tests_mbx_iso.sv
+dv/top/ilc_tb_tests_mbx_rand.sv
 dv/top/tb_top.sv
 dv/model/ilc_model.c
 dv/model/ilc_nand_model.c
