@@ -267,7 +267,7 @@ is copied, so ``ilc_rcv`` releases the soft slot, and later one
 Firmware's apply goes to the pool's second apply port, which is served
 round-robin with Chase's. Register accesses in the mailbox window come from
 ``ilc_csr`` as ``mbx_reg_t`` pulses, one at a time. A write acts in the
-cycle it arrives, and a read is answered on ``reg_rvalid`` two cycles
+cycle it arrives, and a read is answered on ``reg_rvalid`` three cycles
 later. ``ilc_mbx`` pulses ``ready_irq[m]`` in the first cycle of a slot in
 ``READY``. Descriptor tags are copied into ``ilc_mbx`` at admission
 (``tag_we``), because the job table keeps them in ``ilc_jobq``'s RAM.

@@ -585,10 +585,10 @@ module ilc_csr
   a_mbx_one: assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mbx_wr && mbx_rd))
     else $error("ilc_csr: mailbox read and write forwarded in one cycle");
   a_mbx_answer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                 mbx_rd |-> ##2 i_mbx_reg_rvalid)
-    else $error("ilc_csr: mailbox read not answered two cycles later");
+                                 mbx_rd |-> ##3 i_mbx_reg_rvalid)
+    else $error("ilc_csr: mailbox read not answered three cycles later");
   a_mbx_early: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                mbx_done |-> $past(mbx_rd, 2))
+                                mbx_done |-> $past(mbx_rd, 3))
     else $error("ilc_csr: mailbox answer before its second cycle");
   a_mbx_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                mbx_wait_r |-> ar_full_r && rdec_r.region == REG_MBX && !rvalid_r)

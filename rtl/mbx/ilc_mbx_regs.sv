@@ -58,6 +58,7 @@ module ilc_mbx_regs
   logic      [MBX_GEN_W-1:0] sel_r                                        [NUM_MBX];
   logic      [          2:0] err_r                                        [NUM_MBX];
   logic      [          2:0] err_set;
+  logic      [          2:0] err_read;
 
   // ACCESS DECODE
   logic      [    MBX_W-1:0] mslot;
@@ -81,13 +82,46 @@ module ilc_mbx_regs
   logic                      read_ok;
   logic                      write_ok;
 
-  assign mslot = i_reg.mslot;
-  assign index = i_reg.index;
-  assign rd = i_reg_valid && !i_reg.we && i_rst_n;
+  // Reads are decoded from a registered copy of the request, which keeps
+  // the register block's write decision off the read stores. Writes act in
+  // the cycle they arrive, because the timeout rule counts on it.
+  logic                      rq_valid_r;
+  logic      [    MBX_W-1:0] rq_mslot_r;
+  logic      [    IDX_W-1:0] rq_index_r;
+  logic      [    MBX_W-1:0] w_mslot;
+  logic      [    IDX_W-1:0] w_index;
+  mb_state_e                 w_state;
+  logic      [MBX_GEN_W-1:0] w_gen;
+  logic                      w_is_pos;
+  logic                      w_is_data;
+  logic      [   PIDX_W-1:0] w_pos_idx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rq_valid_r <= 1'b0;
+    else rq_valid_r <= i_reg_valid && !i_reg.we;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_reg_valid && !i_reg.we) begin
+      rq_mslot_r <= i_reg.mslot;
+      rq_index_r <= i_reg.index;
+    end
+  end
+
+  assign mslot = rq_mslot_r;
+  assign index = rq_index_r;
+  assign rd = rq_valid_r && i_rst_n;
   assign wr = i_reg_valid && i_reg.we && i_rst_n;
   assign state = i_state[mslot];
   assign gen = i_gen[mslot];
   assign id = i_id[mslot];
+
+  assign w_mslot = i_reg.mslot;
+  assign w_index = i_reg.index;
+  assign w_state = i_state[w_mslot];
+  assign w_gen = i_gen[w_mslot];
+  assign w_is_pos = (int'(w_index) >= IX_POS) && (int'(w_index) < IX_POS + MBX_POS_MAX);
+  assign w_pos_idx = PIDX_W'(w_index);
 
   assign is_ident = (index == IX_TAG) || (index == IX_ADDR) || (index == IX_ROW) || (index == IX_LOC);
   assign is_synd = (int'(index) >= IX_SYND) && (int'(index) < IX_LAMBDA);
@@ -108,7 +142,25 @@ module ilc_mbx_regs
 
   assign is_data  = (is_ident || is_synd || is_lambda || is_pos || is_rel) && in_range;
   assign read_ok  = (state == MB_READY || state == MB_APPLYING) && (sel_r[mslot] == gen);
-  assign write_ok = (state == MB_READY) && (sel_r[mslot] == gen);
+  assign write_ok = (w_state == MB_READY) && (sel_r[w_mslot] == w_gen);
+
+  // Data registers as seen by a write, with the ranges of the read decode
+  always_comb begin
+    logic [IDX_W-1:0] offset;
+    offset = '0;
+    w_is_data = 1'b0;
+    if ((w_index == IX_TAG) || (w_index == IX_ADDR) || (w_index == IX_ROW) || (w_index == IX_LOC) || w_is_pos) begin
+      w_is_data = 1'b1;
+    end else if ((int'(w_index) >= IX_SYND) && (int'(w_index) < IX_LAMBDA)) begin
+      offset = w_index - IDX_W'(IX_SYND);
+      w_is_data = int'(offset) < SYND_REG_MAX;
+    end else if ((int'(w_index) >= IX_LAMBDA) && (int'(w_index) < IX_POS)) begin
+      offset = w_index - IDX_W'(IX_LAMBDA);
+      w_is_data = int'(offset) < LAMBDA_REG_MAX;
+    end else if (int'(w_index) >= IX_REL) begin
+      w_is_data = (int'(w_index[9:3]) < SOFT_WORDS) && (int'(w_index[2:0]) < REL_GROUPS);
+    end
+  end
 
   // SELECT AND ERROR REGISTERS
   always_ff @(posedge i_clk) begin
@@ -120,9 +172,11 @@ module ilc_mbx_regs
     end else begin
       for (int m = 0; m < NUM_MBX; m++) begin
         logic [2:0] clear;
-        clear = (wr && mslot == MBX_W'(m) && index == IX_ERR) ? i_reg.wdata[2:0] : 3'b000;
-        err_r[m] <= (err_r[m] & ~clear) | ((mslot == MBX_W'(m)) ? err_set : 3'b000);
-        if (wr && mslot == MBX_W'(m) && index == IX_SELECT) sel_r[m] <= i_reg.wdata[MBX_GEN_W-1:0];
+        clear = (wr && w_mslot == MBX_W'(m) && w_index == IX_ERR) ? i_reg.wdata[2:0] : 3'b000;
+        err_r[m] <= (err_r[m] & ~clear) | ((w_mslot == MBX_W'(m)) ? err_set : 3'b000) |
+            ((mslot == MBX_W'(m)) ? err_read : 3'b000);
+        if (wr && w_mslot == MBX_W'(m) && w_index == IX_SELECT)
+          sel_r[m] <= i_reg.wdata[MBX_GEN_W-1:0];
       end
     end
   end
@@ -135,8 +189,8 @@ module ilc_mbx_regs
   logic                   pos_write;
   logic                   pos_bad;
 
-  assign pos_write = wr && is_pos && write_ok;
-  assign pos_bad   = i_reg.wdata[POS_W-1:0] >= id.n;
+  assign pos_write = wr && w_is_pos && write_ok;
+  assign pos_bad   = i_reg.wdata[POS_W-1:0] >= i_id[w_mslot].n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,9 +203,9 @@ module ilc_mbx_regs
         if (i_grant && i_grant_mslot == MBX_W'(m)) begin
           written_r[m] <= '0;
           bad_r[m] <= '0;
-        end else if (pos_write && mslot == MBX_W'(m)) begin
-          written_r[m][pos_idx] <= 1'b1;
-          bad_r[m][pos_idx] <= pos_bad;
+        end else if (pos_write && w_mslot == MBX_W'(m)) begin
+          written_r[m][w_pos_idx] <= 1'b1;
+          bad_r[m][w_pos_idx] <= pos_bad;
         end
       end
     end
@@ -166,17 +220,17 @@ module ilc_mbx_regs
   logic [MBX_POS_MAX-1:0] count_mask;
   logic                   list_bad;
 
-  assign cmd = wr && (index == IX_CMD);
+  assign cmd = wr && (w_index == IX_CMD);
   assign cmd_apply = i_reg.wdata[CMD_APPLY];
   assign cmd_release = i_reg.wdata[CMD_RELEASE];
   assign cmd_count = i_reg.wdata[15:8];
-  assign cmd_live = (state == MB_READY) && (i_reg.wdata[MBX_GEN_W-1:0] == gen) && !i_leaving[mslot];
+  assign cmd_live = (w_state == MB_READY) && (i_reg.wdata[MBX_GEN_W-1:0] == w_gen) && !i_leaving[w_mslot];
 
   always_comb begin
     for (int i = 0; i < MBX_POS_MAX; i++) count_mask[i] = cmd_count > 8'(i);
   end
 
-  assign list_bad = (int'(cmd_count) > MBX_POS_MAX) || ((bad_r[mslot] & count_mask) != '0);
+  assign list_bad = (int'(cmd_count) > MBX_POS_MAX) || ((bad_r[w_mslot] & count_mask) != '0);
 
   always_comb begin
     o_cmd_release = 1'b0;
@@ -188,11 +242,12 @@ module ilc_mbx_regs
       else if (list_bad) err_set[ERR_LIST] = 1'b1;
       else o_cmd_apply = 1'b1;
     end
-    if (rd && is_data && !read_ok) err_set[ERR_DATA] = 1'b1;
-    if (wr && is_data && !write_ok) err_set[ERR_DATA] = 1'b1;
+    if (wr && w_is_data && !write_ok) err_set[ERR_DATA] = 1'b1;
+    err_read = '0;
+    if (rd && is_data && !read_ok) err_read[ERR_DATA] = 1'b1;
   end
 
-  assign o_cmd_mslot = mslot;
+  assign o_cmd_mslot = w_mslot;
   assign o_cmd_count = CNT_W'(cmd_count);
 
   // STORES
@@ -239,7 +294,7 @@ module ilc_mbx_regs
   ) u_pos (
       .i_clk  (i_clk),
       .i_we   (pos_write),
-      .i_waddr({mslot, pos_idx}),
+      .i_waddr({w_mslot, w_pos_idx}),
       .i_wdata(i_reg.wdata[POS_W-1:0]),
       .i_re   (pos_reg_read || i_pos_req),
       .i_raddr(pos_reg_read ? {mslot, pos_idx} : i_pos_raddr),
@@ -395,10 +450,10 @@ module ilc_mbx_regs
   else $error("ilc_mbx_regs: command both applies and releases");
   a_apply_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_cmd_apply || o_cmd_release) |-> (state == MB_READY))
+      (o_cmd_apply || o_cmd_release) |-> (w_state == MB_READY))
   else $error("ilc_mbx_regs: command accepted outside READY");
   a_pos_write_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_write |-> (state == MB_READY))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_write |-> (w_state == MB_READY))
   else $error("ilc_mbx_regs: position written outside READY");
   a_apply_read_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -115,14 +115,14 @@ module tb_csr;
   int          seen_aborts [NUM_QUEUES];
   logic [31:0] seen_ucode [UCODE_DEPTH];
   // MAILBOX SIDE
-  // Holds what the csr forwards and answers each read two cycles later, as
+  // Holds what the csr forwards and answers each read three cycles later, as
   // the mailbox does. Words never written read as a pattern of their address.
   logic [31:0] side_mem [int];
   int          side_writes;
   int          side_reads;
   int          side_last_write;     // cycle of the last forwarded write
-  logic [31:0] side_pipe_data [2];
-  logic        side_pipe_valid [2];
+  logic [31:0] side_pipe_data [3];
+  logic        side_pipe_valid [3];
 
   int          errors;
   int          seed;
@@ -435,6 +435,8 @@ module tb_csr;
 
   // MAILBOX SIDE MODEL
   always @(posedge clk) begin
+    side_pipe_valid[2] <= side_pipe_valid[1];
+    side_pipe_data[2] <= side_pipe_data[1];
     side_pipe_valid[1] <= side_pipe_valid[0];
     side_pipe_data[1] <= side_pipe_data[0];
     side_pipe_valid[0] <= 1'b0;
@@ -445,7 +447,7 @@ module tb_csr;
         side_writes++;
         side_last_write = now_cycle();
       end else begin
-        if (side_pipe_valid[0] || side_pipe_valid[1]) fail("mailbox read forwarded before the last one was answered");
+        if (side_pipe_valid[0] || side_pipe_valid[1] || side_pipe_valid[2]) fail("mailbox read forwarded before the last one was answered");
         side_reads++;
         side_pipe_valid[0] <= 1'b1;
         side_pipe_data[0] <= side_mem.exists(mbx_offset(mbx_reg)) ? side_mem[mbx_offset(mbx_reg)]
@@ -454,8 +456,8 @@ module tb_csr;
     end
   end
 
-  assign mbx_reg_rvalid = side_pipe_valid[1];
-  assign mbx_reg_rdata = side_pipe_valid[1] ? side_pipe_data[1] : 32'($urandom);
+  assign mbx_reg_rvalid = side_pipe_valid[2];
+  assign mbx_reg_rdata = side_pipe_valid[2] ? side_pipe_data[2] : 32'($urandom);
 
   // Reset quietness is checked in the cycle reset is first seen low too
   always @(negedge clk) begin
@@ -1126,7 +1128,7 @@ module tb_csr;
     fetch_halt = 0;
     cq_halt = 0;
     mbx_irq = 0;
-    side_pipe_valid = '{1'b0, 1'b0};
+    side_pipe_valid = '{1'b0, 1'b0, 1'b0};
     side_last_write = -1;
     chan_busy = 4'h5;
     chan_rst_busy = 4'hA;

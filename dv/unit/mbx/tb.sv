@@ -687,7 +687,7 @@ module tb;
 
   // REGISTER PORT
   // Every read must be answered exactly two cycles after it was presented.
-  logic [1:0]  rd_hist;
+  logic [2:0]  rd_hist;
   logic [31:0] rd_data_q[$];
 
   always @(posedge clk) begin
@@ -695,8 +695,8 @@ module tb;
       rd_hist <= '0;
       if (reg_rvalid) fail_msg("register answer during reset");
     end else begin
-      rd_hist <= {rd_hist[0], reg_valid && !reg_in.we};
-      if (reg_rvalid !== rd_hist[1]) fail_msg($sformatf("register answer %0b, read two cycles ago %0b", reg_rvalid, rd_hist[1]));
+      rd_hist <= {rd_hist[1:0], reg_valid && !reg_in.we};
+      if (reg_rvalid !== rd_hist[2]) fail_msg($sformatf("register answer %0b, read three cycles ago %0b", reg_rvalid, rd_hist[2]));
       if (reg_rvalid) rd_data_q.push_back(reg_rdata);
     end
   end
@@ -1087,7 +1087,8 @@ module tb;
       id = new_sector(5, 0, 0, 0);
       to_ready(id, m);
       r = cyc;
-      while (cyc < r + 27) @(posedge clk);
+      // A read is decoded in the cycle after it arrives
+      while (cyc < r + 26) @(posedge clk);
       expect_reg(m, IX_STATUS, {16'd0, 8'(gen_model[m]), 6'd0, 2'(S_READY)}, "MB_STATUS in the timeout cycle");
       expect_reg(m, IX_STATUS, {16'd0, 8'(gen_model[m]), 6'd0, 2'(S_FREE)}, "MB_STATUS after the timeout");
       check_end(id, int'(ST_MBX_TIMEOUT), 0);
