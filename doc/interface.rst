@@ -929,8 +929,11 @@ Sharing rules
 * There are eight soft slots. Soft slot c is reserved for channel c, and the
   other four are shared. A sector takes its channel's reserved soft slot when
   it is free, otherwise a shared one while its queue holds fewer shared soft
-  slots than ``SOFT_CAP``. Queues waiting for soft slots are served
-  round-robin, each in its own order. A soft slot is released when the
+  slots than ``SOFT_CAP``. Each reserved soft slot and the pool of shared
+  ones serve their waiting queues round-robin on their own, so a queue that
+  may use only its channel's reserved slot is passed over at most once by
+  each other queue. Reserved slots are granted first. Each queue's sectors
+  take soft slots in their own order. A soft slot is released when the
   centre read decodes, when Chase ends, when the sector ends, or before the
   sector waits for a mailbox slot. A sector that later gets a mailbox slot
   repeats its soft reads to fill the mailbox's reliability map.

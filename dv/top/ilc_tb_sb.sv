@@ -971,10 +971,14 @@ package ilc_tb_sb_pkg;
           fail($sformatf("IRQ_STATUS bit %0d reads 0", b));
         if (!irq_status[b] && !irq_maybe[b] && value[b] && b < 8)
           fail($sformatf("IRQ_STATUS bit %0d reads 1 with no event", b));
+        // A bit set again after the clear stays set, because the read may
+        // have been sampled before the register caught up with the event.
         if (irq_maybe[b]) begin
           irq_maybe[b] = 0;
-          irq_status[b] = value[b];
-          irq_set_cycle[b] = issued;
+          if (!irq_status[b]) begin
+            irq_status[b] = value[b];
+            irq_set_cycle[b] = issued;
+          end
         end
         if (b >= 8 && value[b] && !irq_status[b]) begin
           irq_status[b] = 1;

@@ -27,11 +27,24 @@ module ilc_buf_soft_alloc
     return idx;
   endfunction
 
+  // Round-robin search from a pointer
+  function automatic logic [QUEUE_W:0] rr_first(logic [NUM_QUEUES-1:0] want, logic [QUEUE_W-1:0] ptr);
+    logic [2*NUM_QUEUES-1:0] twice;
+    logic [QUEUE_W:0] found;
+    twice = {want, want} >> ptr;
+    found = '0;
+    for (int k = NUM_QUEUES - 1; k >= 0; k--) begin
+      if (twice[k]) found = {1'b1, ptr + QUEUE_W'(k)};
+    end
+    return found;
+  endfunction
+
   // SLOT STATE
   logic [NUM_SOFT_SLOTS-1:0]         busy_r;
   logic [QUEUE_W-1:0]                owner_r [NUM_SOFT_SLOTS];
   logic [NUM_QUEUES-1:0][HELD_W-1:0] held_r;
-  logic [QUEUE_W-1:0]                ptr_r;
+  logic [QUEUE_W-1:0]                ptr_r;           // shared slots
+  logic [QUEUE_W-1:0]                rsv_ptr_r [SOFT_RSV];
   logic                              last_valid_r;
   logic [QUEUE_W-1:0]                last_q_r;
 
@@ -55,25 +68,42 @@ module ilc_buf_soft_alloc
   end
 
   // ROUND-ROBIN PICK
+  // Every reserved slot and the shared pool have their own pointer, moved
+  // only by their own grants. A single pointer moved by grants of other slots
+  // can pass over a queue that may take only its channel's reserved slot
+  // every time that slot comes free. Reserved slots go first, and one not
+  // granted in this cycle stays free for the next.
   logic                              pick_valid;
   logic [QUEUE_W-1:0]                pick_q;
   logic                              pick_rsv;
   logic [SOFT_W-1:0]                 pick_slot;
+  logic [SOFT_RSV-1:0]               rsv_found;
+  logic [QUEUE_W-1:0]                rsv_q [SOFT_RSV];
+  logic                              sh_found;
+  logic [QUEUE_W-1:0]                sh_q;
 
   always_comb begin
-    logic [2*NUM_QUEUES-1:0] twice;
-    twice = {eligible, eligible} >> ptr_r;
-    pick_valid = 1'b0;
-    pick_q = '0;
-    for (int k = NUM_QUEUES - 1; k >= 0; k--) begin
-      if (twice[k]) begin
+    logic [NUM_QUEUES-1:0] want;
+    for (int c = 0; c < SOFT_RSV; c++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        want[q] = eligible[q] && rsv_ok[q] && (SOFT_W'(i_ss_chan[q]) == SOFT_W'(c));
+      end
+      {rsv_found[c], rsv_q[c]} = rr_first(want, rsv_ptr_r[c]);
+    end
+    {sh_found, sh_q} = rr_first(eligible & ~rsv_ok, ptr_r);
+
+    pick_valid = sh_found;
+    pick_q = sh_q;
+    pick_rsv = 1'b0;
+    pick_slot = SOFT_W'(SOFT_RSV) + SOFT_W'(first_free(sh_free));
+    for (int c = SOFT_RSV - 1; c >= 0; c--) begin
+      if (rsv_found[c]) begin
         pick_valid = 1'b1;
-        pick_q = ptr_r + QUEUE_W'(k);
+        pick_q = rsv_q[c];
+        pick_rsv = 1'b1;
+        pick_slot = SOFT_W'(c);
       end
     end
-    pick_rsv = rsv_ok[pick_q];
-    pick_slot = pick_rsv ? SOFT_W'(i_ss_chan[pick_q])
-                         : SOFT_W'(SOFT_RSV) + SOFT_W'(first_free(sh_free));
   end
 
   // GRANT AND STATE
@@ -94,6 +124,7 @@ module ilc_buf_soft_alloc
       busy_r <= '0;
       held_r <= '0;
       ptr_r <= '0;
+      for (int c = 0; c < SOFT_RSV; c++) rsv_ptr_r[c] <= '0;
       for (int s = 0; s < NUM_SOFT_SLOTS; s++) owner_r[s] <= '0;
     end else begin
       last_valid_r <= pick_valid;
@@ -114,7 +145,10 @@ module ilc_buf_soft_alloc
         if (take && !drop) held_r[q] <= held_r[q] + 1'b1;
         if (drop && !take) held_r[q] <= held_r[q] - 1'b1;
       end
-      if (pick_valid) ptr_r <= pick_q + 1'b1;
+      if (pick_valid && !pick_rsv) ptr_r <= pick_q + 1'b1;
+      for (int c = 0; c < SOFT_RSV; c++) begin
+        if (pick_valid && pick_rsv && pick_slot == SOFT_W'(c)) rsv_ptr_r[c] <= pick_q + 1'b1;
+      end
     end
   end
 
@@ -143,6 +177,39 @@ module ilc_buf_soft_alloc
   a_held_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $countones(busy_r[NUM_SOFT_SLOTS-1:SOFT_RSV]) == held_total(held_r))
     else $error("ilc_buf_soft_alloc: shared soft counts disagree with the held slots");
+
+  // A queue that waits for its channel's reserved slot loses it at most once
+  // to each other queue before it is served.
+  logic [NUM_QUEUES-1:0] lost_to_r [NUM_QUEUES];
+  logic [CHAN_W-1:0]     wait_chan_r [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] lose;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      lose[q] = pick_valid && pick_rsv && pick_q != QUEUE_W'(q) && eligible[q] && rsv_ok[q]
+                && SOFT_W'(i_ss_chan[q]) == pick_slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      wait_chan_r[q] <= i_ss_chan[q];
+      if (!i_rst_n || !i_ss_req[q] || i_ss_chan[q] != wait_chan_r[q]
+          || (pick_valid && pick_q == QUEUE_W'(q))) begin
+        lost_to_r[q] <= '0;
+      end else if (lose[q]) begin
+        lost_to_r[q][pick_q] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_fair
+    a_rsv_fair: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lose[q] && i_ss_chan[q] == wait_chan_r[q]) |-> !lost_to_r[q][pick_q])
+      else $error("ilc_buf_soft_alloc: queue %0d lost reserved soft slot %0d to queue %0d twice",
+                  q, $sampled(pick_slot), $sampled(pick_q));
+  end
+
   a_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pick_valid |-> i_ss_req[pick_q])
     else $error("ilc_buf_soft_alloc: grant without a request");

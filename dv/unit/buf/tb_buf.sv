@@ -268,7 +268,8 @@ module tb_buf;
   bit                ss_busy_m [NUM_SOFT_SLOTS];
   int                ss_owner_m [NUM_SOFT_SLOTS];
   int                ss_held_m [NUM_QUEUES];
-  int                ss_ptr_m = 0;
+  int                ss_ptr_m = 0;                    // shared slots
+  int                ss_rsv_ptr_m [SOFT_RSV];         // reserved slot of each channel
   bit                ss_exp_valid = 1'b0;
   int                ss_exp_q;
   bit                ss_exp_rsv;
@@ -571,6 +572,25 @@ module tb_buf;
     found = 1'b0;
     ss_exp_valid = 1'b0;
     ss_exp_cap = soft_cap;
+
+    // Reserved slots first, lowest channel first, each from its own pointer
+    for (int c = 0; c < SOFT_RSV; c++) begin
+      for (int k = 0; k < NUM_QUEUES; k++) begin
+        int q;
+        q = (ss_rsv_ptr_m[c] + k) % NUM_QUEUES;
+        if (!found && !ss_busy_m[c] && ss_req[q] && int'(ss_chan[q]) == c
+            && !(ss_prev_valid && ss_prev_q == q)) begin
+          found = 1'b1;
+          ss_exp_valid = 1'b1;
+          ss_exp_q = q;
+          ss_exp_rsv = 1'b1;
+          ss_exp_chan = c;
+          ss_rsv_ptr_m[c] = (q + 1) % NUM_QUEUES;
+        end
+      end
+    end
+
+    // Shared slots under the caps
     for (int k = 0; k < NUM_QUEUES; k++) begin
       int  q;
       int  c;
@@ -581,11 +601,11 @@ module tb_buf;
       rsv_ok = !ss_busy_m[c];
       sh_ok = sh_any && ss_held_m[q] < int'(soft_cap[q]);
       if (ss_req[q] && !rsv_ok && sh_any && !sh_ok) ss_cap_waits++;
-      if (!found && ss_req[q] && (rsv_ok || sh_ok) && !(ss_prev_valid && ss_prev_q == q)) begin
+      if (!found && ss_req[q] && !rsv_ok && sh_ok && !(ss_prev_valid && ss_prev_q == q)) begin
         found = 1'b1;
         ss_exp_valid = 1'b1;
         ss_exp_q = q;
-        ss_exp_rsv = rsv_ok;
+        ss_exp_rsv = 1'b0;
         ss_exp_chan = c;
         ss_ptr_m = (q + 1) % NUM_QUEUES;
       end
