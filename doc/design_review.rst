@@ -181,5 +181,5 @@ had not written them. No serious fault was found. The minor ones:
    * - 4
      - The mailbox grant is combinational from the recovery controller's list heads through the mailbox's round-robin and back to the list pops.
      - minor
-     - None yet. To be checked in the next synthesis run, and registered like the pool's request copy if it fails.
-     - not run
+     - The mailbox picks the queue a cycle before the grant, from caps and free slots registered a cycle before that, and grants only if the queue still asks.
+     - ``unit.mbx.grants`` (grant timing against a model), ``make synth`` (the path is not among the worst)
