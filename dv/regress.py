@@ -140,6 +140,8 @@ def main():
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "regress"))
     ap.add_argument("--timeout", type=int, default=1200)
     ap.add_argument("--sims", default="pv")
+    ap.add_argument("--first-fail", action="store_true",
+                    help="start no further run after the first failure that is not a known one")
     opts = ap.parse_args()
 
     tests = [t for t in load_tests(opts.filter) if t["sim"] in opts.sims]
@@ -172,6 +174,8 @@ def main():
                             builds.get(build_key(t["flist"], t["top"])) if t["sim"] == "v" else None)
                 for t in order]
         for fut in cf.as_completed(futs):
+            if fut.cancelled():
+                continue
             test, ok, why, secs = fut.result()
             key = build_key(test["flist"], test["top"])
             if test["sim"] == "v" and key not in reported:
@@ -191,6 +195,13 @@ def main():
             else:
                 failed += 1
                 print(f"FAIL {label}: {why}", flush=True)
+                # Time-outs, build failures and signals decide nothing, so
+                # the run goes on after them.
+                decided = not any(w in why for w in ("wall-clock", "build failed", "exit -"))
+                if opts.first_fail and decided:
+                    skipped = sum(f.cancel() for f in futs)
+                    if skipped:
+                        print(f"{skipped} runs not started after the first failure", flush=True)
 
     # Target lines printed by the tests themselves.
     for log in sorted(logs):

@@ -57,7 +57,7 @@ def run_mutant(row, build, timeout):
         return row, "does not build", lint.stderr[-2000:]
 
     proc = subprocess.run([sys.executable, "dv/regress.py", "--filter", row["test"], "--sims", "p",
-                           "--jobs", "2", "--timeout", str(timeout), "--build", os.path.join(work, "build")],
+                           "--first-fail", "--jobs", "2", "--timeout", str(timeout), "--build", os.path.join(work, "build")],
                           cwd=work, capture_output=True, text=True)
     out = proc.stdout
     # A test that ended with a failed check is a kill even when the runner
@@ -110,19 +110,23 @@ def main():
 
     os.makedirs(opts.build, exist_ok=True)
     bad = gone = known_left = 0
+    counts = {"killed": 0, "proved": 0, "waived": 0}
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         futs = [pool.submit(run_mutant, r, opts.build, opts.timeout) for r in chosen]
         for fut in cf.as_completed(futs):
             row, verdict, detail = fut.result()
             label = f"mutant {row['id']} {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}'"
             if verdict == "killed":
+                counts["killed"] += 1
                 print(f"KILLED {label}")
             elif verdict == "survived" and row["id"] in waived:
+                counts["waived"] += 1
                 print(f"SURVIVED (waived: {waived[row['id']]}) {label}")
             elif verdict == "survived" and row["id"] in proved:
                 proof = subprocess.run(shlex.split(proved[row["id"]]), cwd=ROOT,
                                        capture_output=True, text=True)
                 if proof.returncode == 0:
+                    counts["proved"] += 1
                     print(f"SURVIVED (proved equivalent: {proved[row['id']]}) {label}")
                 else:
                     bad += 1
@@ -131,18 +135,22 @@ def main():
                 known_left += 1
                 print(f"SURVIVED (known issue: {known[row['id']]}) {label}")
             elif verdict in ("line gone", "does not build"):
+                # The row must leave the table with a note, or follow its
+                # line, so a stale row fails the run until it is handled.
                 gone += 1
-                print(f"{verdict.upper()}, row to leave the table: {label}")
+                print(f"{verdict.upper()}, row to follow its line or leave the table: {label}")
             else:
                 bad += 1
                 print(f"{verdict.upper()} {label}\n  {detail.strip()[:400]}")
-    killed = len(chosen) - bad - gone - known_left
+    passed = len(chosen) - bad - gone - known_left
     if known_left:
         print(f"{known_left} survivors listed as known issues in known.txt")
     if gone:
-        print(f"{gone} rows to leave the table")
-    print(f"mutants: {killed} passed, {bad} failed")
-    return 0 if bad == 0 else 1
+        print(f"{gone} rows whose line is gone or that do not build")
+    print(f"mutants: {len(chosen)} rows, {counts['killed']} killed, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived")
+    print(f"mutants: {passed} passed, {bad + gone} failed")
+    return 0 if bad == 0 and gone == 0 else 1
 
 
 if __name__ == "__main__":
