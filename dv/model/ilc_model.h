@@ -69,6 +69,8 @@ void ilc_nand_set_errors(int chan, int die, int row, int mode, int param);
 void ilc_nand_set_sector_errors(int chan, int die, int row, int sector, int nerr, int region);
 void ilc_nand_set_sector_soft(int chan, int die, int row, int sector, int stuck, int weak,
                                int weak_lo, int weak_hi, int decoys, int decoy_lo, int decoy_hi);
+void ilc_nand_set_sector_meta(int chan, int die, int row, int sector, int weak);
+int ilc_nand_read_shift(int chan, int die, int row, int read_index);
 void ilc_nand_set_best_offsets(int chan, int die, int row, uint32_t offsets);
 uint32_t ilc_nand_best_offsets(int chan, int die, int row);
 void ilc_nand_read_range(int chan, int die, int row, int sector, int sector_len, int first,

@@ -51,6 +51,7 @@ typedef struct {
     int nerr, region;
     int weak, weak_lo, weak_hi;
     int decoys, decoy_lo, decoy_hi;
+    int meta_weak;
 } sector_entry_t;
 
 static uint64_t        nand_seed = 1;
@@ -176,6 +177,12 @@ void ilc_nand_set_sector_soft(int chan, int die, int row, int sector, int stuck,
     entry->decoys = decoys;
     entry->decoy_lo = decoy_lo;
     entry->decoy_hi = decoy_hi;
+}
+
+void ilc_nand_set_sector_meta(int chan, int die, int row, int sector, int weak)
+{
+    sector_entry_t *entry = find_sector(chan, die, row, sector, 1);
+    entry->meta_weak = weak;
 }
 
 void ilc_nand_set_best_offsets(int chan, int die, int row, uint32_t offsets)
@@ -309,10 +316,22 @@ static void apply_listed(uint64_t key, int nerr, int region, int s_bytes, int p_
     }
 }
 
+// Level shift of one read of a page, in offset steps: 0 in half the reads, +-1
+// in three sixteenths each and +-2 in one sixteenth each.
+int ilc_nand_read_shift(int chan, int die, int row, int read_index)
+{
+    static const int shift[16] = {-2, -1, -1, -1, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 2};
+    uint64_t h = hash2(page_key(chan, die, row), 0x5348494654ull + ((uint64_t)(uint32_t)read_index << 8));
+
+    return shift[h & 15];
+}
+
 // Soft sector: stuck bits are wrong in every read, weak bits in every read
-// whose OFS0 lies outside [weak_lo, weak_hi), decoys only in reads whose OFS0
-// lies inside [decoy_lo, decoy_hi). The three sets are disjoint and fixed per
-// sector, and none depends on read_index.
+// whose level lies outside [weak_lo, weak_hi), decoys only in reads whose
+// level lies inside [decoy_lo, decoy_hi). The level is OFS0 plus the read's
+// shift, so a window edge within two steps of OFS0 makes the bits change
+// from one read of the same row to the next. The three sets are disjoint and
+// fixed per sector.
 static void apply_soft(uint64_t key, const sector_entry_t *entry, int level, int s_bytes,
                        int p_bytes, uint8_t *raw)
 {
@@ -332,6 +351,25 @@ static void apply_soft(uint64_t key, const sector_entry_t *entry, int level, int
     count = draw_bits(hash2(key, 0x4445434full), 0, code_bits, entry->decoys, taken, bits);
     if (level >= entry->decoy_lo && level < entry->decoy_hi)
         for (int k = 0; k < count; k++)
+            flip_bit(raw, bits[k]);
+}
+
+// Weak metadata cells: fixed bits of the 18 metadata bytes, each wrong in
+// about half the reads, drawn per read.
+static void apply_meta_weak(uint64_t key, int weak, int read_index, int s_bytes, int p_bytes,
+                            int sector_len, uint8_t *raw)
+{
+    static uint8_t taken[8 * ILC_MAX_SECTOR];
+    static int     bits[8 * ILC_MAX_SECTOR];
+    int base = 8 * (s_bytes + p_bytes);
+    int count;
+
+    if (weak <= 0 || sector_len < s_bytes + p_bytes + 18)
+        return;
+    memset(taken, 0, sizeof(taken));
+    count = draw_bits(hash2(key, 0x4d5745414bull), base, base + 144, weak, taken, bits);
+    for (int k = 0; k < count; k++)
+        if (hash2(key, ((uint64_t)(uint32_t)read_index << 16) + (uint64_t)bits[k]) & 1)
             flip_bit(raw, bits[k]);
 }
 
@@ -408,7 +446,8 @@ void ilc_nand_read_range(int chan, int die, int row, int sector, int sector_len,
 
     memcpy(image, stored, (size_t)sector_len);
     if (listed && listed->region == REGION_SOFT) {
-        apply_soft(key, listed, ofs[0], s_bytes, p_bytes, image);
+        apply_soft(key, listed, ofs[0] + ilc_nand_read_shift(chan, die, row, read_index), s_bytes,
+                   p_bytes, image);
     } else if (listed) {
         apply_listed(key, listed->nerr < 0 && page ? page->param : listed->nerr, listed->region,
                      s_bytes, p_bytes, sector_len, image);
@@ -429,6 +468,8 @@ void ilc_nand_read_range(int chan, int die, int row, int sector, int sector_len,
             break;
         }
     }
+    if (listed)
+        apply_meta_weak(key, listed->meta_weak, read_index, s_bytes, p_bytes, sector_len, image);
     memcpy(raw, image + first, (size_t)len);
 }
 
@@ -459,6 +500,16 @@ void ilc_m_nand_set_sector_soft(int chan, int die, int row, int sector, int stuc
 {
     ilc_nand_set_sector_soft(chan, die, row, sector, stuck, weak, weak_lo, weak_hi, decoys,
                              decoy_lo, decoy_hi);
+}
+
+void ilc_m_nand_set_sector_meta(int chan, int die, int row, int sector, int weak)
+{
+    ilc_nand_set_sector_meta(chan, die, row, sector, weak);
+}
+
+int ilc_m_nand_read_shift(int chan, int die, int row, int read_index)
+{
+    return ilc_nand_read_shift(chan, die, row, read_index);
 }
 
 void ilc_m_nand_set_best_offsets(int chan, int die, int row, int offsets)

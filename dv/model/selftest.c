@@ -222,6 +222,44 @@ static void test_nand(void)
     ilc_nand_set_errors(2, 0, 5, 3, 0);
     ilc_nand_read_range(2, 0, 5, 0, len, 0, len, stored, zero, 0, raw);
     check(count_diff(raw, again, 0) == 0 && raw[0] == 0 && raw[len - 1] == 0, "mode 3 zeros", 0, 0);
+
+    // soft sector read noise: the level moves per read, by at most two steps
+    {
+        int level[4] = {30, 0, 0, 0}, seen[5] = {0, 0, 0, 0, 0};
+        ilc_nand_set_errors(3, 1, 9, 4, 0);
+        ilc_nand_set_sector_soft(3, 1, 9, 2, 5, 12, 31, 100, 0, 0, 0);
+        ilc_nand_set_sector_soft(3, 1, 9, 3, 5, 12, 33, 100, 0, 0, 0);
+        for (int r = 0; r < 64; r++) {
+            int shift = ilc_nand_read_shift(3, 1, 9, r);
+            int errors;
+            check(shift >= -2 && shift <= 2, "read shift range", r, shift);
+            seen[shift + 2]++;
+            ilc_nand_read_range(3, 1, 9, 2, len, 0, len, stored, level, r, raw);
+            errors = count_diff(raw, stored, len);
+            check(errors == (shift >= 1 ? 5 : 17), "weak bits follow the read shift", r, errors);
+            ilc_nand_read_range(3, 1, 9, 3, len, 0, len, stored, level, r, raw);
+            errors = count_diff(raw, stored, len);
+            check(errors == 17, "window three steps away ignores the shift", r, errors);
+        }
+        check(seen[0] && seen[1] && seen[2] && seen[3] && seen[4], "every read shift seen", seen[0],
+              seen[4]);
+    }
+
+    // weak metadata cells change between reads, data and parity do not
+    {
+        int changed = 0;
+        ilc_nand_set_sector_meta(3, 1, 9, 4, 3);
+        ilc_nand_read_range(3, 1, 9, 4, len, 0, len, stored, zero, 0, again);
+        for (int r = 0; r < 32; r++) {
+            ilc_nand_read_range(3, 1, 9, 4, len, 0, len, stored, zero, r, raw);
+            check(count_diff(raw, stored, len - 18) == 0, "metadata noise stays in metadata", r,
+                  count_diff(raw, stored, len - 18));
+            check(count_diff(raw, stored, len) <= 3, "metadata noise count", r,
+                  count_diff(raw, stored, len));
+            changed += count_diff(raw, again, len) != 0;
+        }
+        check(changed > 4 && changed < 32, "metadata differs between reads", changed, 0);
+    }
 }
 
 // SOFT COMBINING AND LEAST RELIABLE POSITIONS

@@ -38,6 +38,10 @@ package ilc_tb_dpi_pkg;
   import "DPI-C" function void ilc_m_nand_set_sector_soft(input int chan, input int die,
       input int row, input int sector, input int stuck, input int weak_bits, input int weak_lo,
       input int weak_hi, input int decoys, input int decoy_lo, input int decoy_hi);
+  import "DPI-C" function void ilc_m_nand_set_sector_meta(input int chan, input int die,
+      input int row, input int sector, input int weak_bits);
+  import "DPI-C" function int ilc_m_nand_read_shift(input int chan, input int die, input int row,
+      input int read_index);
 
   // RECOVERY
   import "DPI-C" function void ilc_m_soft_reliability(input int t, input int s_bytes,

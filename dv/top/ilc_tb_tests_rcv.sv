@@ -17,6 +17,9 @@ package ilc_tb_rcv_pkg;
   localparam int SOFT_ROW = 4;
   localparam int SOFT_STEP = 10;
 
+  // Largest level shift the NAND model gives one read of a soft sector
+  localparam int READ_SHIFT = 2;
+
   class tb_tests_rcv extends tb_tests;
     byte unsigned pred_reads[21 * MAX_L];
     int pred_rows[21];
@@ -971,6 +974,8 @@ package ilc_tb_rcv_pkg;
     int outcome_of[int];         // job id * 32 + sector index
     int outcome_count[7];
     int fallbacks;
+    int same_rows;               // retry rows copied from another row
+    int meta_noise_sectors;      // sectors whose metadata changes between reads
 
     function automatic int row_level(int ptype, int row);
       byte level;
@@ -978,19 +983,30 @@ package ilc_tb_rcv_pkg;
       return int'(level);
     endfunction
 
-    // Rows 1 to 4 step OFS0 down from -8, rows 5 to 15 climb from about 6 in steps of 5 to 7,
-    // so soft bases of 5 and above give soft levels above every retry level. The other bytes
-    // are random, with the row number in OFS2 to keep the rows of a page type apart.
+    // Rows 1 to 4 step OFS0 down from -8, rows 5 to 15 climb in steps of 7 or 8, so soft bases
+    // of 5 and above give soft levels above every retry level, and neighbouring levels lie at
+    // least five steps apart. The other bytes are random, with the row number in OFS2 to keep
+    // the rows of a page type apart. Page type 0 and about half the others then get one row
+    // that copies another row whole, often its neighbour.
     task automatic random_table();
       for (int p = 0; p < 4; p++) begin
         int step;
         int level;
-        step = 5 + $urandom_range(2);
+        step = 7 + $urandom_range(1);
         for (int r = 1; r < 16; r++) begin
           if (r < 5) level = -8 * r - $urandom_range(3);
-          else level = step * (r - 4) + $urandom_range(step - 1) - step / 2 + 2;
+          else level = step * (r - 4) + $urandom_range(2);
           set_retry_row(p, r, (level & 'hFF) | ($urandom_range(255) << 8) | (r << 16) |
                                ($urandom_range(255) << 24));
+        end
+        if (p == 0 || $urandom_range(1)) begin
+          int from;
+          int to;
+          from = 1 + $urandom_range(13);
+          to = $urandom_range(1) ? from + 1 : 1 + $urandom_range(14);
+          if (to == from) to = from + 1;
+          set_retry_row(p, to, retry_rows[p][from]);
+          same_rows++;
         end
       end
     endtask
@@ -1030,7 +1046,8 @@ package ilc_tb_rcv_pkg;
     endfunction
 
     // A weak-bit window [lo, hi) that holds the levels of reads lo_read to hi_read and none of
-    // the levels listed in outside.
+    // the levels listed in outside, whatever the read shift of the NAND model (up to two steps
+    // either way).
     function automatic bit weak_window(int levels[$], int lo_read, int hi_read, int outside[$],
                                        output int lo, output int hi);
       lo = levels[lo_read];
@@ -1039,9 +1056,19 @@ package ilc_tb_rcv_pkg;
         if (levels[i] < lo) lo = levels[i];
         if (levels[i] > hi) hi = levels[i];
       end
-      hi++;
-      foreach (outside[i]) if (levels[outside[i]] >= lo && levels[outside[i]] < hi) return 0;
+      lo -= READ_SHIFT;
+      hi += READ_SHIFT + 1;
+      foreach (outside[i])
+        if (levels[outside[i]] + READ_SHIFT >= lo && levels[outside[i]] - READ_SHIFT < hi) return 0;
       return 1;
+    endfunction
+
+    // Decoys wrong in read d alone, or no decoys when another read comes too close.
+    function automatic int decoy_window(int levels[$], int d, output int lo, output int hi);
+      int others[$];
+      foreach (levels[i]) if (i != d) others.push_back(i);
+      if (!weak_window(levels, d, d, others, lo, hi)) return 0;
+      return 1 + $urandom_range(2);
     endfunction
 
     // Error pattern of one sector aimed at an outcome. Returns the outcome aimed at, which
@@ -1058,6 +1085,9 @@ package ilc_tb_rcv_pkg;
       int hi;
       int stuck;
       int nweak;
+      int decoys;
+      int decoy_lo;
+      int decoy_hi;
       t = mode_t_value(j.mode);
       retries = mode_retries(j.mode);
       nsoft = mode_soft_base(j.mode) != 0 ? mode_soft_reads(j.mode) : 0;
@@ -1085,8 +1115,10 @@ package ilc_tb_rcv_pkg;
             return aim_sector(j, sector, retries > 0 ? OUT_RETRY : OUT_FAIL);
           end
           stuck = $urandom_range(t);
-          soft_sector(j.chan, j.die, j.row, sector, stuck, t + 1 - stuck + $urandom_range(3), lo, hi,
-                      $urandom_range(3), levels[centre - 1], levels[centre - 1] + 1);
+          nweak = t + 1 - stuck + $urandom_range(3);
+          decoys = decoy_window(levels, centre - 1, decoy_lo, decoy_hi);
+          soft_sector(j.chan, j.die, j.row, sector, stuck, nweak, lo, hi,
+                      $urandom_range(1) ? decoys : 0, decoy_lo, decoy_hi);
         end
         OUT_CHASE, OUT_FAIL: begin
           bit chase_window;
@@ -1102,10 +1134,10 @@ package ilc_tb_rcv_pkg;
             nweak = 1 + $urandom_range((L > 0 ? L : 3) - 1);
             stuck = t + 1 - nweak;
             if ($urandom_range(3) == 0) begin
-              int d;
-              d = centre - nsoft + 1 + $urandom_range(nsoft - 2);
-              soft_sector(j.chan, j.die, j.row, sector, stuck, nweak, lo, hi, 1 + $urandom_range(2),
-                          levels[d], levels[d] + 1);
+              decoys = decoy_window(levels, centre - nsoft + 1 + $urandom_range(nsoft - 2), decoy_lo,
+                                    decoy_hi);
+              soft_sector(j.chan, j.die, j.row, sector, stuck, nweak, lo, hi, decoys, decoy_lo,
+                          decoy_hi);
             end else begin
               soft_sector(j.chan, j.die, j.row, sector, stuck, nweak, lo, hi);
             end
@@ -1165,6 +1197,10 @@ package ilc_tb_rcv_pkg;
         int aimed;
         int got;
         aimed = aim_sector(j, j.first + i, pick_outcome(big));
+        if ($urandom_range(2) == 0) begin
+          ilc_m_nand_set_sector_meta(j.chan, j.die, j.row, j.first + i, 1 + $urandom_range(2));
+          meta_noise_sectors++;
+        end
         result = predict(j, j.first + i, stage, nreads);
         got = outcome_of_model(result, stage, pred_bits);
         if (result == 2) begin
@@ -1369,6 +1405,10 @@ package ilc_tb_rcv_pkg;
                outcome_count[OUT_CLEAN], outcome_count[OUT_HARD], outcome_count[OUT_RETRY],
                outcome_count[OUT_CENTRE], outcome_count[OUT_CHASE], outcome_count[OUT_FAIL],
                outcome_count[OUT_CUT], fallbacks);
+      $display("retry rows copied from another row %0d, sectors with metadata noise %0d", same_rows,
+               meta_noise_sectors);
+      if (same_rows == 0 || meta_noise_sectors == 0)
+        tb_error("random: no copied retry row or no metadata noise in this seed");
       if (cut != 0) begin
         int ended_cut;
         ended_cut = 0;

@@ -269,6 +269,10 @@ module tb;
       ilc_tb_mbx_iso_pkg::tb_tests_mbx_iso iso_env;
       iso_env = new(u_ctl);
       env = iso_env;
+    end else if (test_name inside {"mbx_clean_fill", "rcv_lrb_reset"}) begin
+      ilc_tb_fill_pkg::tb_tests_fill fill_env;
+      fill_env = new(u_ctl);
+      env = fill_env;
     end else if (test_name.substr(0, 3) == "rcv_") begin
       ilc_tb_rcv_pkg::tb_tests_rcv rcv_env;
       rcv_env = new(u_ctl);
