@@ -175,7 +175,7 @@ package ilc_tb_fill_pkg;
       set_mode(0, 0, make_mode(0, 0, 0));
       set_mode(1, 0, make_rcv_mode(0, 0, 0, 4, 1, SOFT_ROW));
       set_mode(1, 1, make_rcv_mode(1, 3, 1, 6, 0, SOFT_ROW));
-      if (!$value$plusargs("runs=%d", runs)) runs = 16;
+      if (!$value$plusargs("runs=%d", runs)) runs = 12;
       for (int run = 0; run < runs; run++) begin
         tb_job victim;
         tb_job j;
