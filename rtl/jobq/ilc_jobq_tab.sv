@@ -62,9 +62,6 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0]                    crhit_r;
   logic [NUM_JOBS-1:0]                    doom_now;
   logic [NUM_JOBS-1:0]                    head_bad;
-  logic [NUM_QUEUES-1:0]                  aborting_r;
-  logic [NUM_CHAN-1:0]                    chan_reset_r;
-  logic [NUM_JOBS-1:0]                    sel_bad;        // head_bad with the causes of the last cycle
   logic [NUM_JOBS-1:0]                    kill_cand;
   logic [NUM_JOBS-1:0]                    free_now;
   logic [NUM_JOBS-1:0]                    alloc_pend;
@@ -94,6 +91,7 @@ module ilc_jobq_tab
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] cand;
   logic [NUM_CHAN-1:0][DIE_W-1:0]         die_pick;
   logic [NUM_CHAN-1:0][DIE_W-1:0]         die_ptr_r;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]         die_job;        // head of each channel's picked die
   logic [NUM_CHAN-1:0]                    chan_want;
   logic [CHAN_W-1:0]                      chan_pick;
   logic [CHAN_W-1:0]                      chan_ptr_r;
@@ -135,27 +133,16 @@ module ilc_jobq_tab
   // CANCELLATION
   // A job that waits for its list or its die is doomed by an abort of its
   // queue or a reset of its channel, and stays doomed if the cause goes away.
+  // Only the doomed flag is read further on, so the list pushes, the kill
+  // pick, the dispatch pick and the offer see a new cause one cycle late and
+  // the queue state stays off them. A job offered in the cycle the cause
+  // starts is dispatched and not doomed, and its sequencer ends it.
   always_comb begin
     for (int j = 0; j < NUM_JOBS; j++) begin
       doom_now[j] = wait_r[j] && (i_aborting[queue_r[j]] || i_chan_reset[gdie_r[j][GDIE_W-1:DIE_W]]);
-      head_bad[j] = killed_r[j] || doomed_r[j] || doom_now[j];
-      kill_cand[j] = alloc_r[j] && !killed_r[j] &&
-                     (doomed_r[j] || doom_now[j] || (segerr_r[j] != SR_OK));
+      head_bad[j] = killed_r[j] || doomed_r[j];
+      kill_cand[j] = alloc_r[j] && !killed_r[j] && (doomed_r[j] || (segerr_r[j] != SR_OK));
       free_now[j] = alloc_r[j] && done_r[j] && !listed_r[j] && !segp_r[j];
-      sel_bad[j] = killed_r[j] || doomed_r[j] ||
-                   (wait_r[j] && (aborting_r[queue_r[j]] || chan_reset_r[gdie_r[j][GDIE_W-1:DIE_W]]));
-    end
-  end
-
-  // Selection sees aborts and channel resets one cycle late, which keeps the
-  // queue state off the dispatch pick. The offer itself checks them at once.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aborting_r <= '0;
-      chan_reset_r <= '0;
-    end else begin
-      aborting_r <= i_aborting;
-      chan_reset_r <= i_chan_reset;
     end
   end
 
@@ -245,7 +232,10 @@ module ilc_jobq_tab
       if (push) listed_r[i_seg_job] <= 1'b1;
       for (int c = 0; c < NUM_CHAN; c++) begin
         if (pop[c]) listed_r[pop_job[c]] <= 1'b0;
-        if (disp_take[c]) wait_r[pop_job[c]] <= 1'b0;
+        if (disp_take[c]) begin
+          wait_r[pop_job[c]] <= 1'b0;
+          doomed_r[pop_job[c]] <= 1'b0;
+        end
       end
       if (i_fin) fin_r[i_fin_job] <= 1'b1;
       if (i_release) done_r[i_release_job] <= 1'b1;
@@ -296,7 +286,7 @@ module ilc_jobq_tab
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
         dead_head[c][d] = ne_r[c*DIES_PER_CHAN+d] && killed_r[head_r[c*DIES_PER_CHAN+d]];
-        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d] && !sel_bad[head_r[c*DIES_PER_CHAN+d]];
+        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d] && !head_bad[head_r[c*DIES_PER_CHAN+d]];
       end
     end
   end
@@ -319,8 +309,7 @@ module ilc_jobq_tab
     end
   end
 
-  assign push = i_seg_done && (i_seg_res == SR_OK) && !killed_r[i_seg_job] && !doomed_r[i_seg_job] &&
-                !doom_now[i_seg_job];
+  assign push = i_seg_done && (i_seg_res == SR_OK) && !killed_r[i_seg_job] && !doomed_r[i_seg_job];
   assign push_die = gdie_r[i_seg_job];
 
   always_ff @(posedge i_clk) begin
@@ -369,10 +358,11 @@ module ilc_jobq_tab
     for (int c = 0; c < NUM_CHAN; c++) begin
       chan_want[c] = (|cand[c]) && !pend_r[c] && !(sel_r && sel_chan_r == CHAN_W'(c));
       die_pick[c] = rr_pick(cand[c], die_ptr_r[c]);
+      die_job[c] = head_r[{CHAN_W'(c), die_pick[c]}];
     end
     chan_pick = rr_pick4(chan_want, chan_ptr_r);
     sel = |chan_want;
-    sel_job = head_r[{chan_pick, die_pick[chan_pick]}];
+    sel_job = die_job[chan_pick];
   end
 
   always_ff @(posedge i_clk) begin
