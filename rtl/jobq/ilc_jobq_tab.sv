@@ -79,6 +79,11 @@ module ilc_jobq_tab
   logic [NUM_DIES-1:0][JOB_W-1:0]         tail_r;
   logic [NUM_DIES-1:0]                    ne_r;
   logic [NUM_JOBS-1:0][JOB_W-1:0]         next_r;
+  logic                                   list_ok_r;      // clean list result of the last cycle
+  logic [JOB_W-1:0]                       list_job_r;
+  logic [NUM_JOBS-1:0]                    list_onehot_r;
+  logic [GDIE_W-1:0]                      list_die_r;
+  logic [NUM_DIES-1:0]                    list_die_onehot_r;
   logic                                   push;
   logic [GDIE_W-1:0]                      push_die;
   logic [NUM_CHAN-1:0]                    pop;
@@ -229,7 +234,7 @@ module ilc_jobq_tab
         segp_r[i_seg_job] <= 1'b0;
         if (i_seg_res != SR_OK && !killed_r[i_seg_job]) segerr_r[i_seg_job] <= i_seg_res;
       end
-      if (push) listed_r[i_seg_job] <= 1'b1;
+      if (push) listed_r[list_job_r] <= 1'b1;
       for (int c = 0; c < NUM_CHAN; c++) begin
         if (pop[c]) listed_r[pop_job[c]] <= 1'b0;
         if (disp_take[c]) begin
@@ -286,7 +291,7 @@ module ilc_jobq_tab
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
         dead_head[c][d] = ne_r[c*DIES_PER_CHAN+d] && killed_r[head_r[c*DIES_PER_CHAN+d]];
-        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d] && !head_bad[head_r[c*DIES_PER_CHAN+d]];
+        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d];
       end
     end
   end
@@ -309,8 +314,26 @@ module ilc_jobq_tab
     end
   end
 
-  assign push = i_seg_done && (i_seg_res == SR_OK) && !killed_r[i_seg_job] && !doomed_r[i_seg_job];
-  assign push_die = gdie_r[i_seg_job];
+  // LIST PUSHES
+  // A clean list result is registered with its job's die, decoded, and the
+  // job is linked in the next cycle. This keeps the result's job number off
+  // the die-list writes. A job doomed or killed by then is not linked.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) list_ok_r <= 1'b0;
+    else list_ok_r <= i_seg_done && (i_seg_res == SR_OK);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_seg_done) begin
+      list_job_r <= i_seg_job;
+      list_die_r <= gdie_r[i_seg_job];
+      for (int j = 0; j < NUM_JOBS; j++) list_onehot_r[j] <= (i_seg_job == JOB_W'(j));
+      for (int g = 0; g < NUM_DIES; g++) list_die_onehot_r[g] <= (gdie_r[i_seg_job] == GDIE_W'(g));
+    end
+  end
+
+  assign push = list_ok_r && ((list_onehot_r & (killed_r | doomed_r)) == '0);
+  assign push_die = list_die_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -321,7 +344,7 @@ module ilc_jobq_tab
         logic push_here;
         logic single;
         pop_here = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN));
-        push_here = push && (push_die == GDIE_W'(g));
+        push_here = push && list_die_onehot_r[g];
         single = head_r[g] == tail_r[g];
         if (pop_here && single && !push_here) ne_r[g] <= 1'b0;
         if (push_here) ne_r[g] <= 1'b1;
@@ -335,25 +358,28 @@ module ilc_jobq_tab
       logic push_here;
       logic single;
       pop_here = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN));
-      push_here = push && (push_die == GDIE_W'(g));
+      push_here = push && list_die_onehot_r[g];
       single = head_r[g] == tail_r[g];
       if (pop_here) begin
-        head_r[g] <= (single && push_here) ? i_seg_job : pop_next[g/DIES_PER_CHAN];
+        head_r[g] <= (single && push_here) ? list_job_r : pop_next[g/DIES_PER_CHAN];
       end else if (push_here && !ne_r[g]) begin
-        head_r[g] <= i_seg_job;
+        head_r[g] <= list_job_r;
       end
-      if (push_here) tail_r[g] <= i_seg_job;
+      if (push_here) tail_r[g] <= list_job_r;
     end
     if (push && ne_r[push_die] &&
         !(pop[push_die[GDIE_W-1:DIE_W]] && pop_die[push_die[GDIE_W-1:DIE_W]] == push_die[DIE_W-1:0] &&
           head_r[push_die] == tail_r[push_die])) begin
-      next_r[tail_r[push_die]] <= i_seg_job;
+      next_r[tail_r[push_die]] <= list_job_r;
     end
   end
 
   // DISPATCH SELECTION
   // One channel a cycle reads the info RAM. The job is offered one cycle
   // later, and only while its die is idle; otherwise it is selected again.
+  // The pick does not look up the head's doomed flag, which would put a
+  // 64-way mux in front of the round-robin. A doomed head that is picked
+  // before its kill pops it is not offered.
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
       chan_want[c] = (|cand[c]) && !pend_r[c] && !(sel_r && sel_chan_r == CHAN_W'(c));
@@ -426,7 +452,7 @@ module ilc_jobq_tab
     o_kill_valid && !i_kill_ready |=> o_kill_valid && $stable(o_kill_job))
     else $error("ilc_jobq_tab: kill event changed before it was taken");
   a_push_free_entry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push |-> !listed_r[i_seg_job])
+    push |-> !listed_r[list_job_r])
     else $error("ilc_jobq_tab: job linked into a die list twice");
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk
     a_disp_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
