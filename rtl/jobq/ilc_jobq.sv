@@ -362,7 +362,7 @@ module ilc_jobq
   ilc_jobq_fetch u_fetch (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_fetch_en    (fetch_en),
+    .i_fetch_en    (fetch_en & ~i_q_start),
     .i_start       (start),
     .i_drop        (aborting),
     .i_sq_base     (sq_base),

@@ -117,9 +117,11 @@ module ilc_jobq_fetch
   logic                               list_split;
 
   // DESCRIPTOR REQUESTS
+  // The enable is already low in the cycle of a start request, which keeps
+  // the abort decode of the start off the AR pick.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      want[q] = i_fetch_en[q] && !i_start[q] && !block_r[q] && (head_r[q] != i_sq_tail[q]) &&
+      want[q] = i_fetch_en[q] && !block_r[q] && (head_r[q] != i_sq_tail[q]) &&
                 !stg_full[q] && !inflight_r[q];
     end
     dq_pick = rr_pick(want, dq_ptr_r);
