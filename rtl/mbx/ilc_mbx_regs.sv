@@ -326,7 +326,6 @@ module ilc_mbx_regs
   // READ STAGE 1
   logic [CSR_DW-1:0] flop_data;
   logic [     N_W:0] rel_left;
-  logic [      15:0] rel_keep;
 
   always_comb begin
     flop_data = '0;
@@ -359,20 +358,17 @@ module ilc_mbx_regs
     endcase
   end
 
-  // Stream bits at or above n read zero: n - (80 k + 16 j) bits of this word are kept.
+  // Stream bits at or above n read zero: n - (80 k + 16 j) bits of this word
+  // are kept. The count is registered and turned into a mask in stage 2.
   assign rel_left = {1'b0, id.n} - ((N_W + 1)'({rel_word, 6'b0}) + (N_W + 1)'({rel_word, 4'b0}) +
                                      (N_W + 1)'({rel_group, 4'b0}));
-
-  always_comb begin
-    for (int b = 0; b < 16; b++) rel_keep[b] = !rel_left[N_W] && (rel_left > (N_W + 1)'(b));
-  end
 
   logic              s1_valid_r;
   src_e              s1_src_r;
   logic [CSR_DW-1:0] s1_flop_r;
   logic [       6:0] s1_elem_r;
   logic [       2:0] s1_group_r;
-  logic [      15:0] s1_keep_r;
+  logic [     N_W:0] s1_left_r;
   logic              s1_pos_written_r;
 
   always_ff @(posedge i_clk) begin
@@ -394,13 +390,18 @@ module ilc_mbx_regs
       s1_flop_r <= flop_data;
       s1_elem_r <= elem;
       s1_group_r <= rel_group;
-      s1_keep_r <= rel_keep;
+      s1_left_r <= rel_left;
       s1_pos_written_r <= written_r[mslot][pos_idx];
     end
   end
 
   // READ STAGE 2
   logic [CSR_DW-1:0] s2_data;
+  logic [      15:0] s2_keep;
+
+  always_comb begin
+    for (int b = 0; b < 16; b++) s2_keep[b] = !s1_left_r[N_W] && (s1_left_r > (N_W + 1)'(b));
+  end
   logic              s2_valid_r;
   logic [CSR_DW-1:0] s2_data_r;
 
@@ -424,7 +425,7 @@ module ilc_mbx_regs
           if (s1_group_r == 3'(g)) s2_data = map_word[32*g+:32];
         end
         for (int b = 0; b < 16; b++) begin
-          if (!s1_keep_r[b]) s2_data[2*b+:2] = 2'b00;
+          if (!s2_keep[b]) s2_data[2*b+:2] = 2'b00;
         end
       end
       default:  s2_data = '0;
