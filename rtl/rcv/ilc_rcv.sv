@@ -785,7 +785,8 @@ module ilc_rcv
 
   // A grant overrides a cancelled drop of the same head. Only ends and
   // writer frees make a slot free, so the discard flags do not wait for the
-  // pops.
+  // pops. An arrival reads its own slot's mode rather than arr_pass, which
+  // keeps the slot-table mux off the state flops.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       logic arrive;
@@ -796,7 +797,8 @@ module ilc_rcv
       for (int c = 0; c < NUM_CHAN; c++) begin
         if (i_res_valid[c] && i_res[c].slot == SLOT_W'(s)) begin
           arrive = 1'b1;
-          state_nxt[s] = arr_pass[c] ? RS_WRITER : RS_WAIT;
+          state_nxt[s] = (i_res[c].zero && (i_res[c].rkind == RK_NORMAL)
+                          && (i_slot_ctx[s].mode.kind != KIND_SCRUB)) ? RS_WRITER : RS_WAIT;
         end
       end
       if (drop_onehot[s] || ss_onehot[s] || mw_onehot[s]) state_nxt[s] = RS_WAIT;
