@@ -154,6 +154,7 @@ module ilc_seq
   logic       [ UADDR_W-1:0] start_pc;
   prog_e                     die_prog       [NDIE];
   logic       [ UADDR_W-1:0] die_pc         [NDIE];
+  logic       [SECLEN_W-1:0] die_dout_len   [NDIE];
   logic       [   DIE_W-1:0] rr_ptr_r;
 
   // DATA-OUT STEP WAITING IN THE STEP REGISTER
@@ -430,9 +431,14 @@ module ilc_seq
     start_pc = die_pc[start_die];
   end
 
-  // Each die's program follows from its own phase, ahead of the choice of die.
+  // Each die's program and data-out length follow from its own state, ahead
+  // of the choice of die.
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
+      if (rr_act[d]) die_dout_len[d] = flash_bytes(rr[d].ctx.mode);
+      else if (meta_job[d]) die_dout_len[d] = SECLEN_W'(META_BYTES);
+      else die_dout_len[d] = len[d];
+
       if (phase[d] == PH_SUSP) begin
         die_prog[d] = prog[d];
         die_pc[d]   = pc[d];
@@ -478,9 +484,7 @@ module ilc_seq
       run_col_r <= rr_act[start_die] ? rr_col[start_die] : col[start_die];
       run_row_r <= rr_act[start_die] ? rr[start_die].ctx.row : job[start_die].row;
       run_len_r <= len[start_die];
-      if (rr_act[start_die]) run_dout_len_r <= flash_bytes(rr[start_die].ctx.mode);
-      else if (meta_job[start_die]) run_dout_len_r <= SECLEN_W'(META_BYTES);
-      else run_dout_len_r <= len[start_die];
+      run_dout_len_r <= die_dout_len[start_die];
       run_once_r <= rr_act[start_die] || meta_job[start_die];
     end else if (dout_issue) begin
       run_col_r <= col_step;
