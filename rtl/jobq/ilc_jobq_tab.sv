@@ -62,9 +62,6 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0]                    crhit_r;
   logic [NUM_JOBS-1:0]                    doom_now;
   logic [NUM_JOBS-1:0]                    head_bad;
-  logic [NUM_QUEUES-1:0]                  aborting_r;
-  logic [NUM_CHAN-1:0]                    chan_reset_r;
-  logic [NUM_JOBS-1:0]                    sel_bad;        // head_bad with the causes of the last cycle
   logic [NUM_JOBS-1:0]                    kill_cand;
   logic [NUM_JOBS-1:0]                    free_now;
   logic [NUM_JOBS-1:0]                    alloc_pend;
@@ -82,6 +79,11 @@ module ilc_jobq_tab
   logic [NUM_DIES-1:0][JOB_W-1:0]         tail_r;
   logic [NUM_DIES-1:0]                    ne_r;
   logic [NUM_JOBS-1:0][JOB_W-1:0]         next_r;
+  logic                                   list_ok_r;      // clean list result of the last cycle
+  logic [JOB_W-1:0]                       list_job_r;
+  logic [NUM_JOBS-1:0]                    list_onehot_r;
+  logic [GDIE_W-1:0]                      list_die_r;
+  logic [NUM_DIES-1:0]                    list_die_onehot_r;
   logic                                   push;
   logic [GDIE_W-1:0]                      push_die;
   logic [NUM_CHAN-1:0]                    pop;
@@ -94,6 +96,7 @@ module ilc_jobq_tab
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] cand;
   logic [NUM_CHAN-1:0][DIE_W-1:0]         die_pick;
   logic [NUM_CHAN-1:0][DIE_W-1:0]         die_ptr_r;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]         die_job;        // head of each channel's picked die
   logic [NUM_CHAN-1:0]                    chan_want;
   logic [CHAN_W-1:0]                      chan_pick;
   logic [CHAN_W-1:0]                      chan_ptr_r;
@@ -135,27 +138,16 @@ module ilc_jobq_tab
   // CANCELLATION
   // A job that waits for its list or its die is doomed by an abort of its
   // queue or a reset of its channel, and stays doomed if the cause goes away.
+  // Only the doomed flag is read further on, so the list pushes, the kill
+  // pick, the dispatch pick and the offer see a new cause one cycle late and
+  // the queue state stays off them. A job offered in the cycle the cause
+  // starts is dispatched and not doomed, and its sequencer ends it.
   always_comb begin
     for (int j = 0; j < NUM_JOBS; j++) begin
       doom_now[j] = wait_r[j] && (i_aborting[queue_r[j]] || i_chan_reset[gdie_r[j][GDIE_W-1:DIE_W]]);
-      head_bad[j] = killed_r[j] || doomed_r[j] || doom_now[j];
-      kill_cand[j] = alloc_r[j] && !killed_r[j] &&
-                     (doomed_r[j] || doom_now[j] || (segerr_r[j] != SR_OK));
+      head_bad[j] = killed_r[j] || doomed_r[j];
+      kill_cand[j] = alloc_r[j] && !killed_r[j] && (doomed_r[j] || (segerr_r[j] != SR_OK));
       free_now[j] = alloc_r[j] && done_r[j] && !listed_r[j] && !segp_r[j];
-      sel_bad[j] = killed_r[j] || doomed_r[j] ||
-                   (wait_r[j] && (aborting_r[queue_r[j]] || chan_reset_r[gdie_r[j][GDIE_W-1:DIE_W]]));
-    end
-  end
-
-  // Selection sees aborts and channel resets one cycle late, which keeps the
-  // queue state off the dispatch pick. The offer itself checks them at once.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aborting_r <= '0;
-      chan_reset_r <= '0;
-    end else begin
-      aborting_r <= i_aborting;
-      chan_reset_r <= i_chan_reset;
     end
   end
 
@@ -242,10 +234,13 @@ module ilc_jobq_tab
         segp_r[i_seg_job] <= 1'b0;
         if (i_seg_res != SR_OK && !killed_r[i_seg_job]) segerr_r[i_seg_job] <= i_seg_res;
       end
-      if (push) listed_r[i_seg_job] <= 1'b1;
+      if (push) listed_r[list_job_r] <= 1'b1;
       for (int c = 0; c < NUM_CHAN; c++) begin
         if (pop[c]) listed_r[pop_job[c]] <= 1'b0;
-        if (disp_take[c]) wait_r[pop_job[c]] <= 1'b0;
+        if (disp_take[c]) begin
+          wait_r[pop_job[c]] <= 1'b0;
+          doomed_r[pop_job[c]] <= 1'b0;
+        end
       end
       if (i_fin) fin_r[i_fin_job] <= 1'b1;
       if (i_release) done_r[i_release_job] <= 1'b1;
@@ -296,7 +291,7 @@ module ilc_jobq_tab
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
         dead_head[c][d] = ne_r[c*DIES_PER_CHAN+d] && killed_r[head_r[c*DIES_PER_CHAN+d]];
-        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d] && !sel_bad[head_r[c*DIES_PER_CHAN+d]];
+        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d];
       end
     end
   end
@@ -319,9 +314,26 @@ module ilc_jobq_tab
     end
   end
 
-  assign push = i_seg_done && (i_seg_res == SR_OK) && !killed_r[i_seg_job] && !doomed_r[i_seg_job] &&
-                !doom_now[i_seg_job];
-  assign push_die = gdie_r[i_seg_job];
+  // LIST PUSHES
+  // A clean list result is registered with its job's die, decoded, and the
+  // job is linked in the next cycle. This keeps the result's job number off
+  // the die-list writes. A job doomed or killed by then is not linked.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) list_ok_r <= 1'b0;
+    else list_ok_r <= i_seg_done && (i_seg_res == SR_OK);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_seg_done) begin
+      list_job_r <= i_seg_job;
+      list_die_r <= gdie_r[i_seg_job];
+      for (int j = 0; j < NUM_JOBS; j++) list_onehot_r[j] <= (i_seg_job == JOB_W'(j));
+      for (int g = 0; g < NUM_DIES; g++) list_die_onehot_r[g] <= (gdie_r[i_seg_job] == GDIE_W'(g));
+    end
+  end
+
+  assign push = list_ok_r && ((list_onehot_r & (killed_r | doomed_r)) == '0);
+  assign push_die = list_die_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -332,7 +344,7 @@ module ilc_jobq_tab
         logic push_here;
         logic single;
         pop_here = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN));
-        push_here = push && (push_die == GDIE_W'(g));
+        push_here = push && list_die_onehot_r[g];
         single = head_r[g] == tail_r[g];
         if (pop_here && single && !push_here) ne_r[g] <= 1'b0;
         if (push_here) ne_r[g] <= 1'b1;
@@ -346,33 +358,37 @@ module ilc_jobq_tab
       logic push_here;
       logic single;
       pop_here = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN));
-      push_here = push && (push_die == GDIE_W'(g));
+      push_here = push && list_die_onehot_r[g];
       single = head_r[g] == tail_r[g];
       if (pop_here) begin
-        head_r[g] <= (single && push_here) ? i_seg_job : pop_next[g/DIES_PER_CHAN];
+        head_r[g] <= (single && push_here) ? list_job_r : pop_next[g/DIES_PER_CHAN];
       end else if (push_here && !ne_r[g]) begin
-        head_r[g] <= i_seg_job;
+        head_r[g] <= list_job_r;
       end
-      if (push_here) tail_r[g] <= i_seg_job;
+      if (push_here) tail_r[g] <= list_job_r;
     end
     if (push && ne_r[push_die] &&
         !(pop[push_die[GDIE_W-1:DIE_W]] && pop_die[push_die[GDIE_W-1:DIE_W]] == push_die[DIE_W-1:0] &&
           head_r[push_die] == tail_r[push_die])) begin
-      next_r[tail_r[push_die]] <= i_seg_job;
+      next_r[tail_r[push_die]] <= list_job_r;
     end
   end
 
   // DISPATCH SELECTION
   // One channel a cycle reads the info RAM. The job is offered one cycle
   // later, and only while its die is idle; otherwise it is selected again.
+  // The pick does not look up the head's doomed flag, which would put a
+  // 64-way mux in front of the round-robin. A doomed head that is picked
+  // before its kill pops it is not offered.
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
       chan_want[c] = (|cand[c]) && !pend_r[c] && !(sel_r && sel_chan_r == CHAN_W'(c));
       die_pick[c] = rr_pick(cand[c], die_ptr_r[c]);
+      die_job[c] = head_r[{CHAN_W'(c), die_pick[c]}];
     end
     chan_pick = rr_pick4(chan_want, chan_ptr_r);
     sel = |chan_want;
-    sel_job = head_r[{chan_pick, die_pick[chan_pick]}];
+    sel_job = die_job[chan_pick];
   end
 
   always_ff @(posedge i_clk) begin
@@ -436,7 +452,7 @@ module ilc_jobq_tab
     o_kill_valid && !i_kill_ready |=> o_kill_valid && $stable(o_kill_job))
     else $error("ilc_jobq_tab: kill event changed before it was taken");
   a_push_free_entry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push |-> !listed_r[i_seg_job])
+    push |-> !listed_r[list_job_r])
     else $error("ilc_jobq_tab: job linked into a die list twice");
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk
     a_disp_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
