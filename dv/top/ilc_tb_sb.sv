@@ -3,6 +3,7 @@ package ilc_tb_sb_pkg;
 
   import ilc_tb_dpi_pkg::*;
   import ilc_tb_env_pkg::*;
+  import ilc_tb_cover_pkg::cov;
 
   // MAILBOX MODEL
   import "DPI-C" function int ilc_m_rcv_sector_mbx(input int mode, input int chase_share,
@@ -441,6 +442,7 @@ package ilc_tb_sb_pkg;
       end
       completions++;
       entries_by_status[status]++;
+      cover_completion(j, status);
       j.done = 1;
       release_job(j);
     endfunction
@@ -592,6 +594,7 @@ package ilc_tb_sb_pkg;
                          j.tag, j.chan, j.die, sector, nreads, needed));
         return 2;
       end
+      cover_rcv_sector(j, whole, result, stage, source, nbits, note);
       rcv_stage_count[stage]++;
       if (result == 3) begin
         rcv_mbx_timeouts++;
@@ -806,6 +809,7 @@ package ilc_tb_sb_pkg;
           begin
             int n;
             decode_raw(j, k, data_read, n, expect_data[i]);
+            cover_read(j, i, data_read, n);
             if (n < 0) begin
               fail_bits[i] = 1;
               dbl_free[i] = 1;
@@ -1015,6 +1019,83 @@ package ilc_tb_sb_pkg;
       prev_v = prev_tail_count[q] % cq_size[q];
       if (value != now_v && !(value == prev_v && tail_changed[q] + 16 >= issued))
         fail($sformatf("queue %0d CQ_TAIL reads %0d, expected %0d", q, value, now_v));
+    endfunction
+
+    // COVERAGE
+    function void cover_completion(tb_job j, int status);
+      int busy;
+      busy = 0;
+      for (int q = 0; q < 8; q++) if (open_q[q].size() != 0) busy++;
+      cov.queues_busy(busy);
+      cov.job_done(j.mode, status, status != ST_FETCH_ERROR && status != ST_DESC_ERROR);
+    endfunction
+
+    // A sector judged on its first read alone.
+    function void cover_read(tb_job j, int index, sector_read r, int nbits);
+      longint unsigned last;
+      last = r.last_cycle;
+      if (j.kind() == 0) begin
+        longint unsigned written;
+        written = cov.first_write(j.host_addr(index * j.s_bytes()), r.last_cycle);
+        if (nbits >= 0 && written > last) last = written;
+        if (nbits >= 0 || (j.status_seen != ST_ABORTED && j.status_seen != ST_CHANNEL_RESET))
+          cov.sector_end(nbits < 0 ? ilc_tb_cover_pkg::END_UNCORRECTABLE :
+                         (nbits == 0 ? ilc_tb_cover_pkg::END_FAST : ilc_tb_cover_pkg::END_HARD));
+      end
+      cov.data_held(j.chan, r.first_cycle, last);
+    endfunction
+
+    // A sector of a recovering mode, with the model's verdict on all its reads. A sector cut
+    // by an abort or a channel reset is left out, since the cut ended it.
+    function void cover_rcv_sector(tb_job j, sector_read whole[$], int result, int stage,
+                                   int source, int nbits, mbx_note note);
+      int step;
+      int nsoft;
+      int first_soft;
+      int total;
+      longint unsigned last;
+      if (whole.size() == 0) return;
+      nsoft = mode_soft_reads(j.mode);
+      first_soft = 1 + mode_retries(j.mode);
+      total = first_soft + (mode_soft_base(j.mode) != 0 ? nsoft : 0);
+      if (mode_soft_base(j.mode) != 0 && whole.size() >= total)
+        cov.soft_series(nsoft, 0, j.chan, whole[first_soft].first_cycle, whole[total - 1].last_cycle);
+      if (stage == STAGE_MBX && whole.size() >= total + nsoft)
+        cov.soft_series(nsoft, 1, j.chan, whole[total].first_cycle,
+                        whole[total + nsoft - 1].last_cycle);
+
+      // Slot and recovery count held from the first read to the last event seen
+      last = whole[whole.size() - 1].last_cycle;
+      if (note != null && note.cycle > last) last = note.cycle;
+      if (result == 0) begin
+        longint unsigned written;
+        written = cov.first_write(j.host_addr((whole[0].sector - j.first) * j.s_bytes()), last);
+        if (written > last) last = written;
+      end
+      cov.data_held(j.chan, whole[0].first_cycle, last);
+      if (stage != 0 || result != 0) cov.recovery_held(j.chan, j.die, j.queue, whole[0].last_cycle, last);
+
+      if (result == 2) return;
+      if (result != 0 && (j.status_seen == ST_ABORTED || j.status_seen == ST_CHANNEL_RESET)) return;
+      case (stage)
+        0: step = result != 0 ? ilc_tb_cover_pkg::END_UNCORRECTABLE :
+                  (nbits == 0 ? ilc_tb_cover_pkg::END_FAST : ilc_tb_cover_pkg::END_HARD);
+        1: step = result != 0 ? ilc_tb_cover_pkg::END_UNCORRECTABLE :
+                  ilc_tb_cover_pkg::END_RETRY + source - 1;
+        2: step = result != 0 ? ilc_tb_cover_pkg::END_UNCORRECTABLE : ilc_tb_cover_pkg::END_SOFT;
+        3: step = result != 0 ? ilc_tb_cover_pkg::END_UNCORRECTABLE :
+                  ilc_tb_cover_pkg::END_CHASE + mode_chase_l(j.mode) - 1;
+        default: begin
+          if (result == 3) step = ilc_tb_cover_pkg::END_MBX_TIMEOUT;
+          else if (result == 0) step = nbits == 0 ? ilc_tb_cover_pkg::END_MBX_CLEAN :
+                                                    ilc_tb_cover_pkg::END_MBX_ACCEPT;
+          else if (note == null) step = ilc_tb_cover_pkg::END_UNCORRECTABLE;
+          else if (note.answer == MBX_APPLY && note.positions.size() != 0)
+            step = ilc_tb_cover_pkg::END_MBX_WRONG;
+          else step = ilc_tb_cover_pkg::END_MBX_RELEASE;
+        end
+      endcase
+      cov.sector_end(step);
     endfunction
   endclass
 

@@ -3,6 +3,7 @@
 +define+ILC_TB_GRANT_PROBE
 dv/top/ilc_tb_dpi_pkg.sv
 dv/top/ilc_tb_env_pkg.sv
+dv/top/ilc_tb_cover_pkg.sv
 dv/top/ilc_tb_nand.sv
 dv/top/ilc_tb_sb.sv
 dv/top/ilc_tb_phy.sv
@@ -17,6 +18,7 @@ dv/top/ilc_tb_tests_rcv.sv
 dv/top/ilc_tb_tests_mbx.sv
 dv/top/ilc_tb_tests_mbx_iso.sv
 dv/top/ilc_tb_tests_mbx_rand.sv
+dv/top/ilc_tb_cover.sv
 dv/top/tb_top.sv
 dv/model/ilc_model.c
 dv/model/ilc_nand_model.c

@@ -177,6 +177,34 @@ module tb;
     );
   end
 
+  // COVERAGE
+  ilc_tb_cover u_cover (
+    .clk     (clk),
+    .ctl     (u_ctl),
+    .awvalid (m_awvalid),
+    .awready (m_awready),
+    .awid    (m_awid),
+    .awaddr  (m_awaddr),
+    .awlen   (m_awlen),
+    .awsize  (m_awsize),
+    .wvalid  (m_wvalid),
+    .wready  (m_wready),
+    .wlast   (m_wlast),
+    .bvalid  (m_bvalid),
+    .bready  (m_bready),
+    .bid     (m_bid),
+    .bresp   (m_bresp),
+    .arvalid (m_arvalid),
+    .arready (m_arready),
+    .arid    (m_arid),
+    .araddr  (m_araddr),
+    .rvalid  (m_rvalid),
+    .rready  (m_rready),
+    .rid     (m_rid),
+    .rresp   (m_rresp),
+    .rlast   (m_rlast)
+  );
+
   // RESET VALUES OF THE OUTPUTS
   // Reported once per reset, by name.
   bit reset_reported;
@@ -297,6 +325,7 @@ module tb;
     if (sb.open_jobs() != 0) tb_error($sformatf("%0d jobs never completed", sb.open_jobs()));
     $display("completions %0d, sectors checked %0d, sectors in OK jobs %0d, cycles %0d",
              sb.completions, sb.checked_sectors, sb.delivered_sectors, cycle);
+    ilc_tb_cover_pkg::cov.finish();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
