@@ -2,10 +2,19 @@
 package ilc_pkg;
 
   // SIZES
+  // ILC_FORMAL_SMALL shrinks the channel, die, queue and slot counts for the
+  // formal proofs of the allocators and the mailbox. The block is only built
+  // and shipped at the full sizes.
+`ifdef ILC_FORMAL_SMALL
+  localparam int NUM_CHAN = 2;
+  localparam int DIES_PER_CHAN = 2;
+  localparam int NUM_QUEUES = 2;
+`else
   localparam int NUM_CHAN = 4;
   localparam int DIES_PER_CHAN = 8;
-  localparam int NUM_DIES = NUM_CHAN * DIES_PER_CHAN;
   localparam int NUM_QUEUES = 8;
+`endif
+  localparam int NUM_DIES = NUM_CHAN * DIES_PER_CHAN;
   localparam int NUM_PTYPES = 4;
   localparam int RETRY_ROWS = 16;
   localparam int NUM_JOBS = 64;
@@ -13,11 +22,19 @@ package ilc_pkg;
   localparam int MAX_SECTORS = 32;
   localparam int UCODE_DEPTH = 128;
 
+`ifdef ILC_FORMAL_SMALL
+  localparam int NUM_SLOTS = 16;
+  localparam int NUM_BANKS = 4;
+  localparam int SLOTS_PER_BANK = 4;
+  localparam int RSV_PER_CHAN = 4;
+  localparam int RSV_PER_BANK = 2;
+`else
   localparam int NUM_SLOTS = 96;
   localparam int NUM_BANKS = 8;
   localparam int SLOTS_PER_BANK = 12;
   localparam int RSV_PER_CHAN = 12;
   localparam int RSV_PER_BANK = 6;
+`endif
   localparam int SHARED_SLOTS = NUM_SLOTS - NUM_CHAN * RSV_PER_CHAN;
   localparam int SLOT_BYTES = 1152;
   localparam int SLOT_WORDS = 72;
