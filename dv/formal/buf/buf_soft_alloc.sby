@@ -1,0 +1,15 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL ilc_pkg.sv ilc_buf_soft_alloc.sv ilc_buf_soft_alloc_props.sv --top ilc_buf_soft_alloc
+prep -top ilc_buf_soft_alloc
+
+[files]
+../../../rtl/common/ilc_pkg.sv
+../../../rtl/buf/ilc_buf_soft_alloc.sv
+ilc_buf_soft_alloc_props.sv
