@@ -11,7 +11,7 @@ JOBS     ?= $(shell nproc)
 
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model-check mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model-check mutants formal clean
 
 all: lint elab test
 
@@ -50,6 +50,12 @@ model-check:
 
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants
+
+# Every dv/formal/*/*.sby, three at a time
+FORMAL_JOBS ?= 3
+
+formal:
+	python3 dv/formal/run.py --jobs $(FORMAL_JOBS) --build $(abspath $(BUILD))/formal
 
 .PHONY: synth
 synth:

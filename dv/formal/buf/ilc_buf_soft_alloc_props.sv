@@ -129,13 +129,13 @@ module ilc_buf_soft_alloc_props
   end
 
   // PROPERTIES
-  a_rsv_own: assert property (@(posedge i_clk) !checking || rsv_own);
-  a_rsv_held_own: assert property (@(posedge i_clk) !checking || rsv_held_own);
-  a_slot_free: assert property (@(posedge i_clk) !checking || slot_free);
-  a_cap: assert property (@(posedge i_clk) !checking || cap_ok);
-  a_rsv_first: assert property (@(posedge i_clk) !checking || rsv_first);
-  a_refuse: assert property (@(posedge i_clk) !checking || &refuse_ok);
-  a_state: assert property (@(posedge i_clk) !checking || state_ok);
+  always_comb if (checking) a_rsv_own: assert (rsv_own);
+  always_comb if (checking) a_rsv_held_own: assert (rsv_held_own);
+  always_comb if (checking) a_slot_free: assert (slot_free);
+  always_comb if (checking) a_cap: assert (cap_ok);
+  always_comb if (checking) a_rsv_first: assert (rsv_first);
+  always_comb if (checking) a_refuse: assert (&refuse_ok);
+  always_comb if (checking) a_state: assert (state_ok);
 `else
   // SIMULATION
   m_free: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ss_free_valid |-> free_ok)

@@ -1,0 +1,390 @@
+// Ownership, cap and free-set properties of the buffer slot allocator, bound into ilc_buf_alloc.
+module ilc_buf_alloc_props
+  import ilc_pkg::*;
+#(
+  parameter int NUM_FREE = 6,
+  localparam int LIST_DEPTH = 1 << $clog2(SHARED_SLOTS),
+  localparam int LIST_W = $clog2(LIST_DEPTH),
+  localparam int LCNT_W = $clog2(SHARED_SLOTS + 1)
+) (
+  input logic                       i_clk,
+  input logic                       i_rst_n,
+  input logic [NUM_QUEUES-1:0][5:0] i_shared_cap,
+  input logic [NUM_CHAN-1:0]        i_alloc_req,
+  input sect_ctx_t                  i_alloc_ctx [NUM_CHAN],
+  input logic [NUM_CHAN-1:0]        o_alloc_ack,
+  input logic [NUM_CHAN-1:0]        o_alloc_ok,
+  input logic [SLOT_W-1:0]          o_alloc_slot [NUM_CHAN],
+  input logic [NUM_FREE-1:0]        i_free_valid,
+  input logic [SLOT_W-1:0]          i_free_slot [NUM_FREE],
+  input logic                       i_rcvmark_valid,
+  input logic [SLOT_W-1:0]          i_rcvmark_slot,
+  input sect_ctx_t                  o_slot_ctx [NUM_SLOTS],
+  input logic [NUM_SLOTS-1:0]       o_slot_busy,
+  input logic [NUM_CHAN-1:0]        rcv_block,
+
+  // ALLOCATOR STATE, FOR THE INDUCTION
+  input logic [NUM_QUEUES-1:0][5:0] rtl_shared_cnt,
+  input logic [SLOT_W-1:0]          rtl_list [LIST_DEPTH],
+  input logic [LIST_W-1:0]          rtl_head,
+  input logic [LIST_W-1:0]          rtl_tail,
+  input logic [LCNT_W-1:0]          rtl_list_cnt,
+  input logic [NUM_CHAN-1:0]        rtl_sh_valid,
+  input logic [SLOT_W-1:0]          rtl_sh_slot [NUM_CHAN],
+  input logic [NUM_CHAN-1:0]        rtl_rsv_valid,
+  input logic [SLOT_W-1:0]          rtl_rsv_slot [NUM_CHAN],
+  input logic                       rtl_decided
+);
+
+  localparam int CNT_W = 8;
+  localparam int CODES = 1 << SLOT_W;
+
+  // Slot classes by slot code, built at elaboration to keep dividers out of the proof.
+  function automatic logic [CODES-1:0] reserved_map();
+    logic [CODES-1:0] m;
+    for (int s = 0; s < CODES; s++) m[s] = s < NUM_SLOTS && (s % SLOTS_PER_BANK) < RSV_PER_BANK;
+    return m;
+  endfunction
+
+  function automatic logic [CODES-1:0][CHAN_W:0] chan_map();
+    logic [CODES-1:0][CHAN_W:0] m;
+    for (int s = 0; s < CODES; s++) m[s] = (CHAN_W + 1)'((s / SLOTS_PER_BANK) / 2);
+    return m;
+  endfunction
+
+  localparam logic [CODES-1:0] RSV_MAP = reserved_map();
+  localparam logic [CODES-1:0][CHAN_W:0] CHAN_MAP = chan_map();
+
+  function automatic logic is_reserved(logic [SLOT_W-1:0] slot);
+    return RSV_MAP[slot];
+  endfunction
+
+  function automatic logic [CHAN_W:0] chan_of(logic [SLOT_W-1:0] slot);
+    return CHAN_MAP[slot];
+  endfunction
+
+  // START
+  // The formal run holds reset in its first cycle. Flops without reset start
+  // from any value.
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+`ifdef FORMAL
+  always_comb begin
+    if (!started_r) m_reset_first: assume (!i_rst_n);
+  end
+`endif
+
+  // SECTORS HOLDING SLOTS
+  // A slot is held from the cycle after its answer until its free.
+  logic [NUM_SLOTS-1:0]                held_r;
+  logic [NUM_SLOTS-1:0][QUEUE_W-1:0]   held_queue_r;
+  logic [NUM_SLOTS-1:0]                answered;
+  logic [NUM_SLOTS-1:0][QUEUE_W-1:0]   answered_queue;
+  logic [NUM_SLOTS-1:0]                freed;
+  logic [NUM_SLOTS-1:0]                holds;           // busy as the allocator must see it
+  logic [NUM_SLOTS-1:0][QUEUE_W-1:0]   holds_queue;
+
+  always_comb begin
+    answered = '0;
+    answered_queue = '0;
+    freed = '0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (o_alloc_ok[c] && int'(o_alloc_slot[c]) < NUM_SLOTS) begin
+        answered[o_alloc_slot[c]] = 1'b1;
+        answered_queue[o_alloc_slot[c]] = i_alloc_ctx[c].queue;
+      end
+    end
+    for (int k = 0; k < NUM_FREE; k++) begin
+      if (i_free_valid[k] && int'(i_free_slot[k]) < NUM_SLOTS) freed[i_free_slot[k]] = 1'b1;
+    end
+    holds = held_r | answered;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      holds_queue[s] = answered[s] ? answered_queue[s] : held_queue_r[s];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= (held_r & ~freed) | answered;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (answered[s]) held_queue_r[s] <= answered_queue[s];
+    end
+  end
+
+  // SHARED SLOTS PER QUEUE
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] held_shared;       // before this cycle's answers
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] holds_shared;      // with them
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] new_shared;
+
+  always_comb begin
+    held_shared = '0;
+    holds_shared = '0;
+    new_shared = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (!is_reserved(SLOT_W'(s))) begin
+        if (held_r[s]) held_shared[held_queue_r[s]] += CNT_W'(1);
+        if (holds[s]) holds_shared[holds_queue[s]] += CNT_W'(1);
+      end
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (o_alloc_ok[c] && !is_reserved(o_alloc_slot[c])) new_shared[i_alloc_ctx[c].queue] += CNT_W'(1);
+    end
+  end
+
+  // DECISION CYCLE
+  // Candidates are registered, so a decision sees the slots held one cycle
+  // before it. The answer arrives in the cycle after the decision.
+  logic [NUM_SLOTS-1:0]             holds_prev_r;
+  logic [NUM_SLOTS-1:0]             seen_r;            // holds as the decision saw it
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] count_r;           // shared holds at the decision
+  logic [NUM_QUEUES-1:0][5:0]       cap_r;
+  logic [NUM_CHAN-1:0]              open_r;            // not held back by the recovery cap
+
+  // Candidates are cleared by reset, so the first decision after it sees
+  // every slot held.
+  always_ff @(posedge i_clk) begin
+    holds_prev_r <= i_rst_n ? holds : '1;
+    seen_r <= holds_prev_r;
+    count_r <= holds_shared;
+    cap_r <= i_shared_cap;
+    open_r <= ~rcv_block;
+  end
+
+  // ANSWER CHECKS
+  logic [NUM_CHAN-1:0] rsv_own;
+  logic [NUM_CHAN-1:0] slot_free;
+  logic [NUM_CHAN-1:0] distinct;
+  logic [NUM_CHAN-1:0] rsv_first;
+  logic [NUM_CHAN-1:0] refuse_ok;
+  logic [NUM_QUEUES-1:0] cap_ok;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      logic              any_rsv;
+      logic [CNT_W-1:0]  free_shared;
+      logic [CNT_W-1:0]  lower_shared;
+      logic [CNT_W-1:0]  lower_queue;
+      logic              at_cap;
+      rsv_own[c] = !o_alloc_ok[c] || !is_reserved(o_alloc_slot[c]) || chan_of(o_alloc_slot[c]) == (CHAN_W + 1)'(c);
+      slot_free[c] = !o_alloc_ok[c] || (int'(o_alloc_slot[c]) < NUM_SLOTS && !held_r[o_alloc_slot[c]]);
+      distinct[c] = 1'b1;
+      lower_shared = '0;
+      lower_queue = '0;
+      for (int p = 0; p < c; p++) begin
+        if (o_alloc_ok[c] && o_alloc_ok[p] && o_alloc_slot[c] == o_alloc_slot[p]) distinct[c] = 1'b0;
+        if (o_alloc_ok[p] && !is_reserved(o_alloc_slot[p])) begin
+          lower_shared += CNT_W'(1);
+          if (i_alloc_ctx[p].queue == i_alloc_ctx[c].queue) lower_queue += CNT_W'(1);
+        end
+      end
+      any_rsv = 1'b0;
+      free_shared = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (!seen_r[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) any_rsv = 1'b1;
+        if (!seen_r[s] && !is_reserved(SLOT_W'(s))) free_shared += CNT_W'(1);
+      end
+      at_cap = count_r[i_alloc_ctx[c].queue] + lower_queue >= CNT_W'(cap_r[i_alloc_ctx[c].queue]);
+      rsv_first[c] = !o_alloc_ok[c] || is_reserved(o_alloc_slot[c]) || !any_rsv;
+      refuse_ok[c] = !(o_alloc_ack[c] && !o_alloc_ok[c] && open_r[c])
+                     || (!any_rsv && (at_cap || free_shared <= lower_shared));
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      cap_ok[q] = (new_shared[q] == '0) || (held_shared[q] + new_shared[q] <= CNT_W'(cap_r[q]));
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // The shared free list holds exactly the free shared slots, each once,
+  // and the candidates copy its head and the free reserved slots.
+  logic state_ok;
+  logic list_ok;
+  logic cand_ok;
+  logic [SLOT_W-1:0] window [LIST_DEPTH];
+
+  always_comb begin
+    logic [LCNT_W:0] free_shared_now;
+    logic [LCNT_W:0] free_shared_prev;
+    state_ok = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (CNT_W'(rtl_shared_cnt[q]) != holds_shared[q]) state_ok = 1'b0;
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (held_r[s] && o_slot_ctx[s].queue != held_queue_r[s]) state_ok = 1'b0;
+    end
+
+    free_shared_now = 0;
+    free_shared_prev = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (!is_reserved(SLOT_W'(s)) && !holds[s]) free_shared_now++;
+      if (!is_reserved(SLOT_W'(s)) && !holds_prev_r[s]) free_shared_prev++;
+    end
+    list_ok = int'(rtl_list_cnt) == free_shared_now && rtl_tail == rtl_head + LIST_W'(rtl_list_cnt);
+    for (int i = 0; i < LIST_DEPTH; i++) window[i] = rtl_list[rtl_head + LIST_W'(i)];
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      logic [LCNT_W-1:0] seen;
+      seen = '0;
+      for (int i = 0; i < LIST_DEPTH; i++) begin
+        if (i < int'(rtl_list_cnt) && window[i] == SLOT_W'(s)) seen += LCNT_W'(1);
+      end
+      if (seen != LCNT_W'(!is_reserved(SLOT_W'(s)) && !holds[s])) list_ok = 1'b0;
+    end
+
+    cand_ok = ((o_alloc_ack == '0) || rtl_decided) && ((o_alloc_ok & ~o_alloc_ack) == '0)
+              && (rtl_decided || (holds & ~holds_prev_r) == '0);
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      logic any_rsv;
+      any_rsv = 1'b0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (!holds_prev_r[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) any_rsv = 1'b1;
+      end
+      if (rtl_rsv_valid[c] != any_rsv) cand_ok = 1'b0;
+      if (rtl_sh_valid[c] != (int'(free_shared_prev) > c)) cand_ok = 1'b0;
+      if (rtl_rsv_valid[c] && (!is_reserved(rtl_rsv_slot[c]) || chan_of(rtl_rsv_slot[c]) != (CHAN_W + 1)'(c)
+                               || int'(rtl_rsv_slot[c]) >= NUM_SLOTS))
+        cand_ok = 1'b0;
+      if (!rtl_decided && rtl_rsv_valid[c] && holds[rtl_rsv_slot[c]]) cand_ok = 1'b0;
+      if (!rtl_decided && rtl_sh_valid[c] && rtl_sh_slot[c] != rtl_list[rtl_head + LIST_W'(c)]) cand_ok = 1'b0;
+    end
+  end
+
+  // ENVIRONMENT
+  // Sequencer c names channel c and holds its request with its context
+  // until the answer. Only a slot's owner frees or marks it, from the cycle
+  // after the answer, and never two ports one slot.
+  logic [NUM_CHAN-1:0] req_prev_r;
+  logic [NUM_CHAN-1:0] ack_prev_r;
+  sect_ctx_t           ctx_prev_r [NUM_CHAN];
+  logic [NUM_CHAN-1:0] req_ok;
+  logic [NUM_FREE-1:0] free_ok;
+  logic                mark_ok;
+
+  always_ff @(posedge i_clk) begin
+    req_prev_r <= i_rst_n ? i_alloc_req : '0;
+    ack_prev_r <= o_alloc_ack;
+    ctx_prev_r <= i_alloc_ctx;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      req_ok[c] = (!i_alloc_req[c] || i_alloc_ctx[c].chan == CHAN_W'(c))
+                  && (!req_prev_r[c] || ack_prev_r[c] || (i_alloc_req[c] && i_alloc_ctx[c] == ctx_prev_r[c]));
+    end
+    for (int k = 0; k < NUM_FREE; k++) begin
+      free_ok[k] = !i_free_valid[k] || (int'(i_free_slot[k]) < NUM_SLOTS && held_r[i_free_slot[k]]);
+      for (int p = 0; p < k; p++) begin
+        if (i_free_valid[k] && i_free_valid[p] && i_free_slot[k] == i_free_slot[p]) free_ok[k] = 1'b0;
+      end
+    end
+    mark_ok = !i_rcvmark_valid || (int'(i_rcvmark_slot) < NUM_SLOTS && held_r[i_rcvmark_slot]);
+  end
+
+`ifdef FORMAL
+  logic checking;
+
+  assign checking = started_r && i_rst_n;
+
+  always_comb begin
+    if (checking) begin
+      m_free: assume (&free_ok);
+      m_mark: assume (mark_ok);
+      m_req: assume (&req_ok);
+    end
+  end
+
+  // PROPERTIES
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chan
+    always_comb if (checking) a_rsv_own: assert (rsv_own[c]);
+    always_comb if (checking) a_slot_free: assert (slot_free[c]);
+    always_comb if (checking) a_distinct: assert (distinct[c]);
+    always_comb if (checking) a_rsv_first: assert (rsv_first[c]);
+    always_comb if (checking) a_refuse: assert (refuse_ok[c]);
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    always_comb if (checking) a_cap: assert (cap_ok[q]);
+  end
+
+  always_comb if (checking) a_busy: assert (o_slot_busy == holds);
+  always_comb if (checking) a_state: assert (state_ok);
+  always_comb if (checking) a_list: assert (list_ok);
+  always_comb if (checking) a_cand: assert (cand_ok);
+`else
+  // SIMULATION
+  // The environment rules are checked as assertions on the testbench.
+  m_req: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> &req_ok)
+    else $error("ilc_buf_alloc_props: request dropped, changed or misnamed before its answer");
+  m_free: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid != '0 |-> &free_ok)
+    else $error("ilc_buf_alloc_props: free of a slot that no sector holds");
+  m_mark: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rcvmark_valid |-> mark_ok)
+    else $error("ilc_buf_alloc_props: mark of a slot that no sector holds");
+
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chan
+    a_rsv_own: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_alloc_ok[c] && is_reserved(o_alloc_slot[c])) |-> chan_of(o_alloc_slot[c]) == (CHAN_W + 1)'(c))
+      else $error("ilc_buf_alloc_props: reserved slot %0d given to channel %0d", o_alloc_slot[c], c);
+    a_slot_free: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ok[c] |-> slot_free[c])
+      else $error("ilc_buf_alloc_props: slot %0d given while held", o_alloc_slot[c]);
+    a_distinct: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ok[c] |-> distinct[c])
+      else $error("ilc_buf_alloc_props: slot %0d given to two channels", o_alloc_slot[c]);
+    a_rsv_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_alloc_ok[c] && !is_reserved(o_alloc_slot[c])) |-> rsv_first[c])
+      else $error("ilc_buf_alloc_props: shared slot given to channel %0d with a reserved slot free", c);
+    a_refuse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_alloc_ack[c] && !o_alloc_ok[c] && open_r[c]) |-> refuse_ok[c])
+      else $error("ilc_buf_alloc_props: channel %0d refused with a slot free", c);
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    a_cap: assert property (@(posedge i_clk) disable iff (!i_rst_n) new_shared[q] != '0 |-> cap_ok[q])
+      else $error("ilc_buf_alloc_props: queue %0d given shared slots past its cap", q);
+  end
+
+  a_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_slot_busy == holds)
+    else $error("ilc_buf_alloc_props: busy slots differ from the slots held");
+  a_state: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> state_ok)
+    else $error("ilc_buf_alloc_props: shared counts or slot table differ from the slots held");
+  a_list: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> list_ok)
+    else $error("ilc_buf_alloc_props: free list differs from the free shared slots");
+  a_cand: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> cand_ok)
+    else $error("ilc_buf_alloc_props: candidates differ from the free slots");
+`endif
+
+endmodule
+
+bind ilc_buf_alloc ilc_buf_alloc_props #(
+  .NUM_FREE (NUM_FREE)
+) u_props (
+  .i_clk           (i_clk),
+  .i_rst_n         (i_rst_n),
+  .i_shared_cap    (i_shared_cap),
+  .i_alloc_req     (i_alloc_req),
+  .i_alloc_ctx     (i_alloc_ctx),
+  .o_alloc_ack     (o_alloc_ack),
+  .o_alloc_ok      (o_alloc_ok),
+  .o_alloc_slot    (o_alloc_slot),
+  .i_free_valid    (i_free_valid),
+  .i_free_slot     (i_free_slot),
+  .i_rcvmark_valid (i_rcvmark_valid),
+  .i_rcvmark_slot  (i_rcvmark_slot),
+  .o_slot_ctx      (o_slot_ctx),
+  .o_slot_busy     (o_slot_busy),
+  .rcv_block       (rcv_block),
+  .rtl_shared_cnt  (shared_cnt_r),
+  .rtl_list        (list_r),
+  .rtl_head        (head_r),
+  .rtl_tail        (tail_r),
+  .rtl_list_cnt    (list_cnt_r),
+  .rtl_sh_valid    (sh_valid_r),
+  .rtl_sh_slot     (sh_slot_r),
+  .rtl_rsv_valid   (rsv_valid_r),
+  .rtl_rsv_slot    (rsv_slot_r),
+  .rtl_decided     (decided_r)
+);
