@@ -5,6 +5,7 @@ package ilc_tb_dec_pkg;
   import ilc_tb_nand_pkg::*;
   import ilc_tb_sb_pkg::*;
   import ilc_tb_test_pkg::*;
+  import ilc_tb_grant_pkg::*;
 
   // GRANT LOG
   // Filled by ilc_tb_dec_probe, which is bound into ilc_top.
@@ -861,7 +862,9 @@ package ilc_tb_dec_pkg;
     // Queue q reads from as many dies of every channel as its weight and holds shared buffer
     // slots in proportion, and queue 0 reads whole pages, so that every queue brings more
     // sectors than its share of the decoder. Grants come from a probe on
-    // u_top.u_pool.o_dec_grant and o_dec_grant_q, the only internal signals this test reads.
+    // u_top.u_pool.o_dec_grant and o_dec_grant_q. The order check reads the pool's request and
+    // grant ports through ilc_tb_grant_probe, because no port of the top shows a grant. These
+    // are the only internal signals this test reads.
     task automatic grant_feeder(int q, int die_base, int dies, ref bit stop);
       tb_job j;
       int k;
@@ -933,7 +936,9 @@ package ilc_tb_dec_pkg;
       end
       grant_log.delete();
       grant_at.delete();
+      for (int q = 0; q < 8; q++) order.set_weight(q, q < 4 ? weights[q] : 1);
       grant_log_on = 1;
+      grant_check_on = 1;
       start_cycle = cycle;
       stop = 0;
       stop_at = warmup + 4096 * windows + 256;
@@ -956,6 +961,7 @@ package ilc_tb_dec_pkg;
         end
       join
       grant_log_on = 0;
+      grant_check_on = 0;
       $display("%0d grants in %0d cycles (%0.2f per 1,000 cycles)", span,
                grant_at[span - 1] - grant_at[0], 1000.0 * span / (grant_at[span - 1] - grant_at[0] + 1));
       for (int b = 0; 512 * (b + 1) <= span; b++) begin
@@ -1010,6 +1016,11 @@ package ilc_tb_dec_pkg;
         $display("64-grant windows: a queue is at most %0d grants from its weighted share",
                  short_worst);
       end
+      // Order of every grant against the reference, from the pool's ports
+      order.report("grant order");
+      if (order.wrong[RULE_APPLY] != 0)
+        tb_error($sformatf("%0d decoder grants out of weighted round-robin order",
+                           order.wrong[RULE_APPLY]));
       verdict = (span >= warmup + 4096 * windows && worst <= 5.0 && saturated) ? "MET" : "MISSED";
       note = saturated ? "" : ", not every queue saturated";
       $display("TARGET dec_grant_weight_error_pct %0.2f 5 %s (%0d whole 4,096-grant windows%s)",

@@ -9,6 +9,7 @@ dv/top/ilc_tb_phy.sv
 dv/top/ilc_tb_axi_mem.sv
 dv/top/ilc_tb_if.sv
 dv/top/ilc_tb_axil.sv
+dv/top/ilc_tb_grant.sv
 dv/top/ilc_tb_fw.sv
 dv/top/ilc_tb_tests.sv
 dv/top/ilc_tb_tests_dec.sv
