@@ -67,6 +67,34 @@ package ilc_tb_fw_pkg;
   longint unsigned fw_high_at[4];
   int fw_handlers;
 
+  // CUTS UNDER THE HANDLERS
+  // With fw_race set, aborts and channel resets are not fenced off, so every command and
+  // register read of a handler may meet one. A cut is known by the cycles its register write
+  // was issued and answered. The specification frees a READY slot at once but gives no cycle
+  // count from the write, so a command answered within FW_CUT_SLACK cycles after the cut's
+  // response may go either way.
+  localparam int FW_CUT_SLACK = 16;
+
+  localparam int FW_NO_COMMAND = 0;
+  localparam int FW_TAKEN = 1;
+  localparam int FW_REJECTED_BY_CUT = 2;
+  localparam int FW_REJECTED_BY_TIMEOUT = 3;
+  localparam int FW_CUT_UNCLEAR = 4;
+
+  bit fw_race;
+  int fw_cut_queue[$];           // -1 for a channel reset
+  int fw_cut_chan[$];            // -1 for an abort
+  longint unsigned fw_cut_from[$];
+  longint unsigned fw_cut_to[$];
+  int fw_cut_rejected[8];
+  int fw_cut_unclear;
+  int fw_duplicates;             // READY sectors a second handler found already handled
+  bit fw_gen_known[4];
+  int fw_gen_seen[4];
+  int fw_gen_count[4];           // READY sectors handled per slot
+  int fw_end_of[longint];        // job id * 64 + sector: FW_TAKEN and so on
+  int fw_answer_of[longint];     // job id * 64 + sector: the answer that was sent
+
   // REGISTER ACCESS
   task automatic fw_read(int unsigned addr, output int unsigned data);
     logic [31:0] value;
@@ -92,6 +120,39 @@ package ilc_tb_fw_pkg;
     fw_read(mb_reg(m, MB_ERR), got);
     if (got != value)
       tb_error($sformatf("firmware: slot %0d %s: MB_ERR %0h, expected %0h", m, what, got, value));
+    if (got != 0) fw_write(mb_reg(m, MB_ERR), got);
+  endtask
+
+  // A cut's register write, from its issue to its response.
+  function automatic void fw_cut(int q, int c, longint unsigned from, longint unsigned to);
+    fw_cut_queue.push_back(q);
+    fw_cut_chan.push_back(c);
+    fw_cut_from.push_back(from);
+    fw_cut_to.push_back(to);
+  endfunction
+
+  // 0 when no cut of the job lies before the given cycle, 2 when one may act before it and 1
+  // when one surely did.
+  function automatic int fw_cut_before(tb_job j, longint unsigned at);
+    int verdict;
+    verdict = 0;
+    foreach (fw_cut_from[k]) begin
+      if (fw_cut_to[k] < j.submit_cycle) continue;
+      if (fw_cut_queue[k] >= 0 && fw_cut_queue[k] != j.queue) continue;
+      if (fw_cut_chan[k] >= 0 && fw_cut_chan[k] != j.chan) continue;
+      if (fw_cut_to[k] + FW_CUT_SLACK < at) return 1;
+      if (fw_cut_from[k] <= at) verdict = 2;
+    end
+    return verdict;
+  endfunction
+
+  function automatic longint fw_key(tb_job j, int sector);
+    return longint'(j.id) * 64 + sector;
+  endfunction
+
+  task automatic fw_clear_err(int m);
+    int unsigned got;
+    fw_read(mb_reg(m, MB_ERR), got);
     if (got != 0) fw_write(mb_reg(m, MB_ERR), got);
   endtask
 
@@ -206,6 +267,8 @@ package ilc_tb_fw_pkg;
     int unsigned rel[115][5];
     sector_read fill[$];
     int errors[$];                 // true error positions, x^i
+    int cut;                       // fw_cut_before at the last command
+    int end_kind;
   endclass
 
   function automatic tb_job fw_find_job(int q, int tag);
@@ -356,6 +419,20 @@ package ilc_tb_fw_pkg;
     return 1;
   endfunction
 
+  // The slot still holds the handler's sector, or has surely let it go after a cut.
+  task automatic fw_expect_held(slot_view v, string what);
+    int unsigned status;
+    int cut;
+    cut = fw_race ? fw_cut_before(v.job, cycle) : 0;
+    fw_read(mb_reg(v.m, MB_STATUS), status);
+    if (cut == 0 && status != (MB_READY | (v.gen << 8)))
+      tb_error($sformatf("firmware: slot %0d %s: MB_STATUS %08h, expected %08h", v.m, what, status,
+                         MB_READY | (v.gen << 8)));
+    if (cut == 1 && ((status >> 8) & 'hFF) == v.gen && (status & 3) >= MB_READY)
+      tb_error($sformatf("firmware: slot %0d %s: MB_STATUS %08h, the sector of GEN %0d is still held after a cut",
+                         v.m, what, status, v.gen));
+  endtask
+
   // ANSWERS
   // Writes the positions and the command, times the command's handshake and checks MB_ERR
   // against what the timeout rule allows. The scoreboard gets the answer before the command,
@@ -383,6 +460,23 @@ package ilc_tb_fw_pkg;
     timeout_last = high + period - 2;
     // Bit 1 comes from position writes that reached a slot already out of READY.
     taken = (err & 5) == 0;
+    v.cut = fw_race ? fw_cut_before(v.job, h_last + 1) : 0;
+    if (v.cut == 1 && fw_cut_before(v.job, h_first) == 1) begin
+      if (!err[0])
+        tb_error($sformatf("firmware: slot %0d command %08h after a cut of queue %0d channel %0d: MB_ERR %0h, expected bit 0",
+                           v.m, (gen & 'hFF) | ((count & 'hFF) << 8) | cmd_bits, v.job.queue,
+                           v.job.chan, err));
+      taken = 0;
+      v.end_kind = FW_REJECTED_BY_CUT;
+      return;
+    end
+    if (v.cut != 0) begin
+      fw_cut_unclear++;
+      v.end_kind = FW_CUT_UNCLEAR;
+      if (!err[0]) taken = want_err == 0;
+      else taken = 0;
+      return;
+    end
     if (want_err != 0) begin
       if (err != want_err && !(err[0] && h_last + 1 >= timeout_first))
         tb_error($sformatf("firmware: slot %0d command %08h: MB_ERR %0h, expected %0h", v.m,
@@ -436,6 +530,20 @@ package ilc_tb_fw_pkg;
       return;
     end
     v.gen = (status >> 8) & 'hFF;
+
+    // Generations of one slot only move forward, one step per grant
+    if (fw_race) begin
+      if (fw_gen_known[m] && v.gen == fw_gen_seen[m]) begin
+        fw_duplicates++;
+        return;
+      end
+      if (fw_gen_known[m] && ((v.gen - fw_gen_seen[m]) & 'hFF) > 64)
+        tb_error($sformatf("firmware: slot %0d READY with GEN %0d after GEN %0d", m, v.gen,
+                           fw_gen_seen[m]));
+      fw_gen_known[m] = 1;
+      fw_gen_seen[m] = v.gen;
+      fw_gen_count[m]++;
+    end
     fw_write(mb_reg(m, MB_SELECT), v.gen);
     fw_read_slot(v, ok);
     if (v.job == null) return;
@@ -459,11 +567,11 @@ package ilc_tb_fw_pkg;
       positions = v.errors;
       fw_command(v, v.gen, CMD_APPLY, 129, positions, low, high, 4, taken);
       fw_rejected[q]++;
-      fw_expect(mb_reg(m, MB_STATUS), MB_READY | (v.gen << 8), "after a 129-entry list");
+      fw_expect_held(v, "after a 129-entry list");
       positions[0] = v.n;
       fw_command(v, v.gen, CMD_APPLY, positions.size(), positions, low, high, 4, taken);
       fw_rejected[q]++;
-      fw_expect(mb_reg(m, MB_STATUS), MB_READY | (v.gen << 8), "after a position at n");
+      fw_expect_held(v, "after a position at n");
     end
 
     // Old generation: a data read and a command, both rejected
@@ -477,14 +585,18 @@ package ilc_tb_fw_pkg;
       positions = v.errors;
       fw_command(v, v.gen - 1, CMD_APPLY, positions.size(), positions, low, high, 1, taken);
       fw_rejected[q]++;
-      fw_expect(mb_reg(m, MB_STATUS), MB_READY | (v.gen << 8), "after an old GEN");
-      fw_expect(mb_reg(m, MB_TAG), (v.job.tag & 'hFFFF) | (q << 24), "MB_TAG after an old GEN");
+      fw_expect_held(v, "after an old GEN");
+      if (!fw_race || fw_cut_before(v.job, cycle) == 0)
+        fw_expect(mb_reg(m, MB_TAG), (v.job.tag & 'hFFFF) | (q << 24), "MB_TAG after an old GEN");
+      else
+        fw_clear_err(m);
     end
 
     case (policy)
       FW_NEVER: begin
         sb.mbx_answer(v.job, v.sector, MBX_TIMEOUT, positions);
         fw_timeouts[q]++;
+        fw_end_of[fw_key(v.job, v.sector)] = FW_NO_COMMAND;
         return;
       end
       FW_RELEASE: begin
@@ -506,9 +618,17 @@ package ilc_tb_fw_pkg;
         if (taken) fw_applied[q]++;
       end
     endcase
-    if (!taken) begin
+    if (fw_race) begin
+      fw_answer_of[fw_key(v.job, v.sector)] = policy == FW_RELEASE ? MBX_RELEASE : MBX_APPLY;
+      if (v.end_kind != 0) fw_end_of[fw_key(v.job, v.sector)] = v.end_kind;
+      else fw_end_of[fw_key(v.job, v.sector)] = taken ? FW_TAKEN : FW_REJECTED_BY_TIMEOUT;
+    end
+    if (v.end_kind == FW_REJECTED_BY_CUT) begin
+      fw_cut_rejected[q]++;
+      sb.mbx_answer(v.job, v.sector, MBX_TIMEOUT, positions);
+    end else if (!taken) begin
       fw_rejected[q]++;
-      fw_timeouts[q]++;
+      if (v.end_kind != FW_CUT_UNCLEAR) fw_timeouts[q]++;
       sb.mbx_answer(v.job, v.sector, MBX_TIMEOUT, positions);
     end
   endtask

@@ -1,4 +1,4 @@
-// Random mailbox traffic on every channel, with changing firmware answers, aborts and channel resets.
+// Random mailbox traffic on every channel, with firmware answers racing aborts, channel resets and cap changes.
 package ilc_tb_mbx_rand_pkg;
 
   import ilc_tb_dpi_pkg::*;
@@ -9,6 +9,7 @@ package ilc_tb_mbx_rand_pkg;
   import ilc_tb_rcv_pkg::*;
   import ilc_tb_fw_pkg::*;
   import ilc_tb_mbx_pkg::*;
+  import ilc_tb_grant_pkg::*;
 
   // MAILBOX OUTCOMES OF A SECTOR
   localparam int MO_DELIVERED = 0;
@@ -45,10 +46,13 @@ package ilc_tb_mbx_rand_pkg;
     bit feed_stop;
     bit feeding;
     bit cut_active;
-    bit policy_hold;
-    int hold_epoch;
     int sched_left;
     int cuts_made[2];
+    int cuts_planned;
+    int gen_start[4];
+    int cap_writes;
+    int cap_refused;
+    int cap_lowered;             // a cap lowered below the slots its queue held at the write
 
     function new(virtual ilc_tb_ctl_if vif);
       super.new(vif);
@@ -208,17 +212,14 @@ package ilc_tb_mbx_rand_pkg;
     endtask
 
     // FIRMWARE POLICIES
-    // Each step holds until firmware has handled one sector under it. A cut in between
-    // overrides the policy, so the step starts again.
+    // Each step holds until firmware has handled one sector under it.
     task automatic policy_steps(int q, fw_policy_e steps[$]);
       int step;
       step = 0;
       while (!feed_stop) begin
         fw_policy_e p;
         int seen;
-        int epoch;
         bit last;
-        while (policy_hold) tick(64);
         last = step >= steps.size();
         p = last ? fw_policy_e'($urandom_range(5)) : steps[step];
         fw_zero_count[q] = $urandom_range(3) == 0;
@@ -227,13 +228,11 @@ package ilc_tb_mbx_rand_pkg;
         $display("%0d: queue %0d policy %s%s, delay %0d", cycle, q, p.name(),
                  last ? "" : $sformatf(" (step %0d of %0d)", step + 1, steps.size()), fw_delay[q]);
         seen = fw_seen[q];
-        epoch = hold_epoch;
         if (last) begin
           tick(10_000 + $urandom_range(30_000));
           continue;
         end
         while (fw_seen[q] == seen && !feed_stop) tick(64);
-        if (hold_epoch != epoch || policy_hold) continue;
         step++;
         if (step == steps.size()) sched_left--;
         tick($urandom_range(4000));
@@ -307,30 +306,6 @@ package ilc_tb_mbx_rand_pkg;
       if (!found) $display("%0d: no mailbox sector of the victim in sight, cutting anyway", cycle);
     endtask
 
-    // Queues of the victim answer FW_NEVER with no delay from here on, so that no handler
-    // sends a command that the cut could turn into a refusal. Handlers that took their policy
-    // earlier are let finish first.
-    task automatic hold_firmware(int q, ref fw_policy_e saved[8], ref int saved_delay[8]);
-      bit [3:0] busy;
-      policy_hold = 1;
-      hold_epoch++;
-      for (int k = 0; k < nq; k++) begin
-        saved[k] = fw_policy[k];
-        saved_delay[k] = fw_delay[k];
-        if (q < 0 || k == q) fw_set_policy(k, FW_NEVER, 0);
-      end
-      busy = fw_busy;
-      while (busy != 0) begin
-        @(posedge vif.clk);
-        busy &= fw_busy;
-      end
-    endtask
-
-    task automatic release_firmware(fw_policy_e saved[8], int saved_delay[8]);
-      for (int k = 0; k < nq; k++) fw_set_policy(k, saved[k], saved_delay[k]);
-      policy_hold = 0;
-    endtask
-
     task automatic mark_victims(int q, int c, int status);
       int n;
       n = 0;
@@ -350,8 +325,9 @@ package ilc_tb_mbx_rand_pkg;
       int unsigned v;
       int unsigned head;
       longint unsigned start;
-      reg_write(q_reg(q, Q_CTRL), 3);
       start = cycle;
+      reg_write(q_reg(q, Q_CTRL), 3);
+      fw_cut(q, -1, start, cycle);
       do begin
         tick(16);
         reg_read(q_reg(q, Q_STATE), v);
@@ -376,14 +352,23 @@ package ilc_tb_mbx_rand_pkg;
       end
       stop_collector();
       fw_live[q] = 0;
-      queue_setup(q, 256, 3 + $urandom_range(13), 1 + $urandom_range(3), 2 + $urandom_range(6));
+      setup_queue(q);
       collect_on = 1;
+    endtask
+
+    task automatic setup_queue(int q);
+      int weight;
+      weight = 1 + $urandom_range(3);
+      queue_setup(q, 256, 3 + $urandom_range(13), weight, 2 + $urandom_range(6));
+      order.set_weight(q, weight);
     endtask
 
     task automatic reset_channel(int c);
       int unsigned v;
       longint unsigned start;
+      start = cycle;
       reg_write(R_CHAN_RESET, 1 << c);
+      fw_cut(-1, c, start, cycle);
       tick(200 + $urandom_range(400));
       reg_write(R_CHAN_RESET, 0);
       start = cycle;
@@ -394,16 +379,15 @@ package ilc_tb_mbx_rand_pkg;
       end while (v[8 + c]);
     endtask
 
+    // Firmware keeps its policies through a cut, so its reads, position writes and commands
+    // meet the cut wherever they happen to be.
     task automatic cut(bit by_reset);
-      fw_policy_e saved[8];
-      int saved_delay[8];
       int q;
       int c;
       int mbx_queues[$];
       for (int k = 0; k < nq; k++) if (role[k] == ROLE_MBX) mbx_queues.push_back(k);
       q = by_reset ? -1 : mbx_queues[$urandom_range(mbx_queues.size() - 1)];
       c = by_reset ? $urandom_range(3) : -1;
-      hold_firmware(q, saved, saved_delay);
       wait_victim_sector(q, c);
       cut_active = 1;
       while (feeding) tick();
@@ -415,7 +399,6 @@ package ilc_tb_mbx_rand_pkg;
       else abort_queue(q);
       $display("%0d: cut over", cycle);
       cuts_made[by_reset]++;
-      release_firmware(saved, saved_delay);
       cut_active = 0;
     endtask
 
@@ -426,6 +409,57 @@ package ilc_tb_mbx_rand_pkg;
       cut(first);
       tick(20_000 + $urandom_range(60_000));
       cut(!first);
+      if (cuts_planned > 2) begin
+        tick(20_000 + $urandom_range(40_000));
+        cut($urandom_range(1));
+      end
+    endtask
+
+    // CAP CHANGES
+    // Mailbox queues move between caps 1 and 4 while their slots are held. A write that would
+    // take the sum past four must be ignored and flagged. The other queues get only writes of
+    // that kind, so their caps stay 0.
+    function automatic int slots_held_by(int q);
+      int n;
+      n = 0;
+      foreach (all[i]) begin
+        if (all[i].queue != q || !sb.jobs.exists(all[i].id)) continue;
+        for (int s = 0; s < all[i].count; s++) begin
+          int state;
+          if (!to_mbx.exists(32 * all[i].id + s)) continue;
+          state = mbx_state(all[i], s);
+          if (state == AT_FILL || state == AT_READY) n++;
+        end
+      end
+      return n;
+    endfunction
+
+    task automatic cap_changer();
+      while (!feed_stop) begin
+        int q;
+        int value;
+        int others;
+        int held;
+        tick(8_000 + $urandom_range(30_000));
+        if (feed_stop) break;
+        q = $urandom_range(nq - 1);
+        others = 0;
+        for (int k = 0; k < 8; k++) if (k != q) others += sb.mbx_cap[k];
+        if (role[q] == ROLE_MBX) begin
+          value = 1 + $urandom_range(3);
+        end else begin
+          value = 5 - others + $urandom_range(2);
+          if (value < 1) continue;
+        end
+        held = slots_held_by(q);
+        fw_set_cap(q, value);
+        cap_writes++;
+        if (sb.mbx_cap[q] != value) cap_refused++;
+        else if (value < held) cap_lowered++;
+        cap[q] = sb.mbx_cap[q];
+        $display("%0d: MBX_CAP of queue %0d written %0d, now %0d, about %0d slots held", cycle, q,
+                 value, cap[q], held);
+      end
     endtask
 
     // PROGRESS WATCHDOG
@@ -551,6 +585,70 @@ package ilc_tb_mbx_rand_pkg;
       end
     endfunction
 
+    // GENERATIONS
+    // Every grant adds one to its slot's GEN, and a granted sector repeats its soft reads.
+    // Sectors with more whole reads than the first soft set were granted. A victim that stopped
+    // at the first set may have been granted in its last cycles, before a read began.
+    task automatic check_generations();
+      int grants;
+      int least;
+      int most;
+      int handled;
+      for (int m = 0; m < 4; m++) begin
+        int unsigned v;
+        reg_read(mb_reg(m, MB_STATUS), v);
+        grants += (((v >> 8) & 'hFF) - gen_start[m]) & 'hFF;
+        handled += fw_gen_count[m];
+      end
+      least = 0;
+      most = 0;
+      foreach (all[i]) begin
+        tb_job j;
+        int first_set;
+        j = all[i];
+        if (!mode_recovers(j.mode) || (j.mode & MBX_EN) == 0 || mode_soft_base(j.mode) == 0) continue;
+        first_set = 1 + mode_retries(j.mode) + mode_soft_reads(j.mode);
+        for (int s = 0; s < j.count; s++) begin
+          sector_read last;
+          int n;
+          n = whole_reads(j, j.first + s, last);
+          if (n > first_set) least++;
+          else if (n == first_set && cut_status_of.exists(j.id) && to_mbx.exists(32 * j.id + s))
+            most++;
+        end
+      end
+      most += least;
+      $display("generations: %0d grants by GEN, %0d to %0d by the reads, %0d READY sectors handled",
+               grants, least, most, handled);
+      if (grants < least || grants > most)
+        tb_error($sformatf("mailbox slots counted %0d grants in GEN, the reads show %0d to %0d",
+                           grants, least, most));
+      if (handled > grants)
+        tb_error($sformatf("firmware handled %0d READY sectors, more than the %0d grants", handled,
+                           grants));
+    endtask
+
+    // A victim's mailbox sector is delivered only through an apply that reached its slot.
+    function automatic void check_cut_sectors();
+      foreach (all[i]) begin
+        tb_job j;
+        j = all[i];
+        if (!j.done || !cut_status_of.exists(j.id)) continue;
+        for (int s = 0; s < j.count; s++) begin
+          longint key;
+          int kind;
+          key = fw_key(j, j.first + s);
+          if (!fw_end_of.exists(key) || j.fail_seen[s]) continue;
+          kind = fw_end_of[key];
+          if (kind == FW_REJECTED_BY_CUT || kind == FW_NO_COMMAND ||
+              kind == FW_REJECTED_BY_TIMEOUT || fw_answer_of[key] == MBX_RELEASE)
+            tb_error($sformatf("tag %0h sector %0d delivered, but firmware's answer ended %0d (answer %0d)",
+                               j.tag, j.first + s, kind,
+                               fw_answer_of.exists(key) ? fw_answer_of[key] : -1));
+        end
+      end
+    endfunction
+
     // TEST
     task automatic t_mbx_random();
       int open_limit[8];
@@ -601,7 +699,7 @@ package ilc_tb_mbx_rand_pkg;
         sum++;
       end
       for (int q = 0; q < nq; q++) begin
-        queue_setup(q, 256, 3 + $urandom_range(13), 1 + $urandom_range(3), 2 + $urandom_range(6));
+        setup_queue(q);
         soft_cap[q] = $urandom_range(4);
         reg_write(q_reg(q, Q_SOFT_CAP), soft_cap[q]);
         open_limit[q] = 3 + $urandom_range(3);
@@ -623,6 +721,15 @@ package ilc_tb_mbx_rand_pkg;
       $display("MBX_TIMEOUT %0d, CHASE_SHARE %0d, DIE_RCV_CAP %0d", period, chase_share, rcv_cap);
 
       // TRAFFIC
+      // The grant order is checked from here on, with mailbox applies as foreground grants
+      grant_check_on = $test$plusargs("grant_check");
+      for (int m = 0; m < 4; m++) begin
+        int unsigned v;
+        reg_read(mb_reg(m, MB_STATUS), v);
+        gen_start[m] = (v >> 8) & 'hFF;
+      end
+      cuts_planned = 2 + $urandom_range(1);
+      fw_race = 1;
       fw_start();
       start_policies();
       start = cycle;
@@ -630,13 +737,15 @@ package ilc_tb_mbx_rand_pkg;
       fork
         feeder(open_limit);
         cutter();
+        cap_changer();
         progress_watchdog(stall);
       join_none
-      while (!(sched_left == 0 && cuts_made[0] + cuts_made[1] == 2 && all.size() >= min_jobs)) begin
+      while (!(sched_left == 0 && cuts_made[0] + cuts_made[1] == cuts_planned &&
+               all.size() >= min_jobs)) begin
         tick(1000);
         if (cycle - start > max_feed) begin
-          $display("%0d: feeding stops with %0d policy lists unfinished and %0d of 2 cuts", cycle,
-                   sched_left, cuts_made[0] + cuts_made[1]);
+          $display("%0d: feeding stops with %0d policy lists unfinished and %0d of %0d cuts", cycle,
+                   sched_left, cuts_made[0] + cuts_made[1], cuts_planned);
           break;
         end
       end
@@ -667,6 +776,19 @@ package ilc_tb_mbx_rand_pkg;
           tb_error($sformatf("queue %0d (MBX_CAP %0d) reached firmware %0d times", q, cap[q],
                              fw_seen[q]));
       expect_slots_free("random");
+      if (grant_check_on) begin
+        grant_check_on = 0;
+        order.report("grant order");
+        if (order.wrong[RULE_APPLY] != 0)
+          tb_error($sformatf("%0d foreground grants out of weighted round-robin order",
+                             order.wrong[RULE_APPLY]));
+      end
+      check_generations();
+      check_cut_sectors();
+      $display("cuts %0d: %0d commands refused after a cut, %0d too close to call, %0d duplicate READY sightings",
+               cuts_made[0] + cuts_made[1], fw_cut_rejected.sum(), fw_cut_unclear, fw_duplicates);
+      $display("MBX_CAP writes %0d: %0d refused over the sum, %0d below the slots held", cap_writes,
+               cap_refused, cap_lowered);
       check_soft_slots(all, soft_cap);
       check_offset_sets("mailbox random");
       report();
