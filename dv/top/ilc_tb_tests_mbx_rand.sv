@@ -357,9 +357,13 @@ package ilc_tb_mbx_rand_pkg;
     endtask
 
     task automatic setup_queue(int q);
+      int cq_size;
       int weight;
+      int limit;
+      cq_size = 3 + $urandom_range(13);
       weight = 1 + $urandom_range(3);
-      queue_setup(q, 256, 3 + $urandom_range(13), weight, 2 + $urandom_range(6));
+      limit = 2 + $urandom_range(6);
+      queue_setup(q, 256, cq_size, weight, limit);
       order.set_weight(q, weight);
     endtask
 
