@@ -92,6 +92,7 @@ package ilc_tb_fw_pkg;
   bit fw_gen_known[4];
   int fw_gen_seen[4];
   int fw_gen_count[4];           // READY sectors handled per slot
+  tb_job fw_job_of[4];           // job of the sector each handler works on
   int fw_end_of[longint];        // job id * 64 + sector: FW_TAKEN and so on
   int fw_answer_of[longint];     // job id * 64 + sector: the answer that was sent
 
@@ -242,6 +243,7 @@ package ilc_tb_fw_pkg;
             automatic longint unsigned to = fw_high_at[m];
             begin
               fw_handle(slot, from, to);
+              fw_job_of[slot] = null;
               fw_busy[slot] = 0;
               fw_handlers--;
             end
@@ -548,6 +550,7 @@ package ilc_tb_fw_pkg;
     fw_read_slot(v, ok);
     if (v.job == null) return;
     q = v.job.queue;
+    fw_job_of[m] = v.job;
     sb.mbx_answer(v.job, v.sector, MBX_TIMEOUT, positions);  // until an answer is sent
     fw_seen[q]++;
     fw_last_slot[q] = m;

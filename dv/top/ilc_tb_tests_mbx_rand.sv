@@ -244,8 +244,11 @@ package ilc_tb_mbx_rand_pkg;
       fw_policy_e deck[$];
       fw_policy_e steps[8][$];
       int mbx_queues[$];
-      deck = '{FW_WRONG, FW_LATE, FW_LATE, FW_NEVER, FW_RELEASE, FW_STALE};
+      // FW_NEVER goes first, because cap changes can slow a queue so much that its later steps
+      // are never reached, and it alone makes sure of an MBX_TIMEOUT.
+      deck = '{FW_WRONG, FW_LATE, FW_LATE, FW_RELEASE, FW_STALE};
       deck.shuffle();
+      deck.push_front(FW_NEVER);
       for (int q = 0; q < nq; q++) if (role[q] == ROLE_MBX) mbx_queues.push_back(q);
       foreach (mbx_queues[i]) steps[mbx_queues[i]].push_back(FW_TRUE);
       foreach (deck[i]) steps[mbx_queues[i % mbx_queues.size()]].push_back(deck[i]);
@@ -283,16 +286,19 @@ package ilc_tb_mbx_rand_pkg;
     endfunction
 
     // Wait until a mailbox sector of the victim is at the aimed point, or at any point once
-    // half the time is gone.
+    // half the time is gone. The fourth aim is a handler at work on a victim's sector.
     task automatic wait_victim_sector(int q, int c, int limit = 150_000);
       longint unsigned start;
       int target;
       bit found;
-      target = $urandom_range(2);
+      target = $urandom_range(3);
       start = cycle;
       found = 0;
       while (!found && cycle - start < limit) begin
         tick(128);
+        for (int m = 0; m < 4; m++)
+          if (target == 3 && fw_busy[m] && fw_job_of[m] != null && is_victim(fw_job_of[m], q, c))
+            found = 1;
         foreach (all[i]) begin
           if (found || !is_victim(all[i], q, c)) continue;
           for (int s = 0; s < all[i].count && !found; s++) begin
