@@ -1021,6 +1021,7 @@ package ilc_tb_dec_pkg;
       if (order.wrong[RULE_APPLY] != 0)
         tb_error($sformatf("%0d decoder grants out of weighted round-robin order",
                            order.wrong[RULE_APPLY]));
+      if (order.grants[RULE_APPLY] == 0) tb_error("the grant probe saw no grant");
       verdict = (span >= warmup + 4096 * windows && worst <= 5.0 && saturated) ? "MET" : "MISSED";
       note = saturated ? "" : ", not every queue saturated";
       $display("TARGET dec_grant_weight_error_pct %0.2f 5 %s (%0d whole 4,096-grant windows%s)",

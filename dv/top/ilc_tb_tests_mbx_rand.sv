@@ -792,6 +792,7 @@ package ilc_tb_mbx_rand_pkg;
         if (order.wrong[RULE_APPLY] != 0)
           tb_error($sformatf("%0d foreground grants out of weighted round-robin order",
                              order.wrong[RULE_APPLY]));
+        if (order.grants[RULE_APPLY] == 0) tb_error("the grant probe saw no grant");
       end
       check_generations();
       check_cut_sectors();
