@@ -132,7 +132,10 @@ package ilc_tb_grant_pkg;
       grants[rule] += granted.size();
       late[rule] += best_late;
       wrong[rule] += best_wrong;
-      if (best_wrong != 0 && first_wrong[rule].size() < 8) first_wrong[rule].push_back(best_note);
+      if (best_wrong != 0 && first_wrong[rule].size() < 8) begin
+        first_wrong[rule].push_back(best_note);
+        $display("grant order, rule %0d: %s", rule, best_note);
+      end
     endfunction
 
     static function automatic bit next_perm(ref int a[$]);
