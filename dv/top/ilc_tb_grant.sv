@@ -206,9 +206,15 @@ module ilc_tb_grant_probe
       int dec_granted[$];
       int loc_granted[$];
       int app_granted[$];
+      dec_granted.delete();
+      loc_granted.delete();
+      app_granted.delete();
       decodes = 8'(dec_req);
       locators = loc_req === 1'b1 ? 8'(1 << loc_q) : 8'h00;
       applies = apply_valid === 1'b1 ? 8'(1 << slot_ctx[apply_slot].queue) : 8'h00;
+      if (dec_grant !== 1'b0 && ($isunknown(dec_req) || $isunknown(dec_grant) || $isunknown(dec_grant_q)))
+        $display("%0d: grant probe: unknown pool port, i_dec_req %b o_dec_grant %b o_dec_grant_q %b",
+                 ilc_tb_env_pkg::cycle, dec_req, dec_grant, dec_grant_q);
       if (dec_grant === 1'b1) begin
         dec_granted.push_back(int'(dec_grant_q));
         order.by_kind[0]++;
