@@ -2,10 +2,19 @@
 package ilc_pkg;
 
   // SIZES
+  // Formal proofs elaborate the units at the reduced sizes of ILC_FORMAL_SMALL.
+`ifdef ILC_FORMAL_SMALL
+  localparam int NUM_CHAN = 2;
+  localparam int DIES_PER_CHAN = 2;
+  localparam int NUM_QUEUES = 2;
+  localparam int NUM_SLOTS = 4;
+`else
   localparam int NUM_CHAN = 4;
   localparam int DIES_PER_CHAN = 8;
-  localparam int NUM_DIES = NUM_CHAN * DIES_PER_CHAN;
   localparam int NUM_QUEUES = 8;
+  localparam int NUM_SLOTS = 96;
+`endif
+  localparam int NUM_DIES = NUM_CHAN * DIES_PER_CHAN;
   localparam int NUM_PTYPES = 4;
   localparam int RETRY_ROWS = 16;
   localparam int NUM_JOBS = 64;
@@ -13,7 +22,6 @@ package ilc_pkg;
   localparam int MAX_SECTORS = 32;
   localparam int UCODE_DEPTH = 128;
 
-  localparam int NUM_SLOTS = 96;
   localparam int NUM_BANKS = 8;
   localparam int SLOTS_PER_BANK = 12;
   localparam int RSV_PER_CHAN = 12;
