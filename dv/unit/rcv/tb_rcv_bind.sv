@@ -1,0 +1,34 @@
+// Sector-end properties of every slot of the recovery controller, bound into the unit.
+module tb_rcv_ends
+  import ilc_pkg::*;
+(
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  sect_ctx_t             i_slot_ctx [NUM_SLOTS],
+  input  logic [NUM_CHAN-1:0]   i_res_valid,
+  input  synd_res_t             i_res [NUM_CHAN],
+  input  logic                  o_rec_valid,
+  input  logic                  i_rec_ready,
+  input  rec_t                  o_rec,
+  input  logic                  o_send_valid,
+  input  logic                  i_send_ready,
+  input  sect_end_t             o_send,
+  input  logic                  o_free_valid,
+  input  logic [SLOT_W-1:0]     o_free_slot
+);
+
+  // The bench's responders answer at random with no hard limit, so the
+  // bounds here only catch a sector that is never ended.
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    ilc_rcv_ends #(
+      .BOUND      (20000),
+      .SEND_BOUND (2000)
+    ) u_ends (
+      .i_track (SLOT_W'(s)),
+      .*
+    );
+  end
+
+endmodule
+
+bind ilc_rcv tb_rcv_ends u_tb_ends (.*);
