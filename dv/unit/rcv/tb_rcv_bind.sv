@@ -1,4 +1,4 @@
-// Sector-end properties of every slot of the recovery controller, bound into the unit.
+// Sector-end checks of every slot of the recovery controller.
 module tb_rcv_ends
   import ilc_pkg::*;
 (
@@ -18,10 +18,12 @@ module tb_rcv_ends
 );
 
   // The bench's responders answer at random with no hard limit, so the
-  // bounds here only catch a sector that is never ended.
+  // bounds here only catch a sector that is never ended. A sector may wait
+  // behind every other slot for the slowest answer of the bench (3,000
+  // cycles in mbx_slow).
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     ilc_rcv_ends #(
-      .BOUND      (20000),
+      .BOUND      (300000),
       .SEND_BOUND (2000)
     ) u_ends (
       .i_track (SLOT_W'(s)),
