@@ -1,4 +1,4 @@
-// Sector ends of one slot of the recovery controller: at most one per entry, none outside one, and within a bound.
+// Sector ends of one slot of the recovery controller.
 module ilc_rcv_ends
   import ilc_pkg::*;
 #(
@@ -109,16 +109,24 @@ module ilc_rcv_ends
 
   // PROPERTIES
 `ifdef FORMAL
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      a_end_held: assert (!(freed || taken) || held_r);
-      a_end_single: assert (!(freed && taken));
-      a_end_bound: assert (!held_r || age_r < AGE_W'(BOUND));
-      a_send_queued: assert (o_send_valid == (pend_r != '0));
-      a_send_bound: assert (!sending_r || send_age_r < AGE_W'(SEND_BOUND));
-      a_send_match: assert (!own_pop || (o_send.job == send_job_r && o_send.rel == send_rel_r));
-    end
-  end
+  // Each proof task reads one group.
+`ifdef ILC_RCV_PROVE_ONCE
+  a_end_held: assert property (@(posedge i_clk) !i_rst_n || !(freed || taken) || held_r);
+  a_end_single: assert property (@(posedge i_clk) !i_rst_n || !(freed && taken));
+  c_freed: cover property (@(posedge i_clk) i_rst_n && held_r && freed);
+  c_taken: cover property (@(posedge i_clk) i_rst_n && held_r && taken);
+  c_sent: cover property (@(posedge i_clk) i_rst_n && own_pop);
+`endif
+`ifdef ILC_RCV_PROVE_QUEUE
+  a_send_queued: assert property (@(posedge i_clk) !i_rst_n || o_send_valid == (pend_r != '0));
+  a_send_match: assert property (@(posedge i_clk)
+    !i_rst_n || !own_pop || (o_send.job == send_job_r && o_send.rel == send_rel_r));
+`endif
+`ifdef ILC_RCV_PROVE_BOUND
+  a_end_bound: assert property (@(posedge i_clk) !i_rst_n || !held_r || age_r < AGE_W'(BOUND));
+  a_send_bound: assert property (@(posedge i_clk)
+    !i_rst_n || !sending_r || send_age_r < AGE_W'(SEND_BOUND));
+`endif
 `else
   a_end_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (freed || taken) |-> held_r)
