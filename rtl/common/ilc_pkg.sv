@@ -3,8 +3,8 @@ package ilc_pkg;
 
   // SIZES
   // ILC_FORMAL_SMALL shrinks the channel, die, queue and slot counts for the
-  // formal proofs of the allocators and the mailbox. The block is only built
-  // and shipped at the full sizes.
+  // formal proofs. The recovery controller's proof adds ILC_FORMAL_FEW_SLOTS
+  // to keep four slots. The block is only built and shipped at the full sizes.
 `ifdef ILC_FORMAL_SMALL
   localparam int NUM_CHAN = 2;
   localparam int DIES_PER_CHAN = 2;
@@ -22,7 +22,14 @@ package ilc_pkg;
   localparam int MAX_SECTORS = 32;
   localparam int UCODE_DEPTH = 128;
 
-`ifdef ILC_FORMAL_SMALL
+`ifdef ILC_FORMAL_FEW_SLOTS
+  // The recovery controller reads the slot count alone.
+  localparam int NUM_SLOTS = 4;
+  localparam int NUM_BANKS = 8;
+  localparam int SLOTS_PER_BANK = 12;
+  localparam int RSV_PER_CHAN = 12;
+  localparam int RSV_PER_BANK = 6;
+`elsif ILC_FORMAL_SMALL
   localparam int NUM_SLOTS = 16;
   localparam int NUM_BANKS = 4;
   localparam int SLOTS_PER_BANK = 4;
