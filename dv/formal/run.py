@@ -20,28 +20,44 @@ HERE = os.path.join(ROOT, "dv", "formal")
 DONE_RE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 
 
+def tasks_of(path):
+    """The task names of a .sby file, or [None] when it has no [tasks] section."""
+    tasks, inside = [], False
+    for line in open(path):
+        line = line.strip()
+        if line.startswith("["):
+            inside = line == "[tasks]"
+        elif inside and line and not line.startswith("#"):
+            tasks.append(line.split()[0])
+    return tasks or [None]
+
+
 def find_proofs(pattern):
-    proofs = sorted(glob.glob(os.path.join(HERE, "*", "*.sby")))
+    files = sorted(glob.glob(os.path.join(HERE, "*", "*.sby")))
     missing = [d for d in sorted(glob.glob(os.path.join(HERE, "*", "")))
                if not glob.glob(os.path.join(d, "*.sby"))]
+    proofs = [(path, task) for path in files for task in tasks_of(path)]
     if pattern:
-        proofs = [p for p in proofs if re.search(pattern, name_of(p))]
+        proofs = [p for p in proofs if re.search(pattern, name_of(*p))]
     return proofs, missing
 
 
-def name_of(path):
-    return f"{os.path.basename(os.path.dirname(path))}/{os.path.splitext(os.path.basename(path))[0]}"
+def name_of(path, task=None):
+    name = f"{os.path.basename(os.path.dirname(path))}/{os.path.splitext(os.path.basename(path))[0]}"
+    return name + (f":{task}" if task else "")
 
 
-def run_proof(path, build, limit):
-    name = name_of(path)
-    work = os.path.join(build, name.replace("/", "."))
+def run_proof(proof, build, limit):
+    path, task = proof
+    name = name_of(path, task)
+    work = os.path.join(build, re.sub(r"[/:]", ".", name))
     log = work + ".log"
     os.makedirs(build, exist_ok=True)
     start = time.time()
     # sby takes the [files] paths from its working folder, which is the
-    # proof's own folder here, and writes its results under the build.
-    cmd = ["sby", "-f", "-d", work, os.path.basename(path)]
+    # proof's own folder here, and writes its results under the build. Each
+    # task of a file runs as a proof of its own.
+    cmd = ["sby", "-f", "-d", work, os.path.basename(path)] + ([task] if task else [])
     with open(log, "w") as out:
         proc = subprocess.Popen(cmd, cwd=os.path.dirname(path), stdout=out, stderr=subprocess.STDOUT,
                                 start_new_session=True)
@@ -57,7 +73,10 @@ def run_proof(path, build, limit):
             return name, "TIMEOUT", time.time() - start, log
     text = open(log, errors="replace").read()
     found = DONE_RE.findall(text)
-    status = found[-1][0] if found else "NO STATUS"
+    if not found:
+        status = "NO STATUS"
+    else:
+        status = next((f[0] for f in found if f[0] != "PASS"), "PASS")
     if status == "PASS" and proc.returncode != 0:
         status = f"PASS with exit {proc.returncode}"
     return name, status, time.time() - start, log
