@@ -4,6 +4,8 @@
 A tests.txt line is: NAME FILELIST TOP SIMS SEEDS [PLUSARGS...]
 SIMS is p (the team's simulator), v (Verilator) or pv. SEEDS is a comma list.
 The word @randinit=MODULE starts MODULE from a random state, seeded per run.
+With --coverage DIR the Verilator builds count line, branch and covergroup
+coverage, and each Verilator run writes DIR/NAME.SEED.dat.
 Tests named in dv/known_failures.txt are reported but do not fail the run.
 The simulator commands come from the environment (SIM_CMD and friends), which
 the Makefile takes from tools/.
@@ -61,7 +63,11 @@ def build_key(flist, top):
     return re.sub(r"[^A-Za-z0-9]+", "_", os.path.splitext(flist)[0]) + "_" + top
 
 
-def build_verilator(flist, top, build):
+def coverage_file(cov_dir, test):
+    return os.path.join(cov_dir, f"{test['name']}.{test['seed']}.dat")
+
+
+def build_verilator(flist, top, build, coverage=False):
     out = os.path.join(build, "simv")
     os.makedirs(build, exist_ok=True)
     cmd = ["verilator", "--binary", "--assert", "--timing", "-j", "4",
@@ -69,6 +75,8 @@ def build_verilator(flist, top, build):
            "--x-initial", "unique", "-O2", "-CFLAGS", "-O1",
            "-f", os.path.join(ROOT, flist), "--top-module", top,
            "-Mdir", build, "-o", "simv"]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
     proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     # Verilator's parallel make can compile a class file while its
     # precompiled header is still being written. A second make finishes such
@@ -80,7 +88,7 @@ def build_verilator(flist, top, build):
     return out, ""
 
 
-def run_one(test, build_root, timeout, build=None):
+def run_one(test, build_root, timeout, build=None, cov_dir=None):
     name, sim, seed = test["name"], test["sim"], test["seed"]
     log_dir = os.path.join(build_root, "logs")
     os.makedirs(log_dir, exist_ok=True)
@@ -111,6 +119,8 @@ def run_one(test, build_root, timeout, build=None):
         # Verilator always starts from a random state here.
         cmd = [exe, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}"]
         cmd += [a for a in test["args"] if not a.startswith("@randinit=")]
+        if cov_dir:
+            cmd.append("+verilator+coverage+file+" + coverage_file(cov_dir, test))
     # Output goes straight to the log, because a broken design can print
     # gigabytes of errors. The pass line is looked for in the log's end.
     with open(log, "w") as out:
@@ -140,7 +150,10 @@ def main():
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "regress"))
     ap.add_argument("--timeout", type=int, default=1200)
     ap.add_argument("--sims", default="pv")
+    ap.add_argument("--coverage", metavar="DIR", default="",
+                    help="build Verilator with coverage and write one .dat per run to DIR")
     opts = ap.parse_args()
+    cov_dir = os.path.abspath(opts.coverage) if opts.coverage else None
 
     tests = [t for t in load_tests(opts.filter) if t["sim"] in opts.sims]
     if any(t["sim"] == "p" for t in tests) and not os.environ.get("SIM_CMD"):
@@ -150,6 +163,13 @@ def main():
         print("no test matched")
         return 1
     known = known_failures()
+
+    # A run's old data is removed first, so a run that dies leaves none.
+    if cov_dir:
+        os.makedirs(cov_dir, exist_ok=True)
+        for t in tests:
+            if t["sim"] == "v" and os.path.exists(coverage_file(cov_dir, t)):
+                os.remove(coverage_file(cov_dir, t))
 
     # One Verilator build per testbench. The builds are queued first, the
     # simulator runs start beside them, and each Verilator run waits for its
@@ -165,11 +185,15 @@ def main():
     # Each build compiles with -j 4, so half as many builds as jobs run at once.
     with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as build_pool, \
          cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        builds = {key: build_pool.submit(build_verilator, fl, top, os.path.join(opts.build, "verilator", key))
+        # Builds with coverage have a folder of their own, so that switching
+        # between the two does not recompile every testbench.
+        vdir = os.path.join(opts.build, "verilator-cov" if cov_dir else "verilator")
+        builds = {key: build_pool.submit(build_verilator, fl, top, os.path.join(vdir, key), bool(cov_dir))
                   for key, (fl, top) in keys.items()}
         order = sorted(tests, key=lambda t: t["sim"] == "v")
         futs = [pool.submit(run_one, t, opts.build, opts.timeout,
-                            builds.get(build_key(t["flist"], t["top"])) if t["sim"] == "v" else None)
+                            builds.get(build_key(t["flist"], t["top"])) if t["sim"] == "v" else None,
+                            cov_dir if t["sim"] == "v" else None)
                 for t in order]
         for fut in cf.as_completed(futs):
             test, ok, why, secs = fut.result()
