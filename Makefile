@@ -8,15 +8,23 @@ RTL_F    := rtl/ilc.f
 BUILD    ?= build
 FILTER   ?=
 JOBS     ?= $(shell nproc)
+COVERAGE ?=
+COV_DIR  := $(BUILD)/coverage
+COVER_MISSES ?= dv/top/cover_misses.txt
+
+# With COVERAGE set, the Verilator runs of make test write coverage data.
+COV_OPT   = $(if $(COVERAGE),--coverage $(COV_DIR)/dat)
 
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model-check mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top coverage model-check mutants clean
 
 all: lint elab test
 
-# The test command of the README and of continuous integration.
-ci: lint elab test model-check mutants
+# The test command of the README and of continuous integration. The tests
+# run once, with coverage, and the coverage step only reports.
+ci: COVERAGE = 1
+ci: lint elab test coverage model-check mutants
 
 lint: lint-verilator lint-slang
 
@@ -32,13 +40,24 @@ elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
 
 test:
-	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress $(if $(FILTER),--filter '$(FILTER)')
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress $(if $(FILTER),--filter '$(FILTER)') $(COV_OPT)
 
 test-unit:
-	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^unit\.$(FILTER)'
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^unit\.$(FILTER)' $(COV_OPT)
 
 test-top:
-	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^top\.$(FILTER)'
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^top\.$(FILTER)' $(COV_OPT)
+
+# Without COVERAGE the Verilator side of the regression is run here first.
+coverage:
+	$(if $(COVERAGE),,python3 dv/regress.py --sims v --jobs $(JOBS) --build $(BUILD)/regress --coverage $(COV_DIR)/dat)
+	python3 dv/coverage/report.py --dat-dir $(COV_DIR)/dat --out $(COV_DIR)
+	@if [ -f dv/top/cover_points.py ]; then \
+	  echo "python3 dv/top/cover_points.py --dat $(COV_DIR)/merged.dat --misses $(COVER_MISSES)"; \
+	  python3 dv/top/cover_points.py --dat $(COV_DIR)/merged.dat --misses $(COVER_MISSES); \
+	else \
+	  echo "COVER POINTS NOT CHECKED: dv/top/cover_points.py is not in this tree"; \
+	fi
 
 MODEL_C := dv/model/ilc_model.c dv/model/ilc_nand_model.c dv/model/ilc_sb.c
 
