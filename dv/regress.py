@@ -76,7 +76,9 @@ def build_verilator(flist, top, build, coverage=False):
            "-f", os.path.join(ROOT, flist), "--top-module", top,
            "-Mdir", build, "-o", "simv"]
     if coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
+        # The configuration file goes ahead of the sources it applies to.
+        at = cmd.index("-f")
+        cmd[at:at] = ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage", "verilator.vlt")]
     proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     # Verilator's parallel make can compile a class file while its
     # precompiled header is still being written. A second make finishes such

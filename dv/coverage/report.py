@@ -19,6 +19,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 RECORD_RE = re.compile(r"^C '((?:\x01[^\x01\x02]+\x02[^\x01]*)+)' (\d+)$")
 FIELD_RE = re.compile(r"\x01([^\x01\x02]+)\x02([^\x01]*)")
+RETURN_RE = re.compile(r"\breturn\b")
 SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".f", ".vlt", ".c", ".h")
 
 
@@ -169,6 +170,7 @@ def main():
     rules = load_exclusions(opts.exclusions)
     line_hit = collections.defaultdict(bool)
     branch_hit = collections.defaultdict(int)
+    arm_lines = collections.defaultdict(set)
     others = collections.Counter()
     for point in read_points(merged):
         path = relative(point["f"])
@@ -192,6 +194,7 @@ def main():
         if is_branch and not excluded(rules, path, int(point["l"])):
             key = (path, int(point["l"]), point.get("n", ""), point.get("o", ""))
             branch_hit[key] += point["count"]
+            arm_lines[key] |= parse_ranges(point.get("S", "")) | {int(point["l"])}
     if not line_hit or not branch_hit:
         print("FAIL no line or branch point of rtl/ in the merged data")
         return 1
@@ -202,19 +205,35 @@ def main():
         print("FAIL every exclusion must match a point of the data")
         return 1
 
+    # Verilator 5.052 counts an arm after its last statement, so an arm that
+    # leaves its function by return is never counted. Such holes are marked,
+    # not excluded.
+    sources = {}
+
+    def returns(path, numbers):
+        if path not in sources:
+            sources[path] = open(os.path.join(ROOT, path), errors="replace").read().split("\n")
+        text = sources[path]
+        return any(0 < n <= len(text) and RETURN_RE.search(text[n - 1]) for n in numbers)
+
     # PER FILE
     table = collections.defaultdict(lambda: [0, 0, 0, 0])
     holes = collections.defaultdict(lambda: ([], []))
+    marked = [0, 0]
     for (path, number), hit in line_hit.items():
         table[path][0] += 1
         table[path][1] += hit
         if not hit:
             holes[path][0].append(number)
-    for (path, number, column, comment), count in branch_hit.items():
+            marked[0] += returns(path, [number])
+    for key, count in branch_hit.items():
+        path, number, column, comment = key
         table[path][2] += 1
         table[path][3] += count > 0
         if not count:
-            holes[path][1].append((number, comment))
+            flag = returns(path, arm_lines[key])
+            marked[1] += flag
+            holes[path][1].append((number, comment + (" (return)" if flag else "")))
 
     def pct(hit, total):
         return 100.0 * hit / total if total else 100.0
@@ -250,6 +269,9 @@ def main():
     if others:
         print("other points, left to the cover point check: "
               + ", ".join(f"{count} {kind}" for kind, count in sorted(others.items())))
+    if marked[0] or marked[1]:
+        print(f"{marked[0]} uncovered lines and {marked[1]} uncovered branches hold a return,"
+              " which Verilator 5.052 does not count (marked in uncovered.txt)")
     line_ok = line_pct >= opts.line_target
     branch_ok = branch_pct >= opts.branch_target
     print(f"TARGET line_coverage_pct {line_pct:.1f} {opts.line_target:g} {'MET' if line_ok else 'MISSED'}"
