@@ -76,9 +76,12 @@ def build_verilator(flist, top, build, coverage=False):
            "-f", os.path.join(ROOT, flist), "--top-module", top,
            "-Mdir", build, "-o", "simv"]
     if coverage:
-        # The configuration file goes ahead of the sources it applies to.
+        # The configuration file goes ahead of the sources it applies to. The
+        # function that registers the coverage points is split, because the
+        # compiler takes many minutes over it whole in the top-level build.
         at = cmd.index("-f")
-        cmd[at:at] = ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage", "verilator.vlt")]
+        cmd[at:at] = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "2000",
+                      os.path.join(ROOT, "dv", "coverage", "verilator.vlt")]
     proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     # Verilator's parallel make can compile a class file while its
     # precompiled header is still being written. A second make finishes such
