@@ -178,9 +178,8 @@ def main():
             continue
         kind = point["t"]
         if kind == "line":
-            if "S" not in point:
-                sys.exit(f"line point without source lines: {point}")
-            for number in parse_ranges(point["S"]):
+            # An else with no statements of its own has no source lines.
+            for number in parse_ranges(point.get("S", "")):
                 if not excluded(rules, path, number):
                     line_hit[(path, number)] |= point["count"] > 0
             is_branch = point.get("o") == "case"
