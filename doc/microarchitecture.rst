@@ -279,9 +279,13 @@ Writer
 recovered list, round-robin. A slot whose discard flag is set is freed
 without a write. For each sector it asks ``ilc_jobq`` for the sector's start
 segment, the bytes to skip in it and the sector's own metadata address
-(``sect_lk``), then for each segment (``seg_lk``). Both answer in the next
-cycle. It frees the slot and sends the
-sector end when the last write response of the sector has arrived.
+(``sect_lk``), then for each segment (``seg_lk``). ``ilc_jobq`` registers the
+sector lookup beside its tables and reads them a cycle later, so ``sect_lk``
+answers two cycles after the request and the writer waits one cycle for it.
+``seg_lk`` answers in the next cycle. The writer asks for the slot's
+metadata word a cycle after ``sect_lk``, so the word arrives after the
+lookup answer. It frees the slot and sends the sector end when the last
+write response of the sector has arrived.
 
 Completions
 ~~~~~~~~~~~

@@ -108,7 +108,10 @@ module ilc_jobq_seg
   sect_word_t                  sect_rdata;
   meta_word_t                  meta_wdata;
   meta_word_t                  meta_rdata;
+  logic                        lk_valid_r;
+  logic [JOB_W-1:0]            lk_job_r;
   logic [SECT_W-1:0]           lk_rel_r;
+  logic [SECT_W-1:0]           read_rel_r;           // sector of the table read in flight
   logic [SECT_W:0]             meta_low;
 
   // ENTRY SELECTION
@@ -296,6 +299,23 @@ module ilc_jobq_seg
 
   assign o_seg_lk = '{addr: seg_rdata.addr, len: seg_rdata.len, last: seg_rdata.last};
 
+  // SECTOR LOOKUP REQUEST
+  // The writer's sector lookup is registered here, beside the tables, and
+  // read a cycle later, because the job number's fan-out into the metadata
+  // read mux did not fit in the cycle from the writer's register.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lk_valid_r <= 1'b0;
+    else lk_valid_r <= i_sect_lk_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sect_lk_valid) begin
+      lk_job_r <= i_sect_lk_job;
+      lk_rel_r <= i_sect_lk_rel;
+    end
+    if (lk_valid_r) read_rel_r <= lk_rel_r;
+  end
+
   // SECTOR TABLE
   ilc_ram_1r1w #(
     .WIDTH ($bits(sect_word_t)),
@@ -305,8 +325,8 @@ module ilc_jobq_seg
     .i_we    (sect_we_r),
     .i_waddr (sect_waddr_r),
     .i_wdata (sect_wdata_r),
-    .i_re    (i_sect_lk_valid),
-    .i_raddr ({i_sect_lk_job, i_sect_lk_rel}),
+    .i_re    (lk_valid_r),
+    .i_raddr ({lk_job_r, lk_rel_r}),
     .o_rdata (sect_rdata)
   );
 
@@ -325,17 +345,13 @@ module ilc_jobq_seg
     .i_we    (i_meta_we),
     .i_waddr (i_meta_job),
     .i_wdata (meta_wdata),
-    .i_re    (i_sect_lk_valid),
-    .i_raddr (i_sect_lk_job),
+    .i_re    (lk_valid_r),
+    .i_raddr (lk_job_r),
     .o_rdata (meta_rdata)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (i_sect_lk_valid) lk_rel_r <= i_sect_lk_rel;
-  end
-
   // Sector i's metadata goes to META_ADDR + 16 i.
-  assign meta_low = {1'b0, meta_rdata.meta_addr[SECT_W-1:0]} + {1'b0, lk_rel_r};
+  assign meta_low = {1'b0, meta_rdata.meta_addr[SECT_W-1:0]} + {1'b0, read_rel_r};
   assign o_sect_lk = '{
     seg: sect_rdata.seg,
     seg_skip: SEGLEN_W'(sect_rdata.skip),

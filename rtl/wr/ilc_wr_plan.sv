@@ -75,7 +75,8 @@ module ilc_wr_plan
     PS_EMIT   = 4'd9,
     PS_META   = 4'd10,
     PS_DISC   = 4'd11,
-    PS_MWAIT  = 4'd12   // metadata-only sector, store answer due
+    PS_MWAIT  = 4'd12,  // metadata-only sector, store answer due
+    PS_LKWAIT = 4'd13   // sector lookup answer due
   } pstate_e;
 
   pstate_e                state_r;
@@ -219,7 +220,8 @@ module ilc_wr_plan
     case (state_r)
       PS_IDLE: if (take_sect) state_nxt = PS_CTX;
       PS_CTX: state_nxt = i_discard[slot_r] ? PS_DISC : PS_LK;
-      PS_LK: state_nxt = PS_SECT;
+      PS_LK: state_nxt = PS_LKWAIT;
+      PS_LKWAIT: state_nxt = PS_SECT;
       PS_SECT: state_nxt = meta_only_r ? PS_MWAIT : PS_SEGREQ;
       PS_MWAIT: state_nxt = PS_META;
       PS_SEGREQ: state_nxt = PS_SEG;
@@ -334,7 +336,7 @@ module ilc_wr_plan
   assign o_sect_lk_valid = (state_r == PS_LK) && i_rst_n;
   assign o_sect_lk_job = job_r;
   assign o_sect_lk_rel = rel_r;
-  assign o_mread_valid = (state_r == PS_LK) && i_rst_n;
+  assign o_mread_valid = (state_r == PS_LKWAIT) && i_rst_n;
   assign o_mread_slot = slot_r;
   assign o_seg_lk_valid = (state_r == PS_SEGREQ) && i_rst_n;
   assign o_seg_lk_job = job_r;
@@ -346,9 +348,11 @@ module ilc_wr_plan
   assign o_rd_ent.seed = seed_r;
 
   // METADATA AND SECTOR RECORD
-  // The store answers two cycles after the request, while the planner waits
-  // for the segment, so meta_en_r is already known. A metadata-only sector
-  // reads no slot word and no segment, and its one burst is the metadata.
+  // The job manager answers the sector lookup two cycles after the request.
+  // The store is asked a cycle after the lookup and answers two cycles later,
+  // while the planner waits for the segment, so meta_en_r is already known.
+  // A metadata-only sector reads no slot word and no segment, and its one
+  // burst is the metadata.
   assign o_srec_push = i_mread_rvalid;
   assign o_srec_ent.slot = slot_r;
   assign o_srec_ent.job = job_r;

@@ -160,13 +160,25 @@ module tb_wr;
     return job_1k[job] ? 1024 : 512;
   endfunction
 
+  // The job manager answers a sector lookup two cycles after the request,
+  // and the answer is unknown in the cycle between.
+  logic              lk_valid_q = 1'b0;
+  logic [JOB_W-1:0]  lk_job_q;
+  logic [SECT_W-1:0] lk_rel_q;
+
   always @(posedge clk) begin
+    lk_valid_q <= sect_lk_valid && rst_n;
     if (sect_lk_valid) begin
+      lk_job_q <= sect_lk_job;
+      lk_rel_q <= sect_lk_rel;
+      sect_lk <= 'x;
+    end
+    if (lk_valid_q) begin
       int off;
       int cum;
       int j;
-      j = int'(sect_lk_job);
-      off = int'(sect_lk_rel) * sect_bytes(j);
+      j = int'(lk_job_q);
+      off = int'(lk_rel_q) * sect_bytes(j);
       cum = 0;
       sect_lk.seg <= 'x;
       for (int i = 0; i < job_nseg[j]; i++) begin
@@ -177,7 +189,7 @@ module tb_wr;
         cum += job_seg_len[j][i];
       end
       sect_lk.meta_en <= job_meta_en[j];
-      sect_lk.meta_addr <= job_meta_addr[j] + 32'(16 * int'(sect_lk_rel));
+      sect_lk.meta_addr <= job_meta_addr[j] + 32'(16 * int'(lk_rel_q));
     end
     if (seg_lk_valid && job_meta_only[seg_lk_job]) begin
       $error("segment lookup for metadata-only job %0d", seg_lk_job);
