@@ -91,6 +91,8 @@ module ilc_jobq_tab
   logic [NUM_CHAN-1:0][JOB_W-1:0]         pop_job;
   logic [NUM_CHAN-1:0][JOB_W-1:0]         pop_next;
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] dead_head;
+  logic [NUM_DIES-1:0]                    head_dead_r;    // head killed, as of the last cycle
+  logic [NUM_DIES-1:0]                    head_moved_r;   // head written in the last cycle
 
   // DISPATCH
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] cand;
@@ -110,6 +112,7 @@ module ilc_jobq_tab
   logic [NUM_CHAN-1:0]                    pend_r;
   logic [NUM_CHAN-1:0][DIE_W-1:0]         pend_die_r;
   disp_t                                  disp_r [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                    disp_bad_r;     // offered job doomed or killed
   logic [NUM_CHAN-1:0]                    disp_take;
 
   // KILLS
@@ -287,10 +290,18 @@ module ilc_jobq_tab
   );
 
   // DIE LIST HEADS
+  // The killed flag of each head is looked up a cycle ahead, to keep the
+  // 64-way flag mux off the pops and the head writes. The flag is ignored in
+  // the cycle after the head changes. A listed job is never allocated, so its
+  // killed flag is never cleared and an older flag of the same head holds.
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < NUM_DIES; g++) head_dead_r[g] <= ne_r[g] && killed_r[head_r[g]];
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
-        dead_head[c][d] = ne_r[c*DIES_PER_CHAN+d] && killed_r[head_r[c*DIES_PER_CHAN+d]];
+        dead_head[c][d] = head_dead_r[c*DIES_PER_CHAN+d] && !head_moved_r[c*DIES_PER_CHAN+d];
         cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d];
       end
     end
@@ -338,6 +349,7 @@ module ilc_jobq_tab
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ne_r <= '0;
+      head_moved_r <= '0;
     end else begin
       for (int g = 0; g < NUM_DIES; g++) begin
         logic pop_here;
@@ -348,6 +360,7 @@ module ilc_jobq_tab
         single = head_r[g] == tail_r[g];
         if (pop_here && single && !push_here) ne_r[g] <= 1'b0;
         if (push_here) ne_r[g] <= 1'b1;
+        head_moved_r[g] <= pop_here || (push_here && !ne_r[g]);
       end
     end
   end
@@ -408,6 +421,10 @@ module ilc_jobq_tab
     end
   end
 
+  // The offered job's doomed and killed flags are registered with the offer,
+  // together with a cause that starts in that cycle, so they match the flags
+  // of the offer cycle. A selected job is listed, so a kill follows its doom
+  // and no allocation clears its flags.
   always_ff @(posedge i_clk) begin
     if (sel) begin
       sel_chan_r <= chan_pick;
@@ -418,12 +435,13 @@ module ilc_jobq_tab
       pend_die_r[sel_chan_r] <= sel_die_r;
       disp_r[sel_chan_r] <= info_rdata;
       disp_r[sel_chan_r].job <= sel_job_r;
+      disp_bad_r[sel_chan_r] <= head_bad[sel_job_r] || doom_now[sel_job_r];
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      o_disp_valid[c] = pend_r[c] && i_die_idle[c][pend_die_r[c]] && !head_bad[disp_r[c].job];
+      o_disp_valid[c] = pend_r[c] && i_die_idle[c][pend_die_r[c]] && !disp_bad_r[c];
       o_disp[c] = disp_r[c];
     end
   end
@@ -463,9 +481,17 @@ module ilc_jobq_tab
                           (head_r[{CHAN_W'(c), pend_die_r[c]}] == o_disp[c].job) &&
                           wait_r[o_disp[c].job] && listed_r[o_disp[c].job])
       else $error("ilc_jobq_tab: dispatched job is not the head of its die list");
+    a_disp_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disp_valid[c] |-> !head_bad[o_disp[c].job])
+      else $error("ilc_jobq_tab: doomed or killed job offered");
     a_disp_die: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> (o_disp[c].die == pend_die_r[c]))
       else $error("ilc_jobq_tab: dispatched job names another die");
+  end
+  for (genvar g = 0; g < NUM_DIES; g++) begin : g_chk_head
+    a_dead_head_killed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dead_head[g/DIES_PER_CHAN][g%DIES_PER_CHAN] |-> ne_r[g] && killed_r[head_r[g]])
+      else $error("ilc_jobq_tab: live head of die %0d popped as killed", g);
   end
   a_free_unlisted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (free_now & (listed_r | segp_r | ~fin_r)) == '0)
