@@ -96,6 +96,7 @@ module ilc_jobq_tab
 
   // DISPATCH
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] cand;
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_idle_r;
   logic [NUM_CHAN-1:0][DIE_W-1:0]         die_pick;
   logic [NUM_CHAN-1:0][DIE_W-1:0]         die_ptr_r;
   logic [NUM_CHAN-1:0][JOB_W-1:0]         die_job;        // head of each channel's picked die
@@ -302,7 +303,7 @@ module ilc_jobq_tab
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
         dead_head[c][d] = head_dead_r[c*DIES_PER_CHAN+d] && !head_moved_r[c*DIES_PER_CHAN+d];
-        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && i_die_idle[c][d];
+        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && die_idle_r[c][d];
       end
     end
   end
@@ -390,6 +391,8 @@ module ilc_jobq_tab
   // DISPATCH SELECTION
   // One channel a cycle reads the info RAM. The job is offered one cycle
   // later, and only while its die is idle; otherwise it is selected again.
+  // The pick sees the idle flags of the last cycle, to keep the sequencers'
+  // allocation off the pick, and the offer checks the live flag.
   // The pick does not look up the head's doomed flag, which would put a
   // 64-way mux in front of the round-robin. A doomed head that is picked
   // before its kill pops it is not offered.
@@ -402,6 +405,10 @@ module ilc_jobq_tab
     chan_pick = rr_pick4(chan_want, chan_ptr_r);
     sel = |chan_want;
     sel_job = die_job[chan_pick];
+  end
+
+  always_ff @(posedge i_clk) begin
+    die_idle_r <= i_die_idle;
   end
 
   always_ff @(posedge i_clk) begin
