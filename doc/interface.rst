@@ -911,13 +911,20 @@ Sharing rules
   This is how the block reads the requirement that a delivered sector flips
   at most t bits from its raw read, because Chase runs only after hard decode
   has failed.
-* Decoder grants for foreground work (hard decodes and mailbox locator runs)
-  are weighted round-robin over queues with the ``WEIGHT`` registers, one
-  unit per grant. While foreground work waits, background work (Chase
-  candidates) uses at most ``CHASE_SHARE``/16 of the Chien engines' cycles,
-  charged for a whole scan when the scan starts. A scan that has started always
-  runs to its end. A background decode granted while no foreground work
-  waited starts its scan without waiting for share credit.
+* Decoder grants for foreground work (hard decodes, mailbox locator runs
+  and mailbox applies) are weighted round-robin over queues with the
+  ``WEIGHT`` registers, one unit per grant. A mailbox apply counts against
+  the queue of its sector and takes its turn in that queue with the queue's
+  decode list and locator runs. Once granted, it starts on a Chien engine
+  after every hard decode that was granted before it.
+* While foreground work waits, background work (Chase candidates and the
+  Chase apply) uses at most ``CHASE_SHARE``/16 of the Chien engines' cycles.
+  A candidate is charged for a whole scan when its scan starts. The Chase
+  apply is charged t + L + 1 cycles when it starts, which is the longest it
+  holds a Chien engine. A scan or apply that has started always runs to its
+  end. A background decode granted while no foreground work waited starts
+  its scan without waiting for share credit, and so does a Chase apply that
+  starts while no foreground work waits.
 * A sector is in recovery from the failure of its first hard decode until
   its slot is freed. Sectors in recovery are counted per die and queue. When a
   queue's count on a die reaches ``DIE_RCV_CAP`` (not zero), that queue's

@@ -231,6 +231,27 @@ searched it. Results can come back in any order. The apply port takes a
 slot and a list of positions, flips them in the slot and recomputes the
 syndromes, and answers ``ok`` when they are all zero.
 
+Chase's apply port and the mailbox's apply port share one apply stage, which
+holds one apply from its handshake to its last position. Each apply runs on
+the first Chien engine whose front end is free, and positions are taken at
+most one a cycle.
+
+* A Chase apply is background work. While foreground work waits, it starts
+  only with t + L + 1 cycles of share credit and is charged that much at the
+  start, like a candidate scan. A Chase apply never waits for the
+  foreground arbiter.
+* A mailbox apply is foreground work of the sector's queue (from the slot
+  context). Its handshake is a grant of the weighted round-robin arbiter,
+  one unit of the queue's weight, and it needs no Berlekamp-Massey engine.
+  Inside a queue the apply and the other two kinds (decode list and locator
+  run) take turns. The apply starts on a Chien engine only after the hard
+  decodes granted before it have started their searches or ended.
+* When both ports ask while the stage is free and the mailbox apply has its
+  grant, they take turns. Otherwise a Chase apply is taken at once.
+
+Results come back on the port that sent the apply, through a two-entry
+queue for each port.
+
 Mailbox
 ~~~~~~~
 
@@ -264,8 +285,8 @@ is copied, so ``ilc_rcv`` releases the soft slot, and later one
 ``MDN_END`` with the sector's status and bit count. ``ilc_rcv`` sends an
 ``ST_OK`` sector to the writer list as recovered, and ends the others.
 
-Firmware's apply goes to the pool's second apply port, which is served
-round-robin with Chase's. Register accesses in the mailbox window come from
+Firmware's apply goes to the pool's second apply port as foreground work of
+the sector's queue. Register accesses in the mailbox window come from
 ``ilc_csr`` as ``mbx_reg_t`` pulses, one at a time. A write acts in the
 cycle it arrives, and a read is answered on ``reg_rvalid`` three cycles
 later. ``ilc_mbx`` pulses ``ready_irq[m]`` in the first cycle of a slot in
