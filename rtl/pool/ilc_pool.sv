@@ -117,6 +117,18 @@ module ilc_pool
   endfunction
 
   localparam scan_tab_t SCAN_CYCLES = scan_table();
+
+  // Longest hold of a Chien front end by a Chase apply, t roots and L flips
+  // after the start cycle.
+  typedef logic [7:0][SCAN_W-1:0] apply_tab_t;
+
+  function automatic apply_tab_t apply_table();
+    apply_tab_t tab;
+    for (int sel = 0; sel < 8; sel++) tab[sel] = SCAN_W'(t_of(tsel_e'(sel)) + L_MAX + 1);
+    return tab;
+  endfunction
+
+  localparam apply_tab_t APPLY_CYCLES = apply_table();
   localparam int MAX_SCAN = (8192 + 14 * T_MAX + LANES - 1) / LANES;
   localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(MAX_SCAN * SHARE_ONE);
 
@@ -158,6 +170,10 @@ module ilc_pool
   logic                    dec_live;
   logic                    loc_live;
   logic                    pick_loc;
+  logic                    pick_apl;        // grant goes to the mailbox apply
+  logic                    bm_live;
+  logic                    bm_take;
+  logic [NUM_QUEUES-1:0]   apl_qturn_r;     // apply goes next when other kinds ask in its queue
   logic                    fetch_loc_r;
   logic                    arb_valid;
   logic [QUEUE_W-1:0]      arb_idx;
@@ -195,6 +211,17 @@ module ilc_pool
 
   // Apply intake
   logic                    apl_turn_r;      // port that wins the next tie
+  logic [QUEUE_W-1:0]      apl2_q;
+  logic [QUEUE_W-1:0]      apl2_q_r;
+  logic                    apl2_seen_r;
+  logic                    apl2_live;
+  logic                    apl2_ask;
+  logic [CREDIT_W-1:0]     apl_cost_r;
+  logic                    apl_chase_ok;
+  logic                    apl_mbx_ok;
+  logic                    apl_charge;      // Chase apply starts against the credit
+  logic [NUM_BM-1:0]       apl_ahead_r;     // decodes granted before the mailbox apply
+  logic [NUM_BM-1:0]       fg_pending;
   logic                    apl_port_r;
   logic                    apl_take2;
   logic [SLOT_W-1:0]       apl_in_slot;
@@ -289,10 +316,12 @@ module ilc_pool
     bg_mode = '0;
     fetch_mode = '0;
     apl_mode = '0;
+    apl2_q = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (i_bg_slot == SLOT_W'(s)) bg_mode = i_slot_ctx[s].mode;
       if (fetch_slot_r == SLOT_W'(s)) fetch_mode = i_slot_ctx[s].mode;
       if (apl_in_slot == SLOT_W'(s)) apl_mode = i_slot_ctx[s].mode;
+      if (i_apply2_slot == SLOT_W'(s)) apl2_q = i_slot_ctx[s].queue;
     end
   end
 
@@ -328,8 +357,10 @@ module ilc_pool
   // update off the request wires, and a grant also needs the request still
   // up. A list emptied by a grant cannot be granted again before its late
   // copy drops, because the syndrome fetch holds the next grant longer.
-  // The locator request joins its queue's bit before the register, so the
-  // arbiter input stays a flop.
+  // The locator and mailbox apply requests join their queues' bits before
+  // the register, so the arbiter input stays a flop. The apply asks only
+  // while the apply stage will be free, because the arbiter would otherwise
+  // wait on its queue for as long as a Chase apply holds the stage.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dec_req_r <= '0;
@@ -341,7 +372,8 @@ module ilc_pool
       loc_req_r <= i_loc_req;
       loc_q_r <= i_loc_q;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        arb_req_r[q] <= i_dec_req[q] || (i_loc_req && i_loc_q == QUEUE_W'(q));
+        arb_req_r[q] <= i_dec_req[q] || (i_loc_req && i_loc_q == QUEUE_W'(q)) ||
+                        (apl2_ask && apl2_q == QUEUE_W'(q));
       end
     end
   end
@@ -370,25 +402,48 @@ module ilc_pool
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) loc_turn_r <= '0;
-    else if (fg_take) loc_turn_r[arb_idx] <= !pick_loc;
+    else if (bm_take) loc_turn_r[arb_idx] <= !pick_loc;
   end
 
   always_comb begin
     fg_eng = 1'b0;
-    fg_take = 1'b0;
-    if (arb_valid && (dec_live || loc_live) && !fetch_req_r && !fetch_wait_r && i_rst_n) begin
+    bm_live = 1'b0;
+    if ((dec_live || loc_live) && !fetch_req_r && !fetch_wait_r) begin
       for (int e = NUM_BM - 1; e >= 0; e--) begin
         if (eng_free[e] && !(bg_take && bg_eng == 1'(e))) begin
           fg_eng = 1'(e);
-          fg_take = 1'b1;
+          bm_live = 1'b1;
         end
       end
     end
   end
 
-  assign o_dec_grant = fg_take && !pick_loc;
+  // Mailbox apply
+  // It needs only the free apply stage, not a BM engine. Its queue is taken
+  // from the registered lookup, so it may be granted from its second cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apl2_seen_r <= 1'b0;
+      apl_qturn_r <= '0;
+    end else begin
+      apl2_seen_r <= i_apply2_valid && !o_apply2_ready;
+      if (fg_take) apl_qturn_r[arb_idx] <= !pick_apl;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    apl2_q_r <= apl2_q;
+  end
+
+  assign apl2_live = apl2_seen_r && i_apply2_valid && !apl_busy_r && (apl2_q_r == arb_idx) &&
+                     (!i_apply_valid || apl_turn_r);
+  assign pick_apl = apl2_live && (!bm_live || apl_qturn_r[arb_idx]);
+  assign fg_take = arb_valid && (bm_live || apl2_live) && i_rst_n;
+  assign bm_take = fg_take && !pick_apl;
+
+  assign o_dec_grant = bm_take && !pick_loc;
   assign o_dec_grant_q = arb_idx;
-  assign o_loc_grant = fg_take && pick_loc;
+  assign o_loc_grant = bm_take && pick_loc;
 
   // SYNDROME FETCH
   always_ff @(posedge i_clk) begin
@@ -396,7 +451,7 @@ module ilc_pool
       fetch_req_r <= 1'b0;
       fetch_wait_r <= 1'b0;
     end else begin
-      if (fg_take) fetch_req_r <= 1'b1;
+      if (bm_take) fetch_req_r <= 1'b1;
       else if (i_sread_ready) fetch_req_r <= 1'b0;
       if (fetch_req_r && i_sread_ready) fetch_wait_r <= 1'b1;
       else if (i_sread_rvalid) fetch_wait_r <= 1'b0;
@@ -404,7 +459,7 @@ module ilc_pool
   end
 
   always_ff @(posedge i_clk) begin
-    if (fg_take) begin
+    if (bm_take) begin
       fetch_eng_r <= fg_eng;
       fetch_loc_r <= pick_loc;
       fetch_slot_r <= pick_loc ? i_loc_slot : i_dec_slot[arb_idx];
@@ -457,7 +512,7 @@ module ilc_pool
               eng_bg_r[e] <= 1'b1;
               eng_pass_r[e] <= !fg_waiting;
               eng_loc_r[e] <= 1'b0;
-            end else if (fg_take && fg_eng == 1'(e)) begin
+            end else if (bm_take && fg_eng == 1'(e)) begin
               eng_state_r[e] <= EN_FETCH;
               eng_bg_r[e] <= 1'b0;
               eng_pass_r[e] <= 1'b0;
@@ -493,7 +548,7 @@ module ilc_pool
         eng_slot_r[e] <= i_bg_slot;
         eng_tag_r[e] <= i_bg_tag;
         eng_mode_r[e] <= bg_mode_r;
-      end else if (fg_take && fg_eng == 1'(e)) begin
+      end else if (bm_take && fg_eng == 1'(e)) begin
         eng_slot_r[e] <= pick_loc ? i_loc_slot : i_dec_slot[arb_idx];
       end else if (from_fetch) begin
         eng_mode_r[e] <= fetch_mode;
@@ -545,22 +600,46 @@ module ilc_pool
       if (bg_scan_start) begin
         left = (left > (CREDIT_W + 1)'(bg_scan_cost)) ? left - (CREDIT_W + 1)'(bg_scan_cost) : '0;
       end
+      if (apl_start && !apl_port_r) begin
+        left = (left > (CREDIT_W + 1)'(apl_cost_r)) ? left - (CREDIT_W + 1)'(apl_cost_r) : '0;
+      end
       credit_r <= (left > (CREDIT_W + 1)'(CREDIT_MAX)) ? CREDIT_MAX : left[CREDIT_W-1:0];
     end
   end
 
   // APPLY INTAKE
-  // One apply at a time, from either port, round-robin when both ask. It is
-  // taken into a register with its mode and port, then starts on the first
-  // Chien engine whose front end is free, ahead of any locator, and holds
-  // that front end until its last position.
-  assign o_apply_ready = !apl_busy_r && (!i_apply2_valid || !apl_turn_r) && i_rst_n;
-  assign o_apply2_ready = !apl_busy_r && (!i_apply_valid || apl_turn_r) && i_rst_n;
-  assign apl_take2 = i_apply2_valid && o_apply2_ready;
+  // One apply at a time, taken into a register with its mode and port. It
+  // holds its Chien front end from the start to its last position. A Chase
+  // apply is taken whenever the stage is free and the mailbox apply is not
+  // granted in that cycle. The two alternate when both can go.
+  assign o_apply2_ready = fg_take && pick_apl;
+  assign o_apply_ready = !apl_busy_r && !o_apply2_ready && i_rst_n;
+  assign apl_take2 = o_apply2_ready;
   assign apl_take = (i_apply_valid && o_apply_ready) || apl_take2;
   assign apl_in_slot = apl_take2 ? i_apply2_slot : i_apply_slot;
   assign apl_ch = !ch_ready[0];
-  assign apl_start = apl_busy_r && !apl_run_r && (|ch_ready);
+  assign apl2_ask = i_apply2_valid && !apl_take && (!apl_busy_r || apl_pos_end);
+
+  // A Chase apply is background work and waits for credit like a scan. A
+  // mailbox apply waits for the decodes granted before it to reach a Chien
+  // engine, or to end without one.
+  always_comb begin
+    for (int e = 0; e < NUM_BM; e++) begin
+      fg_pending[e] = !eng_bg_r[e] && !eng_loc_r[e] &&
+                      (eng_state_r[e] == EN_FETCH || eng_state_r[e] == EN_RUN || eng_state_r[e] == EN_WAIT);
+    end
+  end
+
+  assign apl_chase_ok = !fg_waiting || share_r == '0 || credit_r >= apl_cost_r;
+  assign apl_mbx_ok = (apl_ahead_r & fg_pending) == '0;
+  assign apl_start = apl_busy_r && !apl_run_r && (|ch_ready) && (apl_port_r ? apl_mbx_ok : apl_chase_ok);
+  assign apl_charge = apl_start && !apl_port_r && fg_waiting && share_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) apl_ahead_r <= '0;
+    else if (apl_take2) apl_ahead_r <= fg_pending;
+    else apl_ahead_r <= apl_ahead_r & fg_pending & ~eng_to_ch;
+  end
 
   assign apl_pos_valid = apl_port_r ? i_apply2_pos_valid : i_apply_pos_valid;
   assign apl_pos = apl_port_r ? i_apply2_pos : i_apply_pos;
@@ -591,6 +670,7 @@ module ilc_pool
     if (apl_take) begin
       apl_slot_r <= apl_in_slot;
       apl_mode_r <= apl_mode;
+      apl_cost_r <= CREDIT_W'(APPLY_CYCLES[apl_mode.tsel]) << $clog2(SHARE_ONE);
     end
     if (apl_start) apl_ch_r <= apl_ch;
   end
@@ -598,13 +678,15 @@ module ilc_pool
   // CHIEN ASSIGNMENT
   // A background locator may take an engine while no foreground request waits,
   // when it came in under that rule, when its credit is there, or once Chase is off.
+  // Credit is not given to a scan in the cycle a Chase apply is charged.
   always_comb begin
     logic [NUM_BM-1:0] elig;
     logic              pref;
     for (int e = 0; e < NUM_BM; e++) begin
       elig[e] = (eng_state_r[e] == EN_WAIT) && !eng_in_flight[e] &&
                 (eng_bg_r[e] ? (!fg_waiting || eng_pass_r[e] || share_r == '0 ||
-                                credit_r >= scan_cost(eng_mode_r[e].sect_1k, eng_mode_r[e].tsel)) : !eng_discard_r[e]);
+                                (!apl_charge && credit_r >= scan_cost(eng_mode_r[e].sect_1k, eng_mode_r[e].tsel))) :
+                               !eng_discard_r[e]);
     end
     pref = wait_first_r;
     for (int e = 0; e < NUM_BM; e++) begin
@@ -984,6 +1066,9 @@ module ilc_pool
   a_credit_charge: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (bg_scan_start && !bg_scan_pass) |-> ({1'b0, bg_scan_cost} <= credit_sum))
     else $error("ilc_pool: background scan would drive the credit negative");
+  a_apply_charge: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      apl_charge |-> ({1'b0, apl_cost_r} <= credit_sum && !(bg_scan_start && !bg_scan_pass)))
+    else $error("ilc_pool: Chase apply would drive the credit negative");
   a_credit_max: assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_MAX)
     else $error("ilc_pool: credit above its cap");
   a_no_bg_when_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1057,6 +1142,12 @@ module ilc_pool
     end
   end
 
+  a_apply2_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_apply2_ready |-> (fg_take && o_dec_grant_q == apl2_q && !o_dec_grant && !o_loc_grant))
+    else $error("ilc_pool: mailbox apply taken outside a grant of its queue");
+  a_apply2_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (apl_start && apl_port_r) |-> ((apl_ahead_r & fg_pending) == '0))
+    else $error("ilc_pool: mailbox apply started ahead of an earlier decode");
   a_apply_one_take: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_apply_valid && o_apply_ready && i_apply2_valid && o_apply2_ready))
     else $error("ilc_pool: both apply ports taken in one cycle");
