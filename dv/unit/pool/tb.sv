@@ -444,6 +444,7 @@ module tb;
   mode_t                bg_mode;
   bit [1:0]             bg_scanning;
   longint               bg_busy_cycles;
+  longint               bg_apply_cycles;   // Chase-port applies, inside bg_busy_cycles
   longint               bg_window_cycles;
   int                   list_starts [$];   // cycles of background scan starts
   bit                   measure;
@@ -532,6 +533,11 @@ module tb;
       bg_window_cycles <= bg_window_cycles + 1;
       if (bg_scanning[0] && u_dut.g_ch[0].scan_busy) bg_busy_cycles = bg_busy_cycles + 1;
       if (bg_scanning[1] && u_dut.g_ch[1].scan_busy) bg_busy_cycles = bg_busy_cycles + 1;
+      // A Chase-port apply holds its engine from the start cycle to its last position.
+      if (!u_dut.apl_port_r && (u_dut.apl_run_r || u_dut.apl_start)) begin
+        bg_busy_cycles = bg_busy_cycles + 1;
+        bg_apply_cycles = bg_apply_cycles + 1;
+      end
     end
   end
 
@@ -551,6 +557,10 @@ module tb;
   int                apl_ties;
   int                apl_last_port;
   bit                apl_pair;
+  bit                apl_chase_like;  // port 0 sends at most t + L positions with no gaps, as Chase does
+  bit                apl_heavy;       // port 0 applies at t = 72 on 1 KiB sectors
+  int                apl_queue;       // queue of the port 1 (mailbox) applies
+  int                apl_take_cycle;  // acceptance of the current port 1 apply
   logic [AXI_DW-1:0] apl_image [2][SLOT_WORDS];
 
   task automatic apply_setup(int port);
@@ -564,16 +574,21 @@ module tb;
     s = free_slots.pop_front();
     m = pick_mode();
     m.kind = KIND_NORMAL;
+    if (port == 0 && apl_heavy) begin
+      m.sect_1k = 1'b1;
+      m.tsel = TSEL_72;
+    end
     n = code_bits(m);
     nerr = int'($urandom_range(1, t_of(m.tsel) + 6));
     ctx = '0;
     ctx.mode = m;
+    if (port == 1) ctx.queue = QUEUE_W'(apl_queue);
     slot_ctx[s] <= ctx;
     fill_slot(s, m, nerr);
     info[s].busy = 1'b1;
     apl_list[port] = slot_pos[s];
     apl_list[port].shuffle();
-    variant = int'($urandom_range(0, 9));
+    variant = (port == 0 && apl_chase_like) ? 2 : int'($urandom_range(0, 9));
     if (variant == 0 && apl_list[port].size() > 1) begin
       void'(apl_list[port].pop_back());
     end else if (variant == 1) begin
@@ -643,11 +658,19 @@ module tb;
       end
       for (int p = 0; p < 2; p++) begin
         if (apl_valid[p] && apl_ready[p]) begin
+          // A Chase apply may go again while the mailbox waits for its
+          // queue's turn, but the mailbox never goes twice over Chase.
           if (apl_valid[1-p]) begin
             apl_ties++;
-            if (apl_last_port == p) fail_msg($sformatf("apply port %0d taken twice in a row over the other", p));
+            if (apl_last_port == p && p == 1) fail_msg("mailbox apply taken twice in a row over a waiting Chase apply");
           end
           apl_last_port = p;
+          if (p == 1) begin
+            apl_take_cycle = cycles;
+            grant_seq.push_back(apl_queue);
+            grants_per_q[apl_queue]++;
+            apl_grants++;
+          end
         end
       end
 
@@ -680,7 +703,7 @@ module tb;
             if (apl_pos_last[p]) apl_state[p] = 3;
           end
           if (apl_state[p] == 2 && !(apl_pos_valid[p] && !apl_pos_ready[p])) begin
-            apl_pos_valid[p] <= chance(ready_pct);
+            apl_pos_valid[p] <= (p == 0 && apl_chase_like) || chance(ready_pct);
             apl_pos[p] <= POS_W'(apl_list[p][apl_idx[p]]);
             apl_pos_last[p] <= (apl_idx[p] == apl_list[p].size() - 1);
           end else if (apl_state[p] == 3) begin
@@ -911,6 +934,44 @@ module tb;
     end
   end
 
+  // MAILBOX APPLY ORDER
+  // A mailbox apply starts on a Chien engine only after the hard decodes
+  // granted before it. While a locator run of another queue waits, the
+  // apply's queue gets at most its weight in grants at either end of the wait.
+  int  eng_grant_cycle [2];
+  int  apl_grants;
+  int  order_checks;
+  int  loc_wait_grants;
+  int  loc_wait_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eng_grant_cycle = '{0, 0};
+      loc_wait_grants = 0;
+    end else begin
+      if (dec_grant) eng_grant_cycle[int'(u_dut.fg_eng)] = cycles;
+      for (int c = 0; c < 2; c++) begin
+        if (u_dut.ch_start[c] && u_dut.ch_apply[c] && u_dut.apl_port_r) begin
+          order_checks++;
+          for (int e = 0; e < 2; e++) begin
+            if (!u_dut.eng_bg_r[e] && !u_dut.eng_loc_r[e] && u_dut.eng_state_r[e] inside {3'd1, 3'd2, 3'd3} &&
+                eng_grant_cycle[e] < apl_take_cycle) begin
+              fail_msg($sformatf("mailbox apply of slot %0d started ahead of the decode granted at cycle %0d",
+                                 u_dut.apl_slot_r, eng_grant_cycle[e]));
+            end
+          end
+        end
+      end
+      if (loc_req && int'(loc_q) != apl_queue) begin
+        if ((dec_grant && int'(dec_grant_q) == apl_queue) || (apl_valid[1] && apl_ready[1])) begin
+          loc_wait_grants++;
+          if (loc_wait_grants > loc_wait_max) loc_wait_max = loc_wait_grants;
+        end
+      end
+      if (loc_grant || !loc_req) loc_wait_grants = 0;
+    end
+  end
+
   // SEQUENCES
   task automatic wait_drain(int limit);
     int start;
@@ -1008,8 +1069,16 @@ module tb;
     apl_discarded = 0;
     bg_max_out = 4;
     bg_busy_cycles = 0;
+    bg_apply_cycles = 0;
     bg_window_cycles = 0;
     bg_scanning = '0;
+    apl_chase_like = 1'b0;
+    apl_heavy = 1'b0;
+    apl_queue = 0;
+    apl_take_cycle = 0;
+    apl_grants = 0;
+    order_checks = 0;
+    loc_wait_max = 0;
     measure = 1'b0;
     produce = 1'b0;
     bg_on = 1'b0;
@@ -1087,8 +1156,10 @@ module tb;
         wait_drain(200_000);
         check_fairness("pool_fairness_4211");
       end
-      // Background under foreground load, then alone
-      "bgcap": begin
+      // Background under foreground load, then alone. Chase-port applies run
+      // beside the candidates, and in bgapply they are long enough to fill
+      // the share on their own.
+      "bgcap", "bgapply": begin
         real used;
         real cap;
         real slack;
@@ -1103,22 +1174,38 @@ module tb;
         fixed_mode.tsel = TSEL_8;
         produce = 1'b1;
         bg_on = 1'b1;
+        apl_on[0] = 1'b1;
+        apl_chase_like = 1'b1;
+        apl_heavy = (test == "bgapply");
         phase = 60_000;
         repeat (2000) @(posedge clk);
         measure = 1'b1;
-        repeat (phase) @(posedge clk);
-        measure = 1'b0;
-        used = real'(bg_busy_cycles) / (2.0 * real'(bg_window_cycles));
-        cap = real'(chase_share) / 16.0;
-        slack = real'(u_dut.CREDIT_MAX) / 16.0 / (2.0 * real'(bg_window_cycles));
-        expected = int'(cap * 2.0 * real'(phase) / real'(scan_len(bg_mode)));
-        $display("background under load: %0d busy cycles of %0d, %0.2f%% of the engines, %0d results (%0d at the cap)",
-                 bg_busy_cycles, 2 * bg_window_cycles, 100.0 * used, bg_results, expected);
-        $display("TARGET pool_bg_share_loaded %0.2f%% %0.2f%% %0s", 100.0 * used, 100.0 * cap,
-                 (used <= cap + slack) ? "MET" : "MISSED");
-        if (used > cap + slack) fail_msg("background above its share under foreground load");
-        if (bg_results < expected / 2) fail_msg("background starved under foreground load");
-        if (u_dut.fg_waiting !== 1'b1) fail_msg("foreground load did not keep a request waiting");
+        begin
+          int apl_start_count;
+          apl_start_count = apl_count;
+          repeat (phase) @(posedge clk);
+          apl_start_count = apl_count - apl_start_count;
+          measure = 1'b0;
+          used = real'(bg_busy_cycles) / (2.0 * real'(bg_window_cycles));
+          cap = real'(chase_share) / 16.0;
+          slack = real'(u_dut.CREDIT_MAX) / 16.0 / (2.0 * real'(bg_window_cycles));
+          expected = int'(cap * 2.0 * real'(phase) / real'(scan_len(bg_mode)));
+          $display("background under load: %0d busy cycles of %0d, %0d of them in %0d Chase applies, %0.2f%% of the engines, %0d results (%0d at the cap)",
+                   bg_busy_cycles, 2 * bg_window_cycles, bg_apply_cycles, apl_start_count, 100.0 * used, bg_results,
+                   expected);
+          $display("TARGET pool_bg_share_loaded %0.2f%% %0.2f%% %0s", 100.0 * used, 100.0 * cap,
+                   (used <= cap + slack) ? "MET" : "MISSED");
+          if (used > cap + slack) fail_msg("background above its share under foreground load");
+          // Applies are cheaper than scans, so in bgapply they take all the
+          // credit. Chase itself never has both waiting.
+          if (!apl_heavy && bg_results < expected / 2) fail_msg("background starved under foreground load");
+          if (apl_heavy && apl_start_count < int'(cap * 2.0 * real'(phase) / real'(T_MAX + L_MAX + 1)) / 2) begin
+            fail_msg("Chase applies starved under foreground load");
+          end
+          if (apl_start_count == 0 || bg_apply_cycles == 0) fail_msg("no Chase apply ran under foreground load");
+          if (u_dut.fg_waiting !== 1'b1) fail_msg("foreground load did not keep a request waiting");
+        end
+        apl_on[0] = 1'b0;
         produce = 1'b0;
         wait_drain(100_000);
         bg_busy_cycles = 0;
@@ -1266,6 +1353,39 @@ module tb;
         check_fairness("pool_fairness_4211_locator");
         if (loc_granted < window / 4) fail_msg($sformatf("only %0d locator runs", loc_granted));
         if (turn_checks < window / 4) fail_msg($sformatf("only %0d grants met both kinds waiting", turn_checks));
+      end
+      // Mailbox applies of queue 3 among locator runs and saturating decode lists
+      "aplfair": begin
+        weights[0] = 8'd2;
+        weights[1] = 8'd2;
+        weights[2] = 8'd2;
+        weights[3] = 8'd1;
+        active_q = 8'b0000_1111;
+        loc_queues = 8'b0000_0111;
+        loc_over_pct = 0;
+        fail_pct = 70;
+        ready_pct = 90;
+        depth = 8;
+        rand_modes = 1'b0;
+        fixed_mode.tsel = TSEL_8;
+        window = 1024;
+        apl_queue = 3;
+        produce = 1'b1;
+        loc_on = 1'b1;
+        apl_on[1] = 1'b1;
+        while (granted + loc_granted + apl_grants < 4 * window) @(posedge clk);
+        produce = 1'b0;
+        loc_on = 1'b0;
+        apl_on[1] = 1'b0;
+        wait_drain(200_000);
+        check_fairness("pool_fairness_apply");
+        $display("mailbox applies: %0d granted, %0d order checks, at most %0d grants of queue %0d in one locator wait",
+                 apl_grants, order_checks, loc_wait_max, apl_queue);
+        $display("TARGET pool_apply_grants_per_locator_wait %0d %0d %0s", loc_wait_max, 2 * int'(weights[apl_queue]),
+                 (loc_wait_max <= 2 * int'(weights[apl_queue])) ? "MET" : "MISSED");
+        if (loc_wait_max > 2 * int'(weights[apl_queue])) fail_msg("mailbox apply queue overtook a waiting locator run");
+        if (apl_grants < window / 16) fail_msg($sformatf("only %0d mailbox applies", apl_grants));
+        if (order_checks < apl_grants / 2) fail_msg($sformatf("only %0d order checks", order_checks));
       end
       // Both apply ports at once, alone and under foreground and background load
       "apply2": begin
