@@ -659,6 +659,24 @@ module ilc_chase
       o_chase_done
   )))
   else $error("ilc_chase: done changed before it was taken");
+
+  // Indexes of the six-entry arrays and of the position list
+  a_k_bit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (col_go && state_r == CS_RUN) |-> (int'(k_bit) < L_MAX))
+  else $error("ilc_chase: flip %0d of a run", k_bit);
+  a_move_bit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (col_go && state_r == CS_MOVE) |-> (int'(move_bit) < L_MAX))
+  else $error("ilc_chase: flip %0d of a move", move_bit);
+  a_flip_b_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == CS_FLIPS) |-> (int'(flip_b_r) < L_MAX))
+  else $error("ilc_chase: winner flip %0d", flip_b_r);
+  a_list_idx_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_apply_pos_valid |-> (list_idx_r < list_cnt_r && int'(list_cnt_r) <= LIST_DEPTH))
+  else $error("ilc_chase: position %0d of a list of %0d", list_idx_r, list_cnt_r);
 `endif
 
 endmodule

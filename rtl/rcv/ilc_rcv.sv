@@ -1029,6 +1029,22 @@ module ilc_rcv
   a_send_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_send_valid && !i_send_ready) |=> (o_send_valid && $stable(o_send)))
     else $error("ilc_rcv: sector end changed while offered");
+
+  // Indexes of the slot and list arrays
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk_res_slot
+    a_res_slot_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid[c] |-> (int'(i_res[c].slot) < NUM_SLOTS))
+      else $error("ilc_rcv: syndrome result of channel %0d for slot %0d", c, i_res[c].slot);
+  end
+  a_drop_list_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop_any |-> (int'(drop_l) < NUM_LISTS))
+    else $error("ilc_rcv: drop from list %0d", drop_l);
+  a_p2_slot_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p2_valid_r |-> (int'(p2_slot_r) < NUM_SLOTS))
+    else $error("ilc_rcv: event for slot %0d", p2_slot_r);
+  a_rec_slot_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_nonempty[LIST_WR] |-> (int'(list_head[LIST_WR]) < NUM_SLOTS))
+    else $error("ilc_rcv: writer list head %0d", list_head[LIST_WR]);
 `endif
 
 endmodule

@@ -143,6 +143,15 @@ module ilc_rcv_list
   a_push_list: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_push_valid |-> (int'(i_push_list) < NUM_LISTS))
     else $error("ilc_rcv_list: push onto unknown list");
+  a_push_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push_valid |-> (int'(i_push_slot) < NUM_SLOTS))
+    else $error("ilc_rcv_list: push of slot %0d", i_push_slot);
+
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_chk_range
+    a_ends_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      nonempty_r[l] |-> (int'(head_r[l]) < NUM_SLOTS && int'(tail_r[l]) < NUM_SLOTS))
+      else $error("ilc_rcv_list: list %0d holds slot %0d to %0d", l, head_r[l], tail_r[l]);
+  end
 `endif
 
 endmodule
