@@ -559,8 +559,10 @@ module tb;
   bit                apl_pair;
   bit                apl_chase_like;  // port 0 sends at most t + L positions with no gaps, as Chase does
   bit                apl_heavy;       // port 0 applies at t = 72 on 1 KiB sectors
+  int                apl_gate;        // background results before the next Chase-like apply
   int                apl_queue;       // queue of the port 1 (mailbox) applies
   int                apl_take_cycle;  // acceptance of the current port 1 apply
+  int                apl_grants;
   logic [AXI_DW-1:0] apl_image [2][SLOT_WORDS];
 
   task automatic apply_setup(int port);
@@ -680,9 +682,12 @@ module tb;
         case (apl_state[p])
           0: begin
             // Paired starts make both ports ask in the same cycle
-            if (apl_on[p] && free_slots.size() > 8 &&
-                (!apl_pair || apl_state[1-p] < 2)) begin
+            // Chase applies once after its candidates, so a Chase-like port
+            // waits for four background results between applies.
+            if (apl_on[p] && free_slots.size() > 8 && (!apl_pair || apl_state[1-p] < 2) &&
+                (p != 0 || !apl_chase_like || apl_heavy || bg_results >= apl_gate)) begin
               apply_setup(p);
+              if (p == 0) apl_gate = bg_results + 4;
               apl_valid[p] <= 1'b1;
               apl_slot_out[p] <= SLOT_W'(apl_slot[p]);
               apl_state[p] = 1;
@@ -939,7 +944,6 @@ module tb;
   // granted before it. While a locator run of another queue waits, the
   // apply's queue gets at most its weight in grants at either end of the wait.
   int  eng_grant_cycle [2];
-  int  apl_grants;
   int  order_checks;
   int  loc_wait_grants;
   int  loc_wait_max;
@@ -1074,6 +1078,7 @@ module tb;
     bg_scanning = '0;
     apl_chase_like = 1'b0;
     apl_heavy = 1'b0;
+    apl_gate = 0;
     apl_queue = 0;
     apl_take_cycle = 0;
     apl_grants = 0;
