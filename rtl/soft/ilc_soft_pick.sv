@@ -309,6 +309,20 @@ module ilc_soft_pick
   a_first_then_last: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_valid && i_tag.first) |-> !(c_valid_r || c_half_r || b_valid_r || f_valid_r))
     else $error("ilc_soft_pick: centre read starts while another is still being merged");
+
+  // Distinct positions
+  function automatic logic pos_distinct(logic [L_MAX-1:0][POS_W-1:0] pos);
+    for (int i = 0; i < L_MAX; i++) begin
+      for (int j = i + 1; j < L_MAX; j++) begin
+        if (pos[i] == pos[j]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_pos_distinct: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> pos_distinct(o_lrb.pos))
+    else $error("ilc_soft_pick: soft slot %0d picked one position twice", o_lrb.soft_slot);
 `endif
 
 endmodule

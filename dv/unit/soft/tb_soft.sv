@@ -27,6 +27,7 @@ module tb;
   int fast_pct = 30;     // reads streamed at four bytes a cycle
   int ready_pct = 50;    // idle cycles with the port ready
   int other_pct = 20;    // plain sectors streamed between soft reads
+  int sweep = 0;         // channel reset swept across the selection tail
   int errors = 0;
   bit trace = 1'b0;
 
@@ -243,10 +244,12 @@ module tb;
     end
   end
 
-  task automatic take_slot(int c, output int slot);
+  task automatic take_slot(int c, output int slot, input int only = -1);
     slot = -1;
     while (slot < 0) begin
-      if (!slot_busy[c] && $urandom_range(3) != 0) begin
+      if (only >= 0) begin
+        if (!slot_busy[only]) slot = only;
+      end else if (!slot_busy[c] && $urandom_range(3) != 0) begin
         slot = c;
       end else begin
         int first;
@@ -292,6 +295,8 @@ module tb;
     strm[c] <= '0;
     soft_tag[c] <= '0;
   endtask
+
+  bit code_in [NUM_CHAN];  // last codeword byte of a centre read driven
 
   // Streams one sector (a soft read when tag.valid is set). A read cut at
   // beat cut_at stops there.
@@ -351,7 +356,10 @@ module tb;
           low_from[tag.soft_slot] = cycle + 1 + CLEAR_DELAY;
         end
         // The positions may rise once the centre read's last codeword byte is in.
-        if (tag.centre && offset < p.code && offset + n >= p.code) must_low[tag.soft_slot] = 1'b0;
+        if (tag.centre && offset < p.code && offset + n >= p.code) begin
+          must_low[tag.soft_slot] = 1'b0;
+          code_in[c] = 1'b1;
+        end
         if (trace && (b.sof || b.eof)) begin
           $display("%0d lane %0d slot %0d read %0d %s", cycle + 2, c, tag.soft_slot, tag.idx,
                    b.sof ? "sof" : "eof");
@@ -380,7 +388,7 @@ module tb;
     slot_busy[slot] = 1'b0;
   endtask
 
-  task automatic run_set(int c, int run);
+  task automatic run_set(int c, int run, int only_slot = -1);
     set_t      p;
     soft_tag_t tag;
     int        slot;
@@ -391,7 +399,7 @@ module tb;
     bit        cut;
     p = plan_set();
     fill_set(run, p);
-    take_slot(c, slot);
+    take_slot(c, slot, only_slot);
     for (int w = 0; w < SOFT_WORDS; w++) snapshot[run][w] = mem[slot][w];
     epoch = lane_epoch[c];
 
@@ -501,6 +509,83 @@ module tb;
     join
   endtask
 
+  // RESET SWEEP
+  // A channel reset lands in each cycle from the centre read's last codeword
+  // beat to the end of the selection. The positions must be either risen and
+  // correct in the cycle the reset takes effect, or never rise. The reset is
+  // held until the read's metadata beats are over, and the lane's next set on
+  // the same soft slot is then checked in full.
+  localparam int SWEEP_SPAN = LRB_LIMIT + 4;
+
+  int sweep_kept [NUM_CHAN];
+  int sweep_cut [NUM_CHAN];
+  int sweep_first_kept [NUM_CHAN];
+
+  task automatic sweep_set(int c, int run, int delay);
+    set_t      p;
+    soft_tag_t tag;
+    int        slot;
+    longint    eof_cycle;
+    bit        cut;
+    bit        held;
+    p = plan_set();
+    fill_set(run, p);
+    take_slot(c, slot, c);
+    take_lane(c);
+    tag.valid = 1'b1;
+    tag.soft_slot = SOFT_W'(slot);
+    code_in[c] = 1'b0;
+    held = 1'b0;
+    fork
+      begin
+        for (int i = 0; i < p.reads; i++) begin
+          tag.idx = 3'(i);
+          tag.centre = (i == p.reads - 1);
+          stream_sector(c, run, p, tag, -1, eof_cycle, cut);
+        end
+      end
+      begin
+        wait (code_in[c]);
+        repeat (delay) @(posedge clk);
+        lane_epoch[c]++;
+        chan_rst[c] <= 1'b1;
+        @(posedge clk);
+        held = lrb[slot].valid;
+        if (held) begin
+          lrb_t e;
+          e = expected_lrb(run, p);
+          if (lrb[slot] !== e) fail($sformatf("lane %0d delay %0d: positions wrong before the reset", c, delay));
+        end
+      end
+    join
+    for (int k = 0; k < 40 || chan_rst[c]; k++) begin
+      @(posedge clk);
+      if (k >= 2) chan_rst[c] <= 1'b0;
+      if (!held && lrb[slot].valid) begin
+        fail($sformatf("lane %0d delay %0d: positions rose after the reset cut the selection", c, delay));
+        break;
+      end
+    end
+    if (held) begin
+      sweep_kept[c]++;
+      if (sweep_first_kept[c] < 0) sweep_first_kept[c] = delay;
+    end else begin
+      sweep_cut[c]++;
+    end
+    drop_lane(c);
+    slot_busy[slot] = 1'b0;
+    sets_cut++;
+  endtask
+
+  task automatic sweep_lane(int c);
+    sweep_first_kept[c] = -1;
+    repeat ($urandom_range(40)) @(posedge clk);
+    for (int delay = 0; delay <= SWEEP_SPAN; delay++) begin
+      sweep_set(c, RUNNERS * c, delay);
+      run_set(c, RUNNERS * c, c);
+    end
+  endtask
+
   // MAIN
   string verdict;
 
@@ -511,6 +596,7 @@ module tb;
     void'($value$plusargs("fast_pct=%d", fast_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("other_pct=%d", other_pct));
+    void'($value$plusargs("sweep=%d", sweep));
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     for (int s = 0; s < NUM_SOFT_SLOTS; s++) begin
@@ -529,21 +615,35 @@ module tb;
     for (int s = 0; s < NUM_SOFT_SLOTS; s++) begin
       if (lrb[s].valid) fail($sformatf("soft slot %0d: positions valid after reset", s));
     end
-    fork
-      run_others(0);
-      run_others(1);
-      run_others(2);
-      run_others(3);
-      begin
-        fork
-          run_lane(0);
-          run_lane(1);
-          run_lane(2);
-          run_lane(3);
-        join
-        runs_over = 1'b1;
+    if (sweep != 0) begin
+      fork
+        sweep_lane(0);
+        sweep_lane(1);
+        sweep_lane(2);
+        sweep_lane(3);
+      join
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        $display("lane %0d reset sweep: %0d kept, %0d cut, positions kept from delay %0d", c, sweep_kept[c],
+                 sweep_cut[c], sweep_first_kept[c]);
+        if (sweep_kept[c] == 0 || sweep_cut[c] == 0) fail($sformatf("lane %0d: sweep missed the selection", c));
       end
-    join
+    end else begin
+      fork
+        run_others(0);
+        run_others(1);
+        run_others(2);
+        run_others(3);
+        begin
+          fork
+            run_lane(0);
+            run_lane(1);
+            run_lane(2);
+            run_lane(3);
+          join
+          runs_over = 1'b1;
+        end
+      join
+    end
     repeat (20) @(posedge clk);
     $display("sets %0d checked (%0d of 3 reads, %0d of 5, %0d of 1 KiB)", sets_done, n3_sets,
              n5_sets, sets_1k);
