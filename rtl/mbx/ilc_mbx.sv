@@ -640,6 +640,11 @@ module ilc_mbx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_capture_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap1_valid_r |-> (cap1_slot_r < SLOT_W'(NUM_SLOTS)))
+  else $error("ilc_mbx: captured buffer slot %0d past the table", cap1_slot_r);
+
   // A discard flag stays up until the slot is freed, which the ends above rely on.
   for (genvar m = 0; m < NUM_MBX; m++) begin : g_sticky
     a_discard_sticky :
@@ -710,6 +715,10 @@ module ilc_mbx
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         irq_r[m] |-> (state_r[m] == MB_READY && timer_r[m] == 32'd1))
     else $error("ilc_mbx: ready pulse of slot %0d outside the first READY cycle", m);
+    a_slot_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (state_r[m] != MB_FREE) |-> (slot_r[m] < SLOT_W'(NUM_SLOTS)))
+    else $error("ilc_mbx: mailbox slot %0d holds buffer slot %0d past the table", m, slot_r[m]);
     for (genvar o = m + 1; o < NUM_MBX; o++) begin : g_pair
       a_one_owner :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

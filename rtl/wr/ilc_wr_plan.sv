@@ -448,6 +448,12 @@ module ilc_wr_plan
     (!o_aw_push || (i_aw_room && i_wd_room)) && (!o_srec_push || i_srec_room)
     && (!o_meta_push || i_meta_room) && (!o_rd_push || i_rd_room))
     else $error("ilc_wr_plan: push without room");
+  a_src_ptr_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    src_ptr_r < SRC_W'(NUM_SRC))
+    else $error("ilc_wr_plan: source pointer %0d past the last source", src_ptr_r);
+  a_slot_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == PS_CTX) |-> (slot_r < SLOT_W'(NUM_SLOTS)))
+    else $error("ilc_wr_plan: sector slot %0d past the slot table", slot_r);
 `endif
 
 endmodule
