@@ -52,13 +52,21 @@ set_dont_use -quiet $dont_use
 set rtl_options [list -top $top -ignore_assertions]
 foreach define $defines { lappend rtl_options -define $define }
 foreach folder $includes { lappend rtl_options -include $folder }
+if {[info exists ::env(SYN_PARAMS)]} {
+  foreach setting $::env(SYN_PARAMS) { lappend rtl_options -parameter $setting }
+}
 read_rtl {*}$rtl_options {*}$sources
 
 set_design_rules -same_polarity
 read_sdc $sdc
 
 # SYNTHESIS
-synthesize
+# The inner stages guide the equivalence checker and leave the netlist as it is.
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  synthesize -stages $::env(SYN_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # REPORTS

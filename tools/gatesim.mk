@@ -1,0 +1,31 @@
+# Gate-level simulation of the synthesized netlist (make synth) in Poppy with
+# the ASAP7 cell models, the macro models and no timing.
+
+GATE_NETLIST ?= $(BUILD)/synth/ilc_top.v
+GATE_OUT     ?= $(BUILD)/gatesim
+GATE_LIMIT   ?= 1200
+GATE_SEED    ?= 1
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_DESIGN   = -nospecify $(GATE_CELLS) -F rtl/macros/macros.f $(GATE_NETLIST)
+
+.PHONY: gatesim gatesim-reset gatesim-clean1
+
+# The reset check runs first, since top.clean1 takes far longer.
+gatesim: gatesim-reset gatesim-clean1
+
+gatesim-reset:
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST): run make synth"; exit 1; }
+	mkdir -p $(GATE_OUT)
+	$(SIM_CMD) $(SIM_TOP) tb_reset $(SIM_SEED) $(GATE_SEED) $(GATE_DESIGN) \
+	  rtl/common/ilc_pkg.sv dv/gate/tb_reset.sv > $(GATE_OUT)/reset.log 2>&1; \
+	  status=$$?; tail -5 $(GATE_OUT)/reset.log; [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(GATE_OUT)/reset.log
+
+gatesim-clean1:
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST): run make synth"; exit 1; }
+	mkdir -p $(GATE_OUT)
+	timeout $(GATE_LIMIT) $(SIM_CMD) $(SIM_TOP) tb $(SIM_SEED) $(GATE_SEED) $(GATE_DESIGN) \
+	  -f dv/gate/tb_top.f +test=clean1 +seed=$(GATE_SEED) > $(GATE_OUT)/clean1.log 2>&1; \
+	  status=$$?; tail -5 $(GATE_OUT)/clean1.log; \
+	  [ $$status -ne 124 ] || echo "top.clean1 stopped after $(GATE_LIMIT) s"; \
+	  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(GATE_OUT)/clean1.log

@@ -1,0 +1,94 @@
+# Layout of blocks with laypnr under the stock OpenROAD flow scripts, and
+# equivalence of each routed netlist with its RTL in eqcheck.
+
+FLOW_HOME  ?= /opt/orfs/flow
+PNR_OUT    ?= $(BUILD)/pnr
+PNR_CORES  ?= 4
+PNR_CONFIG := $(CURDIR)/syn/config.mk
+PNR_LIMIT  ?= 3600
+
+# BLOCKS
+# Blocks of up to 40,000 cells are laid out whole, larger units by their
+# sub-units. The Berlekamp-Massey engine has neither a size parameter nor
+# sub-units and is left out.
+PNR_BLOCKS ?= ilc_synd ilc_seq ilc_wr ilc_csr \
+              ilc_chien_search ilc_chien_fix ilc_chien_rc \
+              ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
+              ilc_soft_pick ilc_soft_lane \
+              ilc_mbx_copy ilc_mbx_apply ilc_mbx_regs \
+              ilc_rcv_list ilc_rcv_step \
+              ilc_buf_alloc ilc_buf_banks ilc_buf_stores ilc_buf_soft \
+              ilc_chase
+PNR_BLOCK  ?=
+
+# Core utilization in percent, lower where macros take the core
+PNR_UTIL_DEFAULT ?= 40
+PNR_UTIL_ilc_buf_banks  ?= 20
+PNR_UTIL_ilc_buf_stores ?= 25
+PNR_UTIL_ilc_buf_soft   ?= 25
+PNR_UTIL_ilc_mbx_regs   ?= 25
+PNR_UTIL_ilc_csr        ?= 30
+PNR_UTIL_ilc_jobq_seg   ?= 30
+PNR_UTIL_ilc_jobq_tab   ?= 30
+PNR_UTIL_ilc_jobq_evt   ?= 30
+PNR_UTIL_ilc_jobq_cpl   ?= 30
+
+pnr_util = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL_DEFAULT))
+pnr_results = $(PNR_OUT)/$(1)/results/asap7/$(1)/base
+
+PNR_RUN_BLOCKS := $(or $(PNR_BLOCK),$(PNR_BLOCKS))
+
+.PHONY: pnr pnr-eq pnr-report
+
+# A block that misses does not stop the others. The table comes last.
+pnr:
+	@failed=""; \
+	for block in $(PNR_RUN_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-$$block || failed="$$failed $$block"; \
+	done; \
+	python3 syn/pnr_report.py --build $(PNR_OUT) --allow-missing $(PNR_RUN_BLOCKS); \
+	[ -z "$$failed" ] || { echo "layout failed or not met:$$failed"; exit 1; }
+
+pnr-eq:
+	@failed=""; \
+	for block in $(PNR_RUN_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-eq-$$block || failed="$$failed $$block"; \
+	done; \
+	[ -z "$$failed" ] || { echo "equivalence not proved:$$failed"; exit 1; }
+
+pnr-report:
+	python3 syn/pnr_report.py --build $(PNR_OUT) $(PNR_RUN_BLOCKS)
+
+# SYNTHESIS, THEN LAYOUT
+# The netlist and constraints are put in place as the flow's synthesis
+# results, and -o keeps the flow from running its own synthesis over them.
+pnr-%:
+	rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/eq/in $(call pnr_results,$*)
+	SYN_STAGES=$(abspath $(PNR_OUT)/$*/eq/in/stages) \
+	  $(MAKE) --no-print-directory synth SYN_TOP=$* SYN_OUT=$(PNR_OUT)/$*/synth
+	cp $(PNR_OUT)/$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v
+	cp syn/ilc.sdc $(call pnr_results,$*)/1_2_yosys.sdc
+	timeout $(PNR_LIMIT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  -o $(abspath $(call pnr_results,$*))/1_2_yosys.v \
+	  -o $(abspath $(call pnr_results,$*))/1_2_yosys.sdc \
+	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(PNR_OUT)/$*) \
+	  DESIGN_NAME=$* ILC_NETLIST=$(abspath $(call pnr_results,$*))/1_2_yosys.v \
+	  CORE_UTILIZATION=$(call pnr_util,$*) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
+	  > $(PNR_OUT)/$*/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$*/flow.log; exit 1; }
+	python3 syn/pnr_report.py --build $(PNR_OUT) $*
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder, so they sit in eq/in.
+PNR_EQ_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+
+pnr-eq-%:
+	cd $(PNR_OUT)/$*/eq && rm -f in/ref.v in/ref.v.boxes in/net.v
+	$(SYN_CMD) ref --top $* $(foreach lib,$(PNR_EQ_LIBS),--lib $(lib)) \
+	  --ignore-assertions -f $(SYN_FILES) -o $(PNR_OUT)/$*/eq/in/ref.v \
+	  --findings $(PNR_OUT)/$*/eq/findings.txt > $(PNR_OUT)/$*/eq/ref.log 2>&1
+	cp $(call pnr_results,$*)/6_final.v $(PNR_OUT)/$*/eq/in/net.v
+	python3 tools/eq_job.py --top $* --out $(PNR_OUT)/$*/eq/job.yaml \
+	  --findings $(PNR_OUT)/$*/eq/findings.txt $(PNR_EQ_LIBS)
+	cd $(PNR_OUT)/$*/eq && $(EQ_CMD) --config job.yaml > eq.log 2>&1; \
+	  status=$$?; tail -5 eq.log; echo "$*: equivalence exit $$status"; exit $$status
