@@ -2,6 +2,8 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gatesim.mk
 
 TOP      ?= ilc_top
 RTL_F    := rtl/ilc.f
