@@ -3,27 +3,32 @@
 set summary [open $::env(REPORTS_DIR)/6_ilc_summary.rpt w]
 
 # CELLS AND AREA
-set physical [find_physical_only_masters]
+# Fillers, taps and decaps have power pins only and are not counted.
+proc logic_master {master} {
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ni {POWER GROUND}} { return 1 }
+  }
+  return 0
+}
+
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
-foreach inst [[ord::get_db_block] getInsts] {
+set cell_area 0.0
+foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[lsearch -exact $physical $master] >= 0} { continue }
+  if {![logic_master $master]} { continue }
   incr cells
   if {[$master isBlock]} { incr macros }
-}
-puts $summary "cells $cells"
-puts $summary "macros $macros"
-
-set core [[ord::get_db_block] getCoreArea]
-set core_area [expr {double([$core dx]) * [$core dy] / pow([[ord::get_db_block] getDbUnitsPerMicron], 2)}]
-set cell_area 0.0
-foreach inst [[ord::get_db_block] getInsts] {
-  set master [$inst getMaster]
-  if {[lsearch -exact $physical $master] >= 0} { continue }
   set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight]}]
 }
-set cell_area [expr {$cell_area / pow([[ord::get_db_block] getDbUnitsPerMicron], 2)}]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($micron * $micron)}]
+set cell_area [expr {$cell_area / ($micron * $micron)}]
+
+puts $summary "cells $cells"
+puts $summary "macros $macros"
 puts $summary "area [format %.1f $cell_area]"
 puts $summary "core_area [format %.1f $core_area]"
 
@@ -36,7 +41,7 @@ foreach corner $::env(CORNERS) {
 # UNROUTED NETS
 # A signal net with two or more pins and no wire was not routed.
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} { continue }
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
   if {[$net getWire] eq "NULL"} { incr unrouted }
