@@ -6,6 +6,7 @@ PNR_OUT    ?= $(BUILD)/pnr
 PNR_CORES  ?= 4
 PNR_CONFIG := $(CURDIR)/syn/config.mk
 PNR_LIMIT  ?= 3600
+PNR_MAX_CELLS ?= 40000
 
 # BLOCKS
 # Blocks of up to 40,000 cells are laid out whole, larger units by their
@@ -66,6 +67,9 @@ pnr-%:
 	rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/eq/in $(call pnr_results,$*)
 	SYN_STAGES=$(abspath $(PNR_OUT)/$*/eq/in/stages) \
 	  $(MAKE) --no-print-directory synth SYN_TOP=$* SYN_OUT=$(PNR_OUT)/$*/synth
+	@cells=$$(awk '$$1 == "cells" { print $$2 }' $(PNR_OUT)/$*/synth/summary.txt); \
+	  [ -n "$$cells" ] || { echo "$*: no cell count in the synthesis summary"; exit 1; }; \
+	  [ $$cells -le $(PNR_MAX_CELLS) ] || { echo "$*: $$cells cells, over $(PNR_MAX_CELLS): lay out its sub-units"; exit 1; }
 	cp $(PNR_OUT)/$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v
 	cp syn/ilc.sdc $(call pnr_results,$*)/1_2_yosys.sdc
 	timeout $(PNR_LIMIT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
