@@ -1,0 +1,2 @@
+-f rtl/ilc.f
+dv/gate/tb_reset.sv
