@@ -33,6 +33,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
+# Blocks with wide buses have more pins than every second track holds.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # RESET TIMING
 # The reset is a false path until placement has built its buffer tree. Each
 # placement step and clock tree synthesis drops that exception again, because
