@@ -29,6 +29,7 @@ PNR_UTIL_ilc_buf_stores ?= 25
 PNR_UTIL_ilc_buf_soft   ?= 25
 PNR_UTIL_ilc_mbx_regs   ?= 25
 PNR_UTIL_ilc_csr        ?= 30
+PNR_UTIL_ilc_wr         ?= 30
 PNR_UTIL_ilc_jobq_seg   ?= 30
 PNR_UTIL_ilc_jobq_tab   ?= 30
 PNR_UTIL_ilc_jobq_evt   ?= 30
