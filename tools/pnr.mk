@@ -10,15 +10,16 @@ PNR_MAX_CELLS ?= 40000
 
 # BLOCKS
 # Blocks of up to 40,000 cells are laid out whole, larger units by their
-# sub-units. The Berlekamp-Massey engine has neither a size parameter nor
-# sub-units and is left out.
+# sub-units. The Berlekamp-Massey engine (71,227 cells) and the Chien search
+# (85,701) have no size parameter and no sub-units, so they are left out.
 PNR_BLOCKS ?= ilc_synd ilc_seq ilc_wr ilc_csr \
-              ilc_chien_search ilc_chien_fix ilc_chien_rc \
+              ilc_chien_fix ilc_chien_rc \
               ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
               ilc_soft_pick ilc_soft_lane \
-              ilc_mbx_copy ilc_mbx_apply ilc_mbx_regs \
-              ilc_rcv_list ilc_rcv_step \
-              ilc_buf_alloc ilc_buf_banks ilc_buf_stores ilc_buf_soft \
+              ilc_mbx_share ilc_mbx_copy ilc_mbx_apply ilc_mbx_regs \
+              ilc_rcv_list ilc_rcv_rr ilc_rcv_step \
+              ilc_buf_alloc ilc_buf_fill ilc_buf_banks ilc_buf_stores \
+              ilc_buf_soft_alloc ilc_buf_soft \
               ilc_chase
 PNR_BLOCK  ?=
 
