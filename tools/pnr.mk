@@ -25,7 +25,7 @@ PNR_BLOCK  ?=
 
 # Core utilization in percent, lower where macros take the core
 PNR_UTIL_DEFAULT ?= 40
-PNR_UTIL_ilc_buf_banks  ?= 20
+PNR_UTIL_ilc_buf_banks  ?= 30
 PNR_UTIL_ilc_buf_stores ?= 25
 PNR_UTIL_ilc_buf_soft   ?= 25
 PNR_UTIL_ilc_mbx_regs   ?= 25
