@@ -183,3 +183,50 @@ had not written them. No serious fault was found. The minor ones:
      - minor
      - The mailbox picks the queue a cycle before the grant, from caps and free slots registered a cycle before that, and grants only if the queue still asks.
      - ``unit.mbx.grants`` (grant timing against a model), ``make synth`` (the path is not among the worst)
+
+Code review of recovery and mailbox
+-----------------------------------
+
+Once retry, soft reads, Chase and the mailbox ran at the top level, the
+landed RTL and testbench were read again, together with the weaknesses the
+README listed. The findings and the gaps in the tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A Chase apply holds a Chien engine outside ``CHASE_SHARE`` while foreground sectors wait, and a mailbox apply goes ahead of every waiting locator run and of earlier hard decodes, outside the weighted round-robin. The old pool gave 10.6% background cycles against a 6.25% share, and a 143% fairness deviation.
+     - serious
+     - A Chase apply is background work charged t + L + 1 cycles of credit when it starts. A mailbox apply is a foreground grant of its sector's queue, ordered after the decodes granted before it. The sharing rules of the specification say so.
+     - ``unit.pool.bgcap``, ``unit.pool.bgcap_low``, ``unit.pool.bgapply``, ``unit.pool.aplfair``, ``unit.pool.apply2``, ``top.rcv_storm``, ``top.rcv_storm_mbx``
+   * - 2
+     - Reads of the recovery lists, the per-slot arrays, Chase's position and flip arrays, the mailbox's slot context and the writer's sources can pass their array ends, and no check stands behind them.
+     - minor
+     - Every index that the synthesis lint flags has a range assertion, or an existing one covers it.
+     - ``unit.rcv.*``, ``unit.chase.*``, ``unit.mbx.*``, ``unit.wr.*`` and every top-level test
+   * - 3
+     - Nothing checks that the least reliable positions of a soft slot are distinct, and no test puts a channel reset in the last cycles of the selection after a centre read.
+     - minor
+     - An assertion in the selection, and a reset swept over every cycle of the selection's tail.
+     - ``unit.soft.reset_sweep``, ``top.rcv_lrb_reset``
+   * - 4
+     - The testbench's NAND model returned the same soft pattern on every read set of a page, so the mailbox's repeat of the soft reads always failed as the first set did and the clean fill read was never reached at the top level.
+     - test gap
+     - The model shifts each read of a soft sector by a read-to-read level noise keyed to the page's read count, and weak metadata cells change between reads.
+     - ``top.mbx_clean_fill``, ``top.rcv_random``
+   * - 5
+     - The random mailbox test kept ``MBX_CAP`` fixed and fenced the firmware model off around aborts and channel resets, so commands in flight during a cut were tested by directed tests only.
+     - test gap
+     - Firmware runs through cuts, timeouts and slot reuse, and ``MBX_CAP`` is rewritten during the run, including writes that would take the sum past four.
+     - ``top.mbx_random`` (seeds 1 to 4)
+   * - 6
+     - Decoder grant order was checked only by its effect on rates. A passive reference of the weighted round-robin now follows every foreground grant, and under saturating hard decodes it sees a queue with credit left passed over and a requesting queue skipped.
+     - minor (fairness within the measured 5% target, no data effect)
+     - Not fixed. The specification does not state whether a queue's turn ends on a one-cycle gap in its requests, and the reference reads requests only at grants.
+     - ``top.dec_grant_order`` (known failure), ``top.mbx_grant_order``
