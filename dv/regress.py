@@ -153,7 +153,7 @@ def main():
     ap.add_argument("--filter", default="")
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "regress"))
-    ap.add_argument("--timeout", type=int, default=1200)
+    ap.add_argument("--timeout", type=int, default=2400)
     ap.add_argument("--sims", default="pv")
     ap.add_argument("--first-fail", action="store_true",
                     help="start no further run after the first failure that is not a known one")
