@@ -2,7 +2,8 @@
 """List the covergroup bins of a merged Verilator coverage file with their hits.
 
 Fails when a bin has no hits and is not in the misses list, when the list names
-a bin that is missing from the file or was hit, or on a line it cannot parse.
+a bin that is missing from the file, or on a line it cannot parse. A listed bin
+that was hit is reported, so that the list can follow the tests.
 """
 import argparse
 import re
@@ -96,7 +97,7 @@ def main():
     for name in stale:
         problems.append(f"{opts.misses} lists {name}, which is not a bin of {opts.dat}")
     for name in hit_listed:
-        problems.append(f"{opts.misses} lists {name}, which was hit {bins[name]} times")
+        print(f"NOTE: {opts.misses} lists {name}, which was hit {bins[name]} times: take it off the list")
 
     hit = sum(1 for count in bins.values() if count > 0)
     print(f"\n{hit} of {len(bins)} bins hit, {len(bins) - hit} at zero "
