@@ -131,8 +131,8 @@ package ilc_tb_sb_pkg;
     bit cq_phase[8];
     int cq_head[8];
     int cq_tail_count[8];
-    longint unsigned tail_changed[8];
-    int prev_tail_count[8];
+    longint unsigned tail_change_at[8][$];   // recent changes of the count, for register reads
+    int tail_before[8][$];
     bit halt_expected[8];
 
     // CQ entries being written
@@ -178,8 +178,8 @@ package ilc_tb_sb_pkg;
       cq_phase[q] = 1;
       cq_head[q] = 0;
       cq_tail_count[q] = 0;
-      prev_tail_count[q] = 0;
-      tail_changed[q] = 0;
+      tail_change_at[q].delete();
+      tail_before[q].delete();
       halt_expected[q] = 0;
       cpl_mask[q].delete();
     endfunction
@@ -432,9 +432,13 @@ package ilc_tb_sb_pkg;
       check_entry(j, got, cq_phase[q]);
       cq_next[q] = (cq_next[q] + 1) % cq_size[q];
       if (cq_next[q] == 0) cq_phase[q] = !cq_phase[q];
-      prev_tail_count[q] = cq_tail_count[q];
+      tail_change_at[q].push_back(cycle);
+      tail_before[q].push_back(cq_tail_count[q]);
+      if (tail_change_at[q].size() > 64) begin
+        void'(tail_change_at[q].pop_front());
+        void'(tail_before[q].pop_front());
+      end
       cq_tail_count[q]++;
-      tail_changed[q] = cycle;
       irq_set(q);
       if (status == ST_FETCH_ERROR) begin
         halt_expected[q] = 1;
@@ -1012,12 +1016,17 @@ package ilc_tb_sb_pkg;
     endfunction
 
     // CQ_TAIL read: the value must be the count at some point of the access.
+    // Every count held from 16 cycles before the read was issued is accepted,
+    // because a slow host can return several completion responses during one
+    // register access.
     function void cq_tail_read(int q, int value, longint unsigned issued);
       int now_v;
-      int prev_v;
+      bit seen;
       now_v = cq_tail_count[q] % cq_size[q];
-      prev_v = prev_tail_count[q] % cq_size[q];
-      if (value != now_v && !(value == prev_v && tail_changed[q] + 16 >= issued))
+      seen = value == now_v;
+      foreach (tail_change_at[q][i])
+        if (tail_change_at[q][i] + 16 >= issued && value == tail_before[q][i] % cq_size[q]) seen = 1;
+      if (!seen)
         fail($sformatf("queue %0d CQ_TAIL reads %0d, expected %0d", q, value, now_v));
     endfunction
 
