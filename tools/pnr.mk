@@ -36,6 +36,10 @@ PNR_UTIL_ilc_jobq_tab   ?= 30
 PNR_UTIL_ilc_jobq_evt   ?= 30
 PNR_UTIL_ilc_jobq_cpl   ?= 30
 
+# Pin-bound blocks, sized for every port on its own track
+PNR_UTIL_ilc_mbx_share  ?= 20
+PNR_UTIL_ilc_rcv_rr     ?= 5
+
 pnr_util = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL_DEFAULT))
 pnr_results = $(PNR_OUT)/$(1)/results/asap7/$(1)/base
 
