@@ -33,8 +33,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
-# Blocks with wide buses have more pins than every second track holds.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# Blocks with wide buses have more pins than every second track holds, so
+# pins take every track unless the caller asks for wider spacing.
+export ILC_PIN_TRACKS ?= 1
+export PLACE_PINS_ARGS = -min_distance $(ILC_PIN_TRACKS) -min_distance_in_tracks
 
 # RESET TIMING
 # The reset is a false path until placement has built its buffer tree. Each
