@@ -39,8 +39,16 @@ PNR_UTIL_ilc_jobq_cpl   ?= 30
 # Pin-bound blocks, sized for every port on its own track
 PNR_UTIL_ilc_mbx_share  ?= 20
 PNR_UTIL_ilc_rcv_rr     ?= 5
+PNR_UTIL_ilc_chase      ?= 5
+
+# Pin spacing in tracks. With pins on every track, Chase left spacing faults
+# on M4 along its pin edge. It does not close in the router yet, and this is
+# the setting of its fewest faults.
+PNR_PINS_DEFAULT  ?= 1
+PNR_PINS_ilc_chase ?= 2
 
 pnr_util = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL_DEFAULT))
+pnr_pins = $(or $(PNR_PINS_$(1)),$(PNR_PINS_DEFAULT))
 pnr_results = $(PNR_OUT)/$(1)/results/asap7/$(1)/base
 
 PNR_RUN_BLOCKS := $(or $(PNR_BLOCK),$(PNR_BLOCKS))
@@ -84,6 +92,7 @@ pnr-%:
 	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(PNR_OUT)/$*) \
 	  DESIGN_NAME=$* ILC_NETLIST=$(abspath $(call pnr_results,$*))/1_2_yosys.v \
 	  CORE_UTILIZATION=$(call pnr_util,$*) \
+	  ILC_PIN_TRACKS=$(call pnr_pins,$*) \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
 	  > $(PNR_OUT)/$*/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$*/flow.log; exit 1; }
 	python3 syn/pnr_report.py --build $(PNR_OUT) $*
