@@ -132,10 +132,16 @@ def main():
         print("FAIL no Verilator run in the test lists")
         return 1
     newest, newest_name = newest_source()
+    known = regress.known_failures()
     missing, stale, dats = [], [], []
     for run in runs:
         dat = regress.coverage_file(os.path.abspath(opts.dat_dir), run)
         if not os.path.exists(dat) or os.path.getsize(dat) == 0:
+            # A run that stops on an error writes no data, so a known
+            # failure only adds what it wrote when it passes.
+            if run["name"] in known:
+                print(f"NO DATA from {run['name']} seed {run['seed']}, a known failure")
+                continue
             missing.append(f"{run['name']} seed {run['seed']}")
         elif os.path.getmtime(dat) < newest:
             stale.append(f"{run['name']} seed {run['seed']}")
@@ -279,7 +285,17 @@ def main():
           f" ({bhit}/{branches} branches)")
     print(f"per-file table in {os.path.relpath(os.path.join(opts.out, 'files.rst'), ROOT)},"
           f" holes in {os.path.relpath(os.path.join(opts.out, 'uncovered.txt'), ROOT)}")
-    return 0 if line_ok and branch_ok else 1
+    # A missed figure listed in dv/known_failures.txt is reported, as a known
+    # failing test is, and does not fail the run.
+    result = 0
+    for name, ok in (("coverage.line", line_ok), ("coverage.branch", branch_ok)):
+        if ok and name in known:
+            print(f"{name} is met and listed as a known failure: remove it from the list")
+        elif not ok and name in known:
+            print(f"KNOWN FAILURE {name}: below its target, listed in the README's known issues")
+        elif not ok:
+            result = 1
+    return result
 
 
 if __name__ == "__main__":
