@@ -285,17 +285,7 @@ def main():
           f" ({bhit}/{branches} branches)")
     print(f"per-file table in {os.path.relpath(os.path.join(opts.out, 'files.rst'), ROOT)},"
           f" holes in {os.path.relpath(os.path.join(opts.out, 'uncovered.txt'), ROOT)}")
-    # A missed figure listed in dv/known_failures.txt is reported, as a known
-    # failing test is, and does not fail the run.
-    result = 0
-    for name, ok in (("coverage.line", line_ok), ("coverage.branch", branch_ok)):
-        if ok and name in known:
-            print(f"{name} is met and listed as a known failure: remove it from the list")
-        elif not ok and name in known:
-            print(f"KNOWN FAILURE {name}: below its target, listed in the README's known issues")
-        elif not ok:
-            result = 1
-    return result
+    return 0 if line_ok and branch_ok else 1
 
 
 if __name__ == "__main__":
