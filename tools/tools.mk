@@ -5,6 +5,8 @@ SIM_CMD      := poppy sim
 SIM_SEED     := --seed
 SIM_TOP      := --top
 SIM_RANDINIT := --two-state=random:{seed} --two-state-module {module}
+# Many runs of one testbench from one build, for dv/regress.py
+SIM_BATCH    := python3 tools/sim_batch.py
 
 SYN_CMD      := gatesyn
 ELAB_CMD     := gatesyn lint --rules chip --no-latches
