@@ -17,7 +17,7 @@ COVER_MISSES ?= dv/top/cover_misses.txt
 # With COVERAGE set, the Verilator runs of make test write coverage data.
 COV_OPT   = $(if $(COVERAGE),--coverage $(COV_DIR)/dat)
 
-export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT
+export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH
 
 .PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top coverage formal model-check mutants clean
 

@@ -7,22 +7,31 @@ The word @randinit=MODULE starts MODULE from a random state, seeded per run.
 With --coverage DIR the Verilator builds count line, branch and covergroup
 coverage, and each Verilator run writes DIR/NAME.SEED.dat.
 Tests named in dv/known_failures.txt are reported but do not fail the run.
-The simulator commands come from the environment (SIM_CMD and friends), which
-the Makefile takes from tools/.
+The simulator command comes from the environment (SIM_BATCH), which the
+Makefile takes from tools/.
+
+Each testbench is built once per simulator, and all of its runs share that
+build. The work is started longest first, with the times of dv/run_times.txt
+as the estimate (make run-times writes that file).
 """
 import argparse
-import concurrent.futures as cf
 import glob
+import heapq
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_RE = re.compile(r"^TEST PASSED\b", re.M)
 LOG_TAIL = 1 << 20
+LOG_KEEP = 64 << 20
+TIMES = os.path.join(ROOT, "dv", "run_times.txt")
+BUILD_THREADS = 4
 
 
 def load_tests(pattern):
@@ -59,7 +68,7 @@ def known_failures():
 
 
 def build_key(flist, top):
-    """Name of the Verilator build of one testbench: its file list and top."""
+    """Name of the build of one testbench: its file list and top."""
     return re.sub(r"[^A-Za-z0-9]+", "_", os.path.splitext(flist)[0]) + "_" + top
 
 
@@ -67,10 +76,131 @@ def coverage_file(cov_dir, test):
     return os.path.join(cov_dir, f"{test['name']}.{test['seed']}.dat")
 
 
+def log_file(build_root, test):
+    return os.path.join(build_root, "logs", f"{test['name']}.{test['sim']}.{test['seed']}.log")
+
+
+def run_timed(cmd, out, timeout, cwd=ROOT):
+    """Run cmd with its output to the file out; return the exit code (None
+    after a time-out) and the CPU seconds of the process and its children."""
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT)
+    deadline = time.time() + timeout if timeout else None
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return proc.returncode, usage.ru_utime + usage.ru_stime
+        if deadline and time.time() > deadline:
+            proc.kill()
+            pid, status, usage = os.wait4(proc.pid, 0)
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
+# ESTIMATES
+
+class Estimates:
+    """Seconds of each run and build, from dv/run_times.txt where it has them."""
+
+    def __init__(self, path):
+        self.known = {}
+        if os.path.exists(path):
+            for line in open(path):
+                words = line.split("#", 1)[0].split()
+                if len(words) == 4:
+                    self.known[tuple(words[:3])] = float(words[3])
+
+    def run(self, test):
+        key = (test["sim"], test["name"], str(test["seed"]))
+        if key in self.known:
+            return self.known[key]
+        # Another seed of the same test, then the other simulator's run.
+        for sim in (test["sim"], "v" if test["sim"] == "p" else "p"):
+            seeds = [v for k, v in self.known.items() if k[0] == sim and k[1] == test["name"]]
+            if seeds:
+                return max(seeds)
+        cycles = [int(a.split("=", 1)[1]) for a in test["args"] if a.startswith("+max_cycles=")]
+        return 60.0 + (cycles[0] / 20000.0 if cycles else 0.0)
+
+    def build(self, sim, key):
+        if sim == "p":
+            return 60.0 if "top" in key else 10.0
+        return self.known.get(("vbuild", key, "0"), 600.0 if "top" in key else 60.0)
+
+
+# SCHEDULER
+
+class Task:
+    def __init__(self, name, weight, estimate, action, after=None):
+        self.name, self.weight, self.estimate = name, weight, estimate
+        self.action, self.after = action, after
+        self.priority = estimate
+        self.done = threading.Event()
+        self.result = None
+        self.skip = False
+
+
+class Scheduler:
+    """Greedy list scheduling on a number of slots, highest priority first.
+
+    A task takes weight slots while it runs. A task that waits for another
+    starts only after it, and its priority is its own estimate, while the
+    task it waits for carries the longest chain behind it.
+    """
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.free = slots
+        self.lock = threading.Condition()
+        self.tasks = []
+
+    def add(self, task):
+        task.weight = max(1, min(task.weight, self.slots))
+        self.tasks.append(task)
+        return task
+
+    def _run(self, task):
+        try:
+            task.result = task.action() if not task.skip else None
+        finally:
+            with self.lock:
+                self.free += task.weight
+                task.done.set()
+                self.lock.notify_all()
+
+    def run(self, on_done):
+        for task in self.tasks:
+            if task.after is not None:
+                task.after.priority = max(task.after.priority, task.after.estimate + task.priority)
+        waiting = list(self.tasks)
+        running = []
+        while waiting or running:
+            with self.lock:
+                for task in [t for t in running if t.done.is_set()]:
+                    running.remove(task)
+                    on_done(task)
+                ready = [t for t in waiting if t.after is None or t.after.done.is_set()]
+                ready.sort(key=lambda t: -t.priority)
+                for task in ready:
+                    # The first ready task that does not fit holds the
+                    # slots it needs, so a build is not starved by runs.
+                    if task.weight > self.free:
+                        break
+                    self.free -= task.weight
+                    waiting.remove(task)
+                    running.append(task)
+                    threading.Thread(target=self._run, args=(task,), daemon=True).start()
+                if waiting or running:
+                    self.lock.wait(timeout=1.0)
+
+
+# VERILATOR
+
 def build_verilator(flist, top, build, coverage=False):
     out = os.path.join(build, "simv")
     os.makedirs(build, exist_ok=True)
-    cmd = ["verilator", "--binary", "--assert", "--timing", "-j", "4",
+    cmd = ["verilator", "--binary", "--assert", "--timing", "-j", str(BUILD_THREADS),
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
            "--x-initial", "unique", "-O2", "-CFLAGS", "-O1",
            "-f", os.path.join(ROOT, flist), "--top-module", top,
@@ -82,70 +212,108 @@ def build_verilator(flist, top, build, coverage=False):
         at = cmd.index("-f")
         cmd[at:at] = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "2000",
                       os.path.join(ROOT, "dv", "coverage", "verilator.vlt")]
-    proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    # Verilator's parallel make can compile a class file while its
-    # precompiled header is still being written. A second make finishes such
-    # a build, and a real error fails again.
-    if proc.returncode != 0 and "PCH" in proc.stdout + proc.stderr:
-        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    if proc.returncode != 0:
-        return None, proc.stdout + proc.stderr
-    return out, ""
+    log = os.path.join(build, "build.log")
+    cpu = 0.0
+    for attempt in range(2):
+        with open(log, "w") as out_file:
+            code, used = run_timed(cmd, out_file, None)
+        cpu += used
+        text = open(log, errors="replace").read()
+        # Verilator's parallel make can compile a class file while its
+        # precompiled header is still being written. A second make finishes
+        # such a build, and a real error fails again.
+        if code == 0 or "PCH" not in text:
+            break
+    if code != 0:
+        return None, text, cpu
+    return out, "", cpu
 
 
-def run_one(test, build_root, timeout, build=None, cov_dir=None):
-    name, sim, seed = test["name"], test["sim"], test["seed"]
-    log_dir = os.path.join(build_root, "logs")
-    os.makedirs(log_dir, exist_ok=True)
-    log = os.path.join(log_dir, f"{name}.{sim}.{seed}.log")
-    start = time.time()
-    if sim == "p":
-        cmd = shlex.split(os.environ["SIM_CMD"])
-        cmd += ["-f", os.path.join(ROOT, test["flist"]),
-                os.environ.get("SIM_TOP", "--top"), test["top"],
-                os.environ.get("SIM_SEED", "--seed"), str(seed)]
-        cmd += [f"+seed={seed}"]
-        for arg in test["args"]:
-            if arg.startswith("@randinit="):
-                # Random initial state of the named module, seeded per run.
-                template = os.environ.get("SIM_RANDINIT", "")
-                if not template:
-                    return test, False, "no random-initial-state command in SIM_RANDINIT", 0.0
-                cmd += shlex.split(template.format(seed=seed, module=arg.split("=", 1)[1]))
-            else:
-                cmd.append(arg)
-        text = ""
-    else:
-        # The testbench's one build, shared by its runs.
-        exe, text = build.result()
-        if exe is None:
-            open(log, "w").write(text)
-            return test, False, "build failed", time.time() - start
-        # Verilator always starts from a random state here.
-        cmd = [exe, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}"]
-        cmd += [a for a in test["args"] if not a.startswith("@randinit=")]
-        if cov_dir:
-            cmd.append("+verilator+coverage+file+" + coverage_file(cov_dir, test))
+def run_verilator(test, build_root, timeout, build_task, cov_dir):
+    log = log_file(build_root, test)
+    exe, text, _ = build_task.result or (None, "build did not run", 0.0)
+    if exe is None:
+        open(log, "w").write(text)
+        return [(test, False, "build failed", 0.0, 0.0)]
+    # Verilator always starts from a random state here.
+    cmd = [exe, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2", f"+seed={test['seed']}"]
+    cmd += [a for a in test["args"] if not a.startswith("@randinit=")]
+    if cov_dir:
+        cmd.append("+verilator+coverage+file+" + coverage_file(cov_dir, test))
     # Output goes straight to the log, because a broken design can print
     # gigabytes of errors. The pass line is looked for in the log's end.
+    start = time.time()
     with open(log, "w") as out:
-        out.write(" ".join(cmd) + "\n" + text)
+        out.write(" ".join(cmd) + "\n")
         out.flush()
-        try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            code = None
+        code, cpu = run_timed(cmd, out, timeout)
+    return [(test, *verdict(log, code, timeout), time.time() - start, cpu)]
+
+
+def verdict(log, code, timeout):
     with open(log, "rb") as inp:
         inp.seek(max(0, os.path.getsize(log) - LOG_TAIL))
         tail = inp.read().decode(errors="replace")
     passed = PASS_RE.search(tail) is not None
     if code is None:
-        ok, why = False, f"wall-clock time-out after {timeout} s"
-    else:
-        ok = code == 0 and passed
-        why = "" if ok else f"exit {code}" + ("" if passed else ", no pass line")
-    return test, ok, why, time.time() - start
+        return False, f"wall-clock time-out after {timeout} s"
+    if code == "unknown":
+        return False, "no exit status from the simulator"
+    ok = code == 0 and passed
+    return ok, "" if ok else f"exit {code}" + ("" if passed else ", no pass line")
+
+
+# THE TEAM'S SIMULATOR
+
+def run_batch(tests, lanes, build_root, folder, timeout, stop):
+    """Run tests of one testbench from one build of the simulator."""
+    if stop.is_set():
+        return []
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    rows = os.path.join(folder, "rows.txt")
+    open(rows, "w").write("".join(shlex.join([str(t["seed"])] + t["args"]) + "\n" for t in tests))
+    cmd = shlex.split(os.environ["SIM_BATCH"]) + [
+        "--flist", tests[0]["flist"], "--top", tests[0]["top"], "--rows", rows,
+        "--out", folder, "--lanes", str(lanes), "--timeout", str(timeout)]
+    with open(os.path.join(folder, "runner.log"), "w") as out:
+        code, cpu = run_timed(cmd, out, None)
+    status = {}
+    results = os.path.join(folder, "results.tsv")
+    if code == 0 and os.path.exists(results):
+        for line in open(results):
+            index, state, seconds = line.split("\t")
+            status[int(index)] = (state, float(seconds))
+    done = []
+    for index, test in enumerate(tests):
+        log = log_file(build_root, test)
+        source = os.path.join(folder, f"{index}.log")
+        state, seconds = status.get(index, ("unknown", -1.0))
+        if os.path.exists(source) and os.path.getsize(source) <= LOG_KEEP:
+            os.replace(source, log)
+        elif os.path.exists(source):
+            # Keep the first line and the end of a flooded log.
+            with open(source, "rb") as inp, open(log, "wb") as out:
+                out.write(inp.readline())
+                inp.seek(os.path.getsize(source) - LOG_TAIL)
+                out.write(inp.read())
+        else:
+            open(log, "w").write(f"no output from the simulator's runner (exit {code})\n")
+        code_of_row = None if state == "timeout" else ("unknown" if state == "unknown" else int(state))
+        done.append((test, *verdict(log, code_of_row, timeout), seconds, seconds))
+    # The runner's CPU time covers the build and every row.
+    return done + [("cpu", cpu)]
+
+
+def lpt_lanes(tests, lanes, estimate):
+    """Split runs into lanes of near equal work, longest first."""
+    heap = [(0.0, lane) for lane in range(lanes)]
+    parts = [[] for _ in range(lanes)]
+    for test in sorted(tests, key=lambda t: -estimate(t)):
+        load, lane = heapq.heappop(heap)
+        parts[lane].append(test)
+        heapq.heappush(heap, (load + estimate(test), lane))
+    return [p for p in parts if p]
 
 
 def main():
@@ -159,17 +327,22 @@ def main():
                     help="start no further run after the first failure that is not a known one")
     ap.add_argument("--coverage", metavar="DIR", default="",
                     help="build Verilator with coverage and write one .dat per run to DIR")
+    ap.add_argument("--times", metavar="FILE", default="",
+                    help="write the measured seconds of each run and build to FILE")
     opts = ap.parse_args()
     cov_dir = os.path.abspath(opts.coverage) if opts.coverage else None
+    build_root = os.path.abspath(opts.build)
 
     tests = [t for t in load_tests(opts.filter) if t["sim"] in opts.sims]
-    if any(t["sim"] == "p" for t in tests) and not os.environ.get("SIM_CMD"):
-        print("SIM_CMD is not set: run through make, which takes it from tools/")
+    if any(t["sim"] == "p" for t in tests) and not os.environ.get("SIM_BATCH"):
+        print("SIM_BATCH is not set: run through make, which takes it from tools/")
         return 2
     if not tests:
         print("no test matched")
         return 1
     known = known_failures()
+    estimates = Estimates(TIMES)
+    os.makedirs(os.path.join(build_root, "logs"), exist_ok=True)
 
     # A run's old data is removed first, so a run that dies leaves none.
     if cov_dir:
@@ -178,46 +351,73 @@ def main():
             if t["sim"] == "v" and os.path.exists(coverage_file(cov_dir, t)):
                 os.remove(coverage_file(cov_dir, t))
 
-    # One Verilator build per testbench. The builds are queued first, the
-    # simulator runs start beside them, and each Verilator run waits for its
-    # own build.
-    keys = {}
+    sched = Scheduler(opts.jobs)
+    stop = threading.Event()
+    groups = {}
     for t in tests:
-        if t["sim"] == "v":
-            keys.setdefault(build_key(t["flist"], t["top"]), (t["flist"], t["top"]))
+        groups.setdefault((t["sim"], build_key(t["flist"], t["top"])), []).append(t)
+
+    # Builds with coverage have a folder of their own, so that switching
+    # between the two does not recompile every testbench.
+    vdir = os.path.join(build_root, "verilator-cov" if cov_dir else "verilator")
+    total = sum(estimates.run(t) for t in tests)
+    for (sim, key), runs in sorted(groups.items()):
+        if sim == "v":
+            flist, top = runs[0]["flist"], runs[0]["top"]
+            build = sched.add(Task(("vbuild", key), BUILD_THREADS, estimates.build("v", key),
+                                   lambda f=flist, t=top, k=key: build_verilator(f, t, os.path.join(vdir, k), bool(cov_dir))))
+            for t in runs:
+                sched.add(Task(("v", t), 1, estimates.run(t),
+                               lambda t=t, b=build: run_verilator(t, build_root, opts.timeout, b, cov_dir),
+                               after=build))
+            continue
+        # The simulator's runs of a testbench share one build. Its runs are
+        # split into lanes by their share of the whole work, and each lane
+        # takes a slot. With --first-fail one run a lane goes first, so that
+        # a failure stops the rest.
+        work = sum(estimates.run(t) for t in runs)
+        lanes = max(1, min(len(runs), opts.jobs, round(opts.jobs * work / total)))
+        ordered = [t for part in lpt_lanes(runs, lanes, estimates.run) for t in part]
+        ordered.sort(key=lambda t: -estimates.run(t))
+        waves = [ordered[:lanes], ordered[lanes:]] if opts.first_fail else [ordered]
+        previous = None
+        for number, wave in enumerate(w for w in waves if w):
+            est = estimates.build("p", key) + max(work / lanes, max(estimates.run(t) for t in wave))
+            folder = os.path.join(build_root, "batch", f"{key}.{number}")
+            previous = sched.add(Task(("p", key, number), min(lanes, len(wave)), est,
+                                      lambda w=wave, n=min(lanes, len(wave)), d=folder:
+                                      run_batch(w, n, build_root, d, opts.timeout, stop),
+                                      after=previous))
 
     passed = failed = known_failed = 0
+    measured = {}
     logs = []
     reported = set()
-    # Each build compiles with -j 4, so half as many builds as jobs run at once.
-    with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as build_pool, \
-         cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        # Builds with coverage have a folder of their own, so that switching
-        # between the two does not recompile every testbench.
-        vdir = os.path.join(opts.build, "verilator-cov" if cov_dir else "verilator")
-        builds = {key: build_pool.submit(build_verilator, fl, top, os.path.join(vdir, key), bool(cov_dir))
-                  for key, (fl, top) in keys.items()}
-        order = sorted(tests, key=lambda t: t["sim"] == "v")
-        futs = [pool.submit(run_one, t, opts.build, opts.timeout,
-                            builds.get(build_key(t["flist"], t["top"])) if t["sim"] == "v" else None,
-                            cov_dir if t["sim"] == "v" else None)
-                for t in order]
-        for fut in cf.as_completed(futs):
-            if fut.cancelled():
+    skipped = [0]
+
+    def report(task):
+        nonlocal passed, failed, known_failed
+        kind = task.name[0]
+        if kind == "vbuild":
+            exe, text, cpu = task.result
+            measured[("vbuild", task.name[1], "0")] = cpu
+            if exe is None and task.name[1] not in reported:
+                reported.add(task.name[1])
+                print(f"BUILD FAILED verilator {task.name[1]}\n{text[-3000:]}", flush=True)
+            return
+        if task.result is None:
+            return
+        for item in task.result:
+            if item[0] == "cpu":
                 continue
-            test, ok, why, secs = fut.result()
-            key = build_key(test["flist"], test["top"])
-            if test["sim"] == "v" and key not in reported:
-                reported.add(key)
-                exe, text = builds[key].result()
-                if exe is None:
-                    print(f"BUILD FAILED verilator {key}\n{text[-3000:]}")
-            logs.append(os.path.join(opts.build, "logs", f"{test['name']}.{test['sim']}.{test['seed']}.log"))
+            test, ok, why, secs, cpu = item
+            measured[(test["sim"], test["name"], str(test["seed"]))] = cpu
+            logs.append(log_file(build_root, test))
             label = f"{test['name']} [{'sim' if test['sim'] == 'p' else 'verilator'} seed {test['seed']}]"
             if ok:
                 passed += 1
                 note = "  (listed as a known failure: remove it from the list)" if test["name"] in known else ""
-                print(f"PASS {label} {secs:.0f}s{note}", flush=True)
+                print(f"PASS {label} {max(secs, 0.0):.0f}s{note}", flush=True)
             elif test["name"] in known:
                 known_failed += 1
                 print(f"KNOWN FAILURE {label}: {why}", flush=True)
@@ -226,11 +426,20 @@ def main():
                 print(f"FAIL {label}: {why}", flush=True)
                 # Time-outs, build failures and signals decide nothing, so
                 # the run goes on after them.
-                decided = not any(w in why for w in ("wall-clock", "build failed", "exit -"))
-                if opts.first_fail and decided:
-                    skipped = sum(f.cancel() for f in futs)
-                    if skipped:
-                        print(f"{skipped} runs not started after the first failure", flush=True)
+                decided = not any(w in why for w in ("wall-clock", "build failed", "exit -", "no exit status"))
+                if opts.first_fail and decided and not stop.is_set():
+                    stop.set()
+                    for other in sched.tasks:
+                        if not other.done.is_set() and other.name[0] == "v":
+                            other.skip = True
+        cpu = [item[1] for item in task.result if item[0] == "cpu"]
+        if cpu:
+            measured[("pbatch", task.name[1], str(task.name[2]))] = cpu[0]
+
+    sched.run(report)
+    not_run = len(tests) - passed - failed - known_failed
+    if not_run and stop.is_set():
+        print(f"{not_run} runs not started after the first failure", flush=True)
 
     # Target lines printed by the tests themselves.
     for log in sorted(logs):
@@ -240,9 +449,20 @@ def main():
             if line.startswith("TARGET "):
                 print(f"{os.path.basename(log)[:-4]}: {line.rstrip()}")
 
+    if opts.times:
+        with open(opts.times, "w") as out:
+            out.write("# Seconds of each run and build, written by dv/regress.py --times: CPU\n"
+                      "# seconds of the Verilator builds and runs, wall seconds of the simulator's\n"
+                      "# runs, CPU seconds of each of its batches (build and runs).\n")
+            for key in sorted(measured):
+                out.write(f"{key[0]} {key[1]} {key[2]} {measured[key]:.1f}\n")
+
     if known_failed:
         print(f"{known_failed} known failures, listed in the README's known issues")
     print(f"{passed} passed, {failed} failed")
+    if not_run and not stop.is_set():
+        print(f"FAIL {not_run} runs gave no result")
+        return 1
     return 0 if failed == 0 else 1
 
 
