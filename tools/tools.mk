@@ -5,6 +5,7 @@ SIM_CMD      := poppy sim
 SIM_SEED     := --seed
 SIM_TOP      := --top
 SIM_RANDINIT := --two-state=random:{seed} --two-state-module {module}
+SIM_LINT     := poppy sim --lint-only
 # Many runs of one testbench from one build, for dv/regress.py
 SIM_BATCH    := python3 tools/sim_batch.py
 
