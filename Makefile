@@ -17,16 +17,31 @@ COVER_MISSES ?= dv/top/cover_misses.txt
 # With COVERAGE set, the Verilator runs of make test write coverage data.
 COV_OPT   = $(if $(COVERAGE),--coverage $(COV_DIR)/dat)
 
-export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH
+export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH SIM_LINT
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top coverage formal model-check mutants clean
+.PHONY: all ci ci-test ci-mutants lint lint-verilator lint-slang elab test test-unit test-top coverage formal model-check mutants clean
 
 all: lint elab test
 
 # The test command of the README and of continuous integration. The tests
-# run once, with coverage, and the coverage step only reports.
-ci: COVERAGE = 1
-ci: lint elab test coverage formal model-check mutants
+# run once, with coverage, and the coverage step only reports. The parts run
+# side by side and each to its end, and any failure fails the run. Each part's
+# output is printed whole when it ends.
+CI_PARTS := lint elab ci-test formal model-check ci-mutants
+
+ci:
+	$(MAKE) --no-print-directory -k -j $(words $(CI_PARTS)) --output-sync=target COVERAGE=1 $(CI_PARTS)
+
+ci-test:
+	status=0; \
+	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	exit $$status
+
+# The mutants take the cores that the tests leave idle, so a mutant's runs
+# may wait, and they get a longer time-out.
+ci-mutants:
+	nice -n 10 $(MAKE) --no-print-directory mutants MUTANT_TIMEOUT=1800
 
 lint: lint-verilator lint-slang
 
@@ -42,7 +57,7 @@ elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
 
 test:
-	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress $(if $(FILTER),--filter '$(FILTER)') $(COV_OPT)
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(COV_OPT)
 
 test-unit:
 	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^unit\.$(FILTER)' $(COV_OPT)
@@ -65,7 +80,7 @@ model-check:
 	python3 dv/model/check_galois.py --build $(BUILD)/model --jobs $(JOBS)
 
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD)/mutants
+	python3 dv/mutants/run.py --build $(BUILD)/mutants $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT))
 
 # Every dv/formal/*/*.sby, three at a time
 FORMAL_JOBS ?= 3

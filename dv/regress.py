@@ -12,7 +12,8 @@ Makefile takes from tools/.
 
 Each testbench is built once per simulator, and all of its runs share that
 build. The work is started longest first, with the times of dv/run_times.txt
-as the estimate (make run-times writes that file).
+as the estimate. make test writes the times it measured to
+build/regress/times.txt, from which that file is updated after a full run.
 """
 import argparse
 import glob
@@ -120,8 +121,12 @@ class Estimates:
             seeds = [v for k, v in self.known.items() if k[0] == sim and k[1] == test["name"]]
             if seeds:
                 return max(seeds)
+        # Top-level runs take minutes and their watchdog limit scales with
+        # their length. Unit runs take seconds.
+        if not test["flist"].startswith("dv/top/"):
+            return 10.0
         cycles = [int(a.split("=", 1)[1]) for a in test["args"] if a.startswith("+max_cycles=")]
-        return 60.0 + (cycles[0] / 20000.0 if cycles else 0.0)
+        return 120.0 + (cycles[0] / 10000.0 if cycles else 0.0)
 
     def build(self, sim, key):
         if sim == "p":
@@ -197,10 +202,10 @@ class Scheduler:
 
 # VERILATOR
 
-def build_verilator(flist, top, build, coverage=False):
+def build_verilator(flist, top, build, coverage=False, threads=BUILD_THREADS):
     out = os.path.join(build, "simv")
     os.makedirs(build, exist_ok=True)
-    cmd = ["verilator", "--binary", "--assert", "--timing", "-j", str(BUILD_THREADS),
+    cmd = ["verilator", "--binary", "--assert", "--timing", "-j", str(threads),
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
            "--x-initial", "unique", "-O2", "-CFLAGS", "-O1",
            "-f", os.path.join(ROOT, flist), "--top-module", top,
@@ -364,8 +369,10 @@ def main():
     for (sim, key), runs in sorted(groups.items()):
         if sim == "v":
             flist, top = runs[0]["flist"], runs[0]["top"]
-            build = sched.add(Task(("vbuild", key), BUILD_THREADS, estimates.build("v", key),
-                                   lambda f=flist, t=top, k=key: build_verilator(f, t, os.path.join(vdir, k), bool(cov_dir))))
+            threads = min(BUILD_THREADS, opts.jobs)
+            build = sched.add(Task(("vbuild", key), threads, estimates.build("v", key),
+                                   lambda f=flist, t=top, k=key, n=threads:
+                                   build_verilator(f, t, os.path.join(vdir, k), bool(cov_dir), n)))
             for t in runs:
                 sched.add(Task(("v", t), 1, estimates.run(t),
                                lambda t=t, b=build: run_verilator(t, build_root, opts.timeout, b, cov_dir),

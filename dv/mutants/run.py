@@ -49,12 +49,12 @@ def run_mutant(row, build, timeout):
     lines[index] = indent + row["new"]
     open(target, "w").write("\n".join(lines))
 
-    # A mutant that does not build is not counted.
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "-f", "rtl/ilc.f", "--top-module", "ilc_top"],
+    # A mutant that does not build is not counted. The simulator that runs
+    # the tests checks the build, in seconds where Verilator takes a minute.
+    lint = subprocess.run(shlex.split(os.environ["SIM_LINT"]) + ["-f", "rtl/ilc.f", "--top", "ilc_top"],
                           cwd=work, capture_output=True, text=True)
     if lint.returncode != 0:
-        return row, "does not build", lint.stderr[-2000:]
+        return row, "does not build", (lint.stdout + lint.stderr)[-2000:]
 
     proc = subprocess.run([sys.executable, "dv/regress.py", "--filter", row["test"], "--sims", "p",
                            "--first-fail", "--jobs", "2", "--timeout", str(timeout), "--build", os.path.join(work, "build")],
@@ -66,7 +66,7 @@ def run_mutant(row, build, timeout):
     # before its summary line, decides nothing.
     fails = [l for l in out.splitlines() if l.startswith("FAIL ")]
     real = [l for l in fails if "wall-clock time-out" not in l and "build failed" not in l
-            and ": exit -" not in l]
+            and ": exit -" not in l and "no exit status" not in l]
     if real:
         return row, "killed", real[0]
     finished = re.search(r"^\d+ passed, \d+ failed$", out, re.M) is not None
@@ -98,8 +98,8 @@ def main():
     if len(waived) > 2:
         print(f"{len(waived)} waivers: at most two are allowed")
         return 1
-    if "SIM_CMD" not in os.environ:
-        print("SIM_CMD is not set: run through make, which takes it from tools/")
+    if not all(os.environ.get(name) for name in ("SIM_BATCH", "SIM_LINT")):
+        print("SIM_BATCH or SIM_LINT is not set: run through make, which takes them from tools/")
         return 2
     chosen = [r for r in rows if opts.all or opts.id or r["unit"] in units]
     if opts.id:
@@ -111,6 +111,9 @@ def main():
     os.makedirs(opts.build, exist_ok=True)
     bad = gone = known_left = 0
     counts = {"killed": 0, "proved": 0, "waived": 0}
+    # Rows expected to survive run every test of their unit, so they start
+    # first.
+    chosen.sort(key=lambda r: r["id"] not in waived and r["id"] not in proved and r["id"] not in known)
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         futs = [pool.submit(run_mutant, r, opts.build, opts.timeout) for r in chosen]
         for fut in cf.as_completed(futs):
