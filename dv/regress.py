@@ -17,7 +17,6 @@ build/regress/times.txt, from which that file is updated after a full run.
 """
 import argparse
 import glob
-import heapq
 import os
 import re
 import shlex
@@ -33,6 +32,7 @@ LOG_TAIL = 1 << 20
 LOG_KEEP = 64 << 20
 TIMES = os.path.join(ROOT, "dv", "run_times.txt")
 BUILD_THREADS = 4
+OUTPUT_GROUPS = 32
 
 
 def load_tests(pattern):
@@ -205,8 +205,11 @@ class Scheduler:
 def build_verilator(flist, top, build, coverage=False, threads=BUILD_THREADS):
     out = os.path.join(build, "simv")
     os.makedirs(build, exist_ok=True)
+    # Verilator joins its C++ files into as many groups as build threads by
+    # default, which left the top-level build with one compile of most of
+    # its code. Smaller groups spread the build over the threads.
     cmd = ["verilator", "--binary", "--assert", "--timing", "-j", str(threads),
-           "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+           "--output-groups", str(OUTPUT_GROUPS), "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
            "--x-initial", "unique", "-O2", "-CFLAGS", "-O1",
            "-f", os.path.join(ROOT, flist), "--top-module", top,
            "-Mdir", build, "-o", "simv"]
@@ -310,17 +313,6 @@ def run_batch(tests, lanes, build_root, folder, timeout, stop):
     return done + [("cpu", cpu)]
 
 
-def lpt_lanes(tests, lanes, estimate):
-    """Split runs into lanes of near equal work, longest first."""
-    heap = [(0.0, lane) for lane in range(lanes)]
-    parts = [[] for _ in range(lanes)]
-    for test in sorted(tests, key=lambda t: -estimate(t)):
-        load, lane = heapq.heappop(heap)
-        parts[lane].append(test)
-        heapq.heappush(heap, (load + estimate(test), lane))
-    return [p for p in parts if p]
-
-
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--filter", default="")
@@ -378,14 +370,13 @@ def main():
                                lambda t=t, b=build: run_verilator(t, build_root, opts.timeout, b, cov_dir),
                                after=build))
             continue
-        # The simulator's runs of a testbench share one build. Its runs are
-        # split into lanes by their share of the whole work, and each lane
-        # takes a slot. With --first-fail one run a lane goes first, so that
-        # a failure stops the rest.
+        # The simulator's runs of a testbench share one build and go longest
+        # first, as many at once as the testbench's share of the whole work
+        # gives it slots. With --first-fail one run a slot goes first, so
+        # that a failure stops the rest.
         work = sum(estimates.run(t) for t in runs)
         lanes = max(1, min(len(runs), opts.jobs, round(opts.jobs * work / total)))
-        ordered = [t for part in lpt_lanes(runs, lanes, estimates.run) for t in part]
-        ordered.sort(key=lambda t: -estimates.run(t))
+        ordered = sorted(runs, key=lambda t: -estimates.run(t))
         waves = [ordered[:lanes], ordered[lanes:]] if opts.first_fail else [ordered]
         previous = None
         for number, wave in enumerate(w for w in waves if w):
@@ -400,7 +391,6 @@ def main():
     measured = {}
     logs = []
     reported = set()
-    skipped = [0]
 
     def report(task):
         nonlocal passed, failed, known_failed
