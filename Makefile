@@ -30,7 +30,7 @@ all: lint elab test
 CI_PARTS := lint elab ci-test formal model-check ci-mutants
 
 ci:
-	$(MAKE) --no-print-directory -k -j $(words $(CI_PARTS)) --output-sync=target COVERAGE=1 $(CI_PARTS)
+	$(MAKE) --no-print-directory -k -j --output-sync=target COVERAGE=1 $(CI_PARTS)
 
 ci-test:
 	status=0; \
