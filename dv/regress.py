@@ -396,7 +396,7 @@ def main():
         nonlocal passed, failed, known_failed
         kind = task.name[0]
         if kind == "vbuild":
-            exe, text, cpu = task.result
+            exe, text, cpu = task.result or (None, "the build step stopped with an error", 0.0)
             measured[("vbuild", task.name[1], "0")] = cpu
             if exe is None and task.name[1] not in reported:
                 reported.add(task.name[1])
