@@ -933,6 +933,17 @@ Sharing rules
 * Re-reads (retry and soft reads) have priority on their die over new and
   parked jobs. A job streaming on that die is parked at its next sector
   boundary and later resumes with an array read at row 0.
+* There are 96 buffer slots in eight banks of 12. Channel c owns the first
+  six slots of banks 2c and 2c+1 as its reserved slots, and the other 48
+  slots are shared. A sector takes a free reserved slot of its channel
+  first, otherwise a shared one while its queue holds fewer shared slots
+  than ``SHARED_CAP``. A refusal that the ``DIE_RCV_CAP`` rule does not
+  cause, answered in cycle n, is allowed only when the channel has no free
+  reserved slot and either no shared slot is free or the queue is at its
+  cap. For this rule a slot freed in cycle n-2 or later still counts as
+  held, and a shared slot freed in cycle n-3 still counts against its
+  queue's cap. The count lags the free because the freed slot's queue is
+  looked up and registered before the count moves.
 * There are eight soft slots. Soft slot c is reserved for channel c, and the
   other four are shared. A sector takes its channel's reserved soft slot when
   it is free, otherwise a shared one while its queue holds fewer shared soft

@@ -2,7 +2,9 @@
 module ilc_buf_alloc
   import ilc_pkg::*;
 #(
-  parameter int NUM_FREE = 6
+  parameter int NUM_FREE = 6,
+  parameter int SLOTS = NUM_SLOTS,        // slots, in NUM_BANKS banks
+  parameter int RSV_BANK = RSV_PER_BANK   // reserved slots at the start of each bank
 ) (
   input  logic                              i_clk,
   input  logic                              i_rst_n,
@@ -17,38 +19,42 @@ module ilc_buf_alloc
   input  logic [SLOT_W-1:0]                 i_free_slot [NUM_FREE],
   input  logic                              i_rcvmark_valid,
   input  logic [SLOT_W-1:0]                 i_rcvmark_slot,
-  output sect_ctx_t                         o_slot_ctx [NUM_SLOTS],
-  output logic [NUM_SLOTS-1:0]              o_slot_busy
+  output sect_ctx_t                         o_slot_ctx [SLOTS],
+  output logic [SLOTS-1:0]                  o_slot_busy
 );
 
+  localparam int BANK_SLOTS = SLOTS / NUM_BANKS;
+  localparam int RSV_CHAN = 2 * RSV_BANK;
+  localparam int SHARED = SLOTS - NUM_CHAN * RSV_CHAN;
   localparam int SH_CANDS = NUM_CHAN;
   localparam int SCNT_W = 6;
-  localparam int RSV_IDX_W = $clog2(RSV_PER_BANK);
-  localparam int LIST_DEPTH = 1 << $clog2(SHARED_SLOTS);
+  localparam int RSV_IDX_W = RSV_BANK > 1 ? $clog2(RSV_BANK) : 1;
+  localparam int LIST_DEPTH = 1 << $clog2(SHARED);
   localparam int LIST_W = $clog2(LIST_DEPTH);
-  localparam int LCNT_W = $clog2(SHARED_SLOTS + 1);
+  localparam int LCNT_W = $clog2(SHARED + 1);
   localparam int NUM_DQ = NUM_DIES * NUM_QUEUES;
   localparam int DQ_W = $clog2(NUM_DQ);
-  localparam int RCNT_W = $clog2(RSV_PER_CHAN + SHARED_SLOTS + 1);  // slots one channel can hold
+  localparam int RCNT_W = $clog2(RSV_CHAN + SHARED + 1);  // slots one channel can hold
+  localparam int FCNT_W = $clog2(NUM_FREE + 1);
 
   // Reserved and shared slots, by slot number.
-  function automatic logic [NUM_SLOTS-1:0] shared_map();
-    logic [NUM_SLOTS-1:0] m;
-    for (int s = 0; s < NUM_SLOTS; s++) m[s] = (s % SLOTS_PER_BANK) >= RSV_PER_BANK;
+  function automatic logic [SLOTS-1:0] shared_map();
+    logic [SLOTS-1:0] m;
+    for (int s = 0; s < SLOTS; s++) m[s] = (s % BANK_SLOTS) >= RSV_BANK;
     return m;
   endfunction
 
-  localparam logic [NUM_SLOTS-1:0] SHARED_MAP = shared_map();
+  localparam logic [SLOTS-1:0] SHARED_MAP = shared_map();
   localparam logic [(1<<SLOT_W)-1:0] SHARED_LOOKUP = (1 << SLOT_W)'(SHARED_MAP);  // by any slot code
 
   function automatic logic [SLOT_W-1:0] slot_of(logic [BANK_W-1:0] bank, logic [SLOT_W-1:0] idx);
-    return SLOT_W'(bank) * SLOT_W'(SLOTS_PER_BANK) + idx;
+    return SLOT_W'(bank) * SLOT_W'(BANK_SLOTS) + idx;
   endfunction
 
-  function automatic logic [RSV_IDX_W-1:0] first_set(logic [RSV_PER_BANK-1:0] bits);
+  function automatic logic [RSV_IDX_W-1:0] first_set(logic [RSV_BANK-1:0] bits);
     logic [RSV_IDX_W-1:0] idx;
     idx = '0;
-    for (int i = RSV_PER_BANK - 1; i >= 0; i--) begin
+    for (int i = RSV_BANK - 1; i >= 0; i--) begin
       if (bits[i]) idx = RSV_IDX_W'(i);
     end
     return idx;
@@ -56,8 +62,8 @@ module ilc_buf_alloc
 
   // The free list starts with the shared slots taken bank by bank.
   function automatic logic [SLOT_W-1:0] list_init(int e);
-    if (e >= SHARED_SLOTS) return '0;
-    return slot_of(BANK_W'(e % NUM_BANKS), SLOT_W'(RSV_PER_BANK + e / NUM_BANKS));
+    if (e >= SHARED) return '0;
+    return slot_of(BANK_W'(e % NUM_BANKS), SLOT_W'(RSV_BANK + e / NUM_BANKS));
   endfunction
 
   function automatic logic [DQ_W-1:0] dq_index(logic [CHAN_W-1:0] chan, logic [DIE_W-1:0] die,
@@ -66,9 +72,9 @@ module ilc_buf_alloc
   endfunction
 
   // SLOT STATE
-  logic [NUM_SLOTS-1:0]               busy_r;
-  logic [NUM_SLOTS-1:0]               mark_r;
-  sect_ctx_t                          ctx_r [NUM_SLOTS];
+  logic [SLOTS-1:0]                   busy_r;
+  logic [SLOTS-1:0]                   mark_r;
+  sect_ctx_t                          ctx_r [SLOTS];
   logic [NUM_QUEUES-1:0][SCNT_W-1:0]  shared_cnt_r;
 
   assign o_slot_busy = busy_r;
@@ -85,12 +91,12 @@ module ilc_buf_alloc
     localparam logic [BANK_W-1:0] BANK_EVEN = BANK_W'(2 * c);
     localparam logic [BANK_W-1:0] BANK_ODD = BANK_W'(2 * c + 1);
 
-    logic [RSV_PER_BANK-1:0] free_even;
-    logic [RSV_PER_BANK-1:0] free_odd;
-    logic                    use_odd;
+    logic [RSV_BANK-1:0] free_even;
+    logic [RSV_BANK-1:0] free_odd;
+    logic                use_odd;
 
     always_comb begin
-      for (int e = 0; e < RSV_PER_BANK; e++) begin
+      for (int e = 0; e < RSV_BANK; e++) begin
         free_even[e] = !busy_r[slot_of(BANK_EVEN, SLOT_W'(e))];
         free_odd[e] = !busy_r[slot_of(BANK_ODD, SLOT_W'(e))];
       end
@@ -147,8 +153,8 @@ module ilc_buf_alloc
     if (!i_rst_n) begin
       for (int e = 0; e < LIST_DEPTH; e++) list_r[e] <= list_init(e);
       head_r <= '0;
-      tail_r <= LIST_W'(SHARED_SLOTS);
-      list_cnt_r <= LCNT_W'(SHARED_SLOTS);
+      tail_r <= LIST_W'(SHARED);
+      list_cnt_r <= LCNT_W'(SHARED);
       sh_valid_r <= '0;
       for (int r = 0; r < SH_CANDS; r++) sh_slot_r[r] <= '0;
     end else begin
@@ -276,20 +282,20 @@ module ilc_buf_alloc
   end
 
   // SLOT TABLE
-  logic [NUM_SLOTS-1:0]               grant_hit;
-  logic [NUM_SLOTS-1:0]               free_hit;
-  logic [NUM_SLOTS-1:0]               mark_hit;
-  logic [NUM_SLOTS-1:0]               write_hit;
-  sect_ctx_t                          write_ctx [NUM_SLOTS];
+  logic [SLOTS-1:0]                   grant_hit;
+  logic [SLOTS-1:0]                   free_hit;
+  logic [SLOTS-1:0]                   mark_hit;
+  logic [SLOTS-1:0]                   write_hit;
+  sect_ctx_t                          write_ctx [SLOTS];
 
   always_comb begin
     grant_hit = '0;
     free_hit = '0;
     mark_hit = '0;
     write_hit = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) write_ctx[s] = '0;
+    for (int s = 0; s < SLOTS; s++) write_ctx[s] = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (take[c] && take_slot[c] == SLOT_W'(s)) grant_hit[s] = 1'b1;
         if (o_alloc_ok[c] && o_alloc_slot[c] == SLOT_W'(s)) begin
           write_hit[s] = 1'b1;
@@ -298,11 +304,11 @@ module ilc_buf_alloc
       end
     end
     for (int k = 0; k < NUM_FREE; k++) begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (i_free_valid[k] && i_free_slot[k] == SLOT_W'(s)) free_hit[s] = 1'b1;
       end
     end
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       mark_hit[s] = i_rcvmark_valid && i_rcvmark_slot == SLOT_W'(s) && busy_r[s] && !mark_r[s]
                     && !free_hit[s];
     end
@@ -323,7 +329,7 @@ module ilc_buf_alloc
   // the table shows the context from the cycle after the answer. Contexts are
   // reset because other units scan the table, busy or not.
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (!i_rst_n) begin
         ctx_r[s] <= '0;
       end else if (write_hit[s]) begin
@@ -335,15 +341,18 @@ module ilc_buf_alloc
   // SHARED COUNTS AND EVENT LOOKUP
   logic [NUM_FREE-1:0][QUEUE_W-1:0]   free_queue;
   logic [NUM_FREE-1:0]                free_shared;
+  logic [NUM_FREE-1:0]                sh_rel_r;
+  logic [NUM_FREE-1:0][QUEUE_W-1:0]   sh_rel_queue_r;
+  logic [NUM_QUEUES-1:0][FCNT_W-1:0]  sh_dec_r;
 
-  // Slot lookups are written as one-hot selects over the 96 slots.
+  // Slot lookups are written as one-hot selects over the slots.
   always_comb begin
     free_queue = '0;
     free_dq = '0;
     free_shared = '0;
     free_marked = '0;
     mark_dq = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       for (int k = 0; k < NUM_FREE; k++) begin
         if (i_free_valid[k] && i_free_slot[k] == SLOT_W'(s)) begin
           free_queue[k] = free_queue[k] | ctx_r[s].queue;
@@ -359,18 +368,30 @@ module ilc_buf_alloc
     mark_new = mark_hit != '0;
   end
 
+  // A free of a shared slot is looked up and registered, then counted per
+  // queue, and only then lowers the count, so the slot lookup stays off the
+  // count's adders. A queue's shared count therefore drops from the third
+  // cycle after the free.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      sh_rel_r <= '0;
+      sh_rel_queue_r <= '0;
+      sh_dec_r <= '0;
       shared_cnt_r <= '0;
     end else begin
+      sh_rel_r <= free_shared;
+      sh_rel_queue_r <= free_queue;
       for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic [FCNT_W-1:0] dec;
         logic [SCNT_W-1:0] cnt;
-        cnt = shared_cnt_r[q];
+        dec = '0;
+        for (int k = 0; k < NUM_FREE; k++) begin
+          if (sh_rel_r[k] && sh_rel_queue_r[k] == QUEUE_W'(q)) dec = dec + 1'b1;
+        end
+        sh_dec_r[q] <= dec;
+        cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]);
         for (int c = 0; c < NUM_CHAN; c++) begin
           if (take_sh[c] && req_queue[c] == QUEUE_W'(q)) cnt = cnt + 1'b1;
-        end
-        for (int k = 0; k < NUM_FREE; k++) begin
-          if (free_shared[k] && free_queue[k] == QUEUE_W'(q)) cnt = cnt - 1'b1;
         end
         shared_cnt_r[q] <= cnt;
       end
@@ -379,10 +400,18 @@ module ilc_buf_alloc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  function automatic logic [SLOTS-1:0][CHAN_W-1:0] owner_map();
+    logic [SLOTS-1:0][CHAN_W-1:0] m;
+    for (int s = 0; s < SLOTS; s++) m[s] = CHAN_W'(s / BANK_SLOTS / 2);
+    return m;
+  endfunction
+
+  localparam logic [SLOTS-1:0][CHAN_W-1:0] OWNER_MAP = owner_map();
+
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chan_checks
     a_rsv_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (take[c] && !SHARED_MAP[take_slot[c]])
-      |-> (int'(slot_bank(take_slot[c])) / 2 == c))
+      |-> (OWNER_MAP[take_slot[c]] == CHAN_W'(c)))
       else $error("ilc_buf_alloc: reserved slot given to another channel");
     a_grant_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take[c] |-> !busy_r[take_slot[c]])
@@ -426,14 +455,23 @@ module ilc_buf_alloc
     return sum;
   endfunction
 
+  function automatic int dec_total(logic [NUM_QUEUES-1:0][FCNT_W-1:0] dec);
+    int sum;
+    sum = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) sum += int'(dec[q]);
+    return sum;
+  endfunction
+
+  // Frees still on their way to the counts are counted as held.
   a_shared_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(busy_r & SHARED_MAP) == shared_total(shared_cnt_r))
+    $countones(busy_r & SHARED_MAP) + $countones(sh_rel_r) + dec_total(sh_dec_r)
+      == shared_total(shared_cnt_r))
     else $error("ilc_buf_alloc: shared counts disagree with the busy slots");
   a_lookup_after_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((free_hit | mark_hit) & write_hit) == '0)
     else $error("ilc_buf_alloc: slot freed or marked before its context was written");
   a_list_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(list_cnt_r) == SHARED_SLOTS - $countones(busy_r & SHARED_MAP))
+    int'(list_cnt_r) == SHARED - $countones(busy_r & SHARED_MAP))
     else $error("ilc_buf_alloc: free list length disagrees with the busy slots");
   a_list_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pop_cnt <= list_cnt_r)

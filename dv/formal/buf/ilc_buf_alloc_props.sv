@@ -3,9 +3,13 @@ module ilc_buf_alloc_props
   import ilc_pkg::*;
 #(
   parameter int NUM_FREE = 6,
-  localparam int LIST_DEPTH = 1 << $clog2(SHARED_SLOTS),
+  parameter int SLOTS = NUM_SLOTS,
+  parameter int RSV_BANK = RSV_PER_BANK,
+  localparam int SHARED = SLOTS - NUM_CHAN * 2 * RSV_BANK,
+  localparam int LIST_DEPTH = 1 << $clog2(SHARED),
   localparam int LIST_W = $clog2(LIST_DEPTH),
-  localparam int LCNT_W = $clog2(SHARED_SLOTS + 1)
+  localparam int LCNT_W = $clog2(SHARED + 1),
+  localparam int FCNT_W = $clog2(NUM_FREE + 1)
 ) (
   input logic                       i_clk,
   input logic                       i_rst_n,
@@ -19,12 +23,15 @@ module ilc_buf_alloc_props
   input logic [SLOT_W-1:0]          i_free_slot [NUM_FREE],
   input logic                       i_rcvmark_valid,
   input logic [SLOT_W-1:0]          i_rcvmark_slot,
-  input sect_ctx_t                  o_slot_ctx [NUM_SLOTS],
-  input logic [NUM_SLOTS-1:0]       o_slot_busy,
+  input sect_ctx_t                  o_slot_ctx [SLOTS],
+  input logic [SLOTS-1:0]       o_slot_busy,
   input logic [NUM_CHAN-1:0]        rcv_block,
 
   // ALLOCATOR STATE, FOR THE INDUCTION
   input logic [NUM_QUEUES-1:0][5:0] rtl_shared_cnt,
+  input logic [NUM_FREE-1:0]        rtl_sh_rel,
+  input logic [NUM_FREE-1:0][QUEUE_W-1:0] rtl_sh_rel_queue,
+  input logic [NUM_QUEUES-1:0][FCNT_W-1:0] rtl_sh_dec,
   input logic [SLOT_W-1:0]          rtl_list [LIST_DEPTH],
   input logic [LIST_W-1:0]          rtl_head,
   input logic [LIST_W-1:0]          rtl_tail,
@@ -38,17 +45,18 @@ module ilc_buf_alloc_props
 
   localparam int CNT_W = 8;
   localparam int CODES = 1 << SLOT_W;
+  localparam int BANK_SLOTS = SLOTS / NUM_BANKS;
 
   // Slot classes by slot code, built at elaboration to keep dividers out of the proof.
   function automatic logic [CODES-1:0] reserved_map();
     logic [CODES-1:0] m;
-    for (int s = 0; s < CODES; s++) m[s] = s < NUM_SLOTS && (s % SLOTS_PER_BANK) < RSV_PER_BANK;
+    for (int s = 0; s < CODES; s++) m[s] = s < SLOTS && (s % BANK_SLOTS) < RSV_BANK;
     return m;
   endfunction
 
   function automatic logic [CODES-1:0][CHAN_W:0] chan_map();
     logic [CODES-1:0][CHAN_W:0] m;
-    for (int s = 0; s < CODES; s++) m[s] = (CHAN_W + 1)'((s / SLOTS_PER_BANK) / 2);
+    for (int s = 0; s < CODES; s++) m[s] = (CHAN_W + 1)'((s / BANK_SLOTS) / 2);
     return m;
   endfunction
 
@@ -78,29 +86,29 @@ module ilc_buf_alloc_props
 
   // SECTORS HOLDING SLOTS
   // A slot is held from the cycle after its answer until its free.
-  logic [NUM_SLOTS-1:0]                held_r;
-  logic [NUM_SLOTS-1:0][QUEUE_W-1:0]   held_queue_r;
-  logic [NUM_SLOTS-1:0]                answered;
-  logic [NUM_SLOTS-1:0][QUEUE_W-1:0]   answered_queue;
-  logic [NUM_SLOTS-1:0]                freed;
-  logic [NUM_SLOTS-1:0]                holds;           // busy as the allocator must see it
-  logic [NUM_SLOTS-1:0][QUEUE_W-1:0]   holds_queue;
+  logic [SLOTS-1:0]                held_r;
+  logic [SLOTS-1:0][QUEUE_W-1:0]   held_queue_r;
+  logic [SLOTS-1:0]                answered;
+  logic [SLOTS-1:0][QUEUE_W-1:0]   answered_queue;
+  logic [SLOTS-1:0]                freed;
+  logic [SLOTS-1:0]                holds;           // busy as the allocator must see it
+  logic [SLOTS-1:0][QUEUE_W-1:0]   holds_queue;
 
   always_comb begin
     answered = '0;
     answered_queue = '0;
     freed = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
-      if (o_alloc_ok[c] && int'(o_alloc_slot[c]) < NUM_SLOTS) begin
+      if (o_alloc_ok[c] && int'(o_alloc_slot[c]) < SLOTS) begin
         answered[o_alloc_slot[c]] = 1'b1;
         answered_queue[o_alloc_slot[c]] = i_alloc_ctx[c].queue;
       end
     end
     for (int k = 0; k < NUM_FREE; k++) begin
-      if (i_free_valid[k] && int'(i_free_slot[k]) < NUM_SLOTS) freed[i_free_slot[k]] = 1'b1;
+      if (i_free_valid[k] && int'(i_free_slot[k]) < SLOTS) freed[i_free_slot[k]] = 1'b1;
     end
     holds = held_r | answered;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       holds_queue[s] = answered[s] ? answered_queue[s] : held_queue_r[s];
     end
   end
@@ -114,7 +122,7 @@ module ilc_buf_alloc_props
   end
 
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (answered[s]) held_queue_r[s] <= answered_queue[s];
     end
   end
@@ -128,7 +136,7 @@ module ilc_buf_alloc_props
     held_shared = '0;
     holds_shared = '0;
     new_shared = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (!is_reserved(SLOT_W'(s))) begin
         if (held_r[s]) held_shared[held_queue_r[s]] += CNT_W'(1);
         if (holds[s]) holds_shared[holds_queue[s]] += CNT_W'(1);
@@ -139,11 +147,41 @@ module ilc_buf_alloc_props
     end
   end
 
+  // RECENT SHARED FREES
+  // A free reaches the allocator's shared count in the third cycle after
+  // it, so frees of the two cycles before still count as held.
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] freed_shared;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] freed_shared_1_r;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] freed_shared_2_r;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] late_shared;      // holds_shared as the allocator counts it
+
+  always_comb begin
+    freed_shared = '0;
+    for (int k = 0; k < NUM_FREE; k++) begin
+      if (i_free_valid[k] && int'(i_free_slot[k]) < SLOTS && !is_reserved(i_free_slot[k])) begin
+        freed_shared[held_queue_r[i_free_slot[k]]] += CNT_W'(1);
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      late_shared[q] = holds_shared[q] + freed_shared_1_r[q] + freed_shared_2_r[q];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freed_shared_1_r <= '0;
+      freed_shared_2_r <= '0;
+    end else begin
+      freed_shared_1_r <= freed_shared;
+      freed_shared_2_r <= freed_shared_1_r;
+    end
+  end
+
   // DECISION CYCLE
   // Candidates are registered, so a decision sees the slots held one cycle
   // before it. The answer arrives in the cycle after the decision.
-  logic [NUM_SLOTS-1:0]             holds_prev_r;
-  logic [NUM_SLOTS-1:0]             seen_r;            // holds as the decision saw it
+  logic [SLOTS-1:0]             holds_prev_r;
+  logic [SLOTS-1:0]             seen_r;            // holds as the decision saw it
   logic [NUM_QUEUES-1:0][CNT_W-1:0] count_r;           // shared holds at the decision
   logic [NUM_QUEUES-1:0][5:0]       cap_r;
   logic [NUM_CHAN-1:0]              open_r;            // not held back by the recovery cap
@@ -153,7 +191,7 @@ module ilc_buf_alloc_props
   always_ff @(posedge i_clk) begin
     holds_prev_r <= i_rst_n ? holds : '1;
     seen_r <= holds_prev_r;
-    count_r <= holds_shared;
+    count_r <= late_shared;
     cap_r <= i_shared_cap;
     open_r <= ~rcv_block;
   end
@@ -174,7 +212,7 @@ module ilc_buf_alloc_props
       logic [CNT_W-1:0]  lower_queue;
       logic              at_cap;
       rsv_own[c] = !o_alloc_ok[c] || !is_reserved(o_alloc_slot[c]) || chan_of(o_alloc_slot[c]) == (CHAN_W + 1)'(c);
-      slot_free[c] = !o_alloc_ok[c] || (int'(o_alloc_slot[c]) < NUM_SLOTS && !held_r[o_alloc_slot[c]]);
+      slot_free[c] = !o_alloc_ok[c] || (int'(o_alloc_slot[c]) < SLOTS && !held_r[o_alloc_slot[c]]);
       distinct[c] = 1'b1;
       lower_shared = '0;
       lower_queue = '0;
@@ -187,7 +225,7 @@ module ilc_buf_alloc_props
       end
       any_rsv = 1'b0;
       free_shared = '0;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (!seen_r[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) any_rsv = 1'b1;
         if (!seen_r[s] && !is_reserved(SLOT_W'(s))) free_shared += CNT_W'(1);
       end
@@ -214,21 +252,28 @@ module ilc_buf_alloc_props
     logic [LCNT_W:0] free_shared_prev;
     state_ok = 1'b1;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (CNT_W'(rtl_shared_cnt[q]) != holds_shared[q]) state_ok = 1'b0;
+      logic [CNT_W-1:0] rel;
+      rel = '0;
+      for (int k = 0; k < NUM_FREE; k++) begin
+        if (rtl_sh_rel[k] && rtl_sh_rel_queue[k] == QUEUE_W'(q)) rel += CNT_W'(1);
+      end
+      if (CNT_W'(rtl_shared_cnt[q]) != late_shared[q] || rel != freed_shared_1_r[q]
+          || CNT_W'(rtl_sh_dec[q]) != freed_shared_2_r[q])
+        state_ok = 1'b0;
     end
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (held_r[s] && o_slot_ctx[s].queue != held_queue_r[s]) state_ok = 1'b0;
     end
 
     free_shared_now = 0;
     free_shared_prev = 0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (!is_reserved(SLOT_W'(s)) && !holds[s]) free_shared_now++;
       if (!is_reserved(SLOT_W'(s)) && !holds_prev_r[s]) free_shared_prev++;
     end
     list_ok = int'(rtl_list_cnt) == free_shared_now && rtl_tail == rtl_head + LIST_W'(rtl_list_cnt);
     for (int i = 0; i < LIST_DEPTH; i++) window[i] = rtl_list[rtl_head + LIST_W'(i)];
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       logic [LCNT_W-1:0] seen;
       seen = '0;
       for (int i = 0; i < LIST_DEPTH; i++) begin
@@ -242,13 +287,13 @@ module ilc_buf_alloc_props
     for (int c = 0; c < NUM_CHAN; c++) begin
       logic any_rsv;
       any_rsv = 1'b0;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (!holds_prev_r[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) any_rsv = 1'b1;
       end
       if (rtl_rsv_valid[c] != any_rsv) cand_ok = 1'b0;
       if (rtl_sh_valid[c] != (int'(free_shared_prev) > c)) cand_ok = 1'b0;
       if (rtl_rsv_valid[c] && (!is_reserved(rtl_rsv_slot[c]) || chan_of(rtl_rsv_slot[c]) != (CHAN_W + 1)'(c)
-                               || int'(rtl_rsv_slot[c]) >= NUM_SLOTS))
+                               || int'(rtl_rsv_slot[c]) >= SLOTS))
         cand_ok = 1'b0;
       if (!rtl_decided && rtl_rsv_valid[c] && holds[rtl_rsv_slot[c]]) cand_ok = 1'b0;
       if (!rtl_decided && rtl_sh_valid[c] && rtl_sh_slot[c] != rtl_list[rtl_head + LIST_W'(c)]) cand_ok = 1'b0;
@@ -278,12 +323,12 @@ module ilc_buf_alloc_props
                   && (!req_prev_r[c] || ack_prev_r[c] || (i_alloc_req[c] && i_alloc_ctx[c] == ctx_prev_r[c]));
     end
     for (int k = 0; k < NUM_FREE; k++) begin
-      free_ok[k] = !i_free_valid[k] || (int'(i_free_slot[k]) < NUM_SLOTS && held_r[i_free_slot[k]]);
+      free_ok[k] = !i_free_valid[k] || (int'(i_free_slot[k]) < SLOTS && held_r[i_free_slot[k]]);
       for (int p = 0; p < k; p++) begin
         if (i_free_valid[k] && i_free_valid[p] && i_free_slot[k] == i_free_slot[p]) free_ok[k] = 1'b0;
       end
     end
-    mark_ok = !i_rcvmark_valid || (int'(i_rcvmark_slot) < NUM_SLOTS && held_r[i_rcvmark_slot]);
+    mark_ok = !i_rcvmark_valid || (int'(i_rcvmark_slot) < SLOTS && held_r[i_rcvmark_slot]);
   end
 
 `ifdef FORMAL
@@ -360,31 +405,36 @@ module ilc_buf_alloc_props
 endmodule
 
 bind ilc_buf_alloc ilc_buf_alloc_props #(
-  .NUM_FREE (NUM_FREE)
+  .NUM_FREE (NUM_FREE),
+  .SLOTS    (SLOTS),
+  .RSV_BANK (RSV_BANK)
 ) u_props (
-  .i_clk           (i_clk),
-  .i_rst_n         (i_rst_n),
-  .i_shared_cap    (i_shared_cap),
-  .i_alloc_req     (i_alloc_req),
-  .i_alloc_ctx     (i_alloc_ctx),
-  .o_alloc_ack     (o_alloc_ack),
-  .o_alloc_ok      (o_alloc_ok),
-  .o_alloc_slot    (o_alloc_slot),
-  .i_free_valid    (i_free_valid),
-  .i_free_slot     (i_free_slot),
-  .i_rcvmark_valid (i_rcvmark_valid),
-  .i_rcvmark_slot  (i_rcvmark_slot),
-  .o_slot_ctx      (o_slot_ctx),
-  .o_slot_busy     (o_slot_busy),
-  .rcv_block       (rcv_block),
-  .rtl_shared_cnt  (shared_cnt_r),
-  .rtl_list        (list_r),
-  .rtl_head        (head_r),
-  .rtl_tail        (tail_r),
-  .rtl_list_cnt    (list_cnt_r),
-  .rtl_sh_valid    (sh_valid_r),
-  .rtl_sh_slot     (sh_slot_r),
-  .rtl_rsv_valid   (rsv_valid_r),
-  .rtl_rsv_slot    (rsv_slot_r),
-  .rtl_decided     (decided_r)
+  .i_clk            (i_clk),
+  .i_rst_n          (i_rst_n),
+  .i_shared_cap     (i_shared_cap),
+  .i_alloc_req      (i_alloc_req),
+  .i_alloc_ctx      (i_alloc_ctx),
+  .o_alloc_ack      (o_alloc_ack),
+  .o_alloc_ok       (o_alloc_ok),
+  .o_alloc_slot     (o_alloc_slot),
+  .i_free_valid     (i_free_valid),
+  .i_free_slot      (i_free_slot),
+  .i_rcvmark_valid  (i_rcvmark_valid),
+  .i_rcvmark_slot   (i_rcvmark_slot),
+  .o_slot_ctx       (o_slot_ctx),
+  .o_slot_busy      (o_slot_busy),
+  .rcv_block        (rcv_block),
+  .rtl_shared_cnt   (shared_cnt_r),
+  .rtl_sh_rel       (sh_rel_r),
+  .rtl_sh_rel_queue (sh_rel_queue_r),
+  .rtl_sh_dec       (sh_dec_r),
+  .rtl_list         (list_r),
+  .rtl_head         (head_r),
+  .rtl_tail         (tail_r),
+  .rtl_list_cnt     (list_cnt_r),
+  .rtl_sh_valid     (sh_valid_r),
+  .rtl_sh_slot      (sh_slot_r),
+  .rtl_rsv_valid    (rsv_valid_r),
+  .rtl_rsv_slot     (rsv_slot_r),
+  .rtl_decided      (decided_r)
 );

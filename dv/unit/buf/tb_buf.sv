@@ -210,11 +210,13 @@ module tb_buf;
   bit                busy_m [NUM_SLOTS];
   bit                mark_m [NUM_SLOTS];
   int                qcnt_m [NUM_QUEUES];
+  int                qfree_m [NUM_QUEUES];           // shared frees at this edge
   int                dq_m [NUM_DQ];
 
   // History by edge, newest first: busy, counts and caps after each edge.
   bit                busy_h [HIST][NUM_SLOTS];
   int                qcnt_h [HIST][NUM_QUEUES];
+  int                qfree_h [HIST][NUM_QUEUES];
   int                dq_h [HIST][NUM_DQ];
   logic [NUM_QUEUES-1:0][5:0] cap_h [HIST];
   logic [4:0]        rcap_h [HIST];
@@ -326,7 +328,10 @@ module tb_buf;
   // Ack seen at this edge: decision made two cycles ago with the counts of
   // that cycle, and candidates from the slot state one cycle before. The
   // recovery allowance of that decision counts marks and frees up to three
-  // cycles before it and compares with the cap of the cycle before it.
+  // cycles before it and compares with the cap of the cycle before it. A
+  // shared slot freed in the two cycles before the decision may still count
+  // against its queue's cap, so a refusal is checked against that count and
+  // a grant against the true one.
   task automatic check_acks();
     int sh_taken;
     int q_taken [NUM_QUEUES];
@@ -341,6 +346,7 @@ module tb_buf;
         bit        rsv_free;
         int        sh_free;
         bit        room;
+        bit        room_late;
         int        slot;
         ctx = alloc_ctx[c];
         dq = dq_of(ctx);
@@ -355,6 +361,7 @@ module tb_buf;
           end
         end
         room = qcnt_h[1][q] + q_taken[q] < int'(cap_h[0][q]);
+        room_late = qcnt_h[1][q] + qfree_h[1][q] + qfree_h[2][q] + q_taken[q] < int'(cap_h[0][q]);
         slot = int'(alloc_slot[c]);
         if (!alloc_req[c]) begin
           $error("alloc ch%0d: ack without a request", c);
@@ -412,9 +419,9 @@ module tb_buf;
         end else begin
           refusals++;
           if (blocked) refusals_die++;
-          if (!blocked && (rsv_free || (sh_free > 0 && room))) begin
+          if (!blocked && (rsv_free || (sh_free > 0 && room_late))) begin
             $error("alloc ch%0d: refused with reserved free %0b, shared free %0d, room %0b", c,
-                   rsv_free, sh_free, room);
+                   rsv_free, sh_free, room_late);
             errors++;
           end
         end
@@ -837,7 +844,10 @@ module tb_buf;
         if (free_valid[k]) begin
           int s;
           s = int'(free_slot[k]);
-          if (!is_reserved(s)) qcnt_m[ctx_model[s].queue]--;
+          if (!is_reserved(s)) begin
+            qcnt_m[ctx_model[s].queue]--;
+            qfree_m[ctx_model[s].queue]++;
+          end
           if (mark_m[s]) dq_m[dq_of(ctx_model[s])]--;
           busy_m[s] = 1'b0;
           mark_m[s] = 1'b0;
@@ -986,12 +996,15 @@ module tb_buf;
       for (int h = HIST - 1; h > 0; h--) begin
         busy_h[h] = busy_h[h-1];
         qcnt_h[h] = qcnt_h[h-1];
+        qfree_h[h] = qfree_h[h-1];
         dq_h[h] = dq_h[h-1];
         cap_h[h] = cap_h[h-1];
         rcap_h[h] = rcap_h[h-1];
       end
       busy_h[0] = busy_m;
       qcnt_h[0] = qcnt_m;
+      qfree_h[0] = qfree_m;
+      foreach (qfree_m[q]) qfree_m[q] = 0;
       dq_h[0] = dq_m;
       cap_h[0] = shared_cap;
       rcap_h[0] = die_rcv_cap;
@@ -1201,10 +1214,12 @@ module tb_buf;
       ctx_model[s] = '0;
     end
     foreach (qcnt_m[q]) qcnt_m[q] = 0;
+    foreach (qfree_m[q]) qfree_m[q] = 0;
     foreach (dq_m[d]) dq_m[d] = 0;
     for (int h = 0; h < HIST; h++) begin
       busy_h[h] = busy_m;
       qcnt_h[h] = qcnt_m;
+      qfree_h[h] = qfree_m;
       dq_h[h] = dq_m;
       cap_h[h] = shared_cap;
       rcap_h[h] = die_rcv_cap;
