@@ -129,6 +129,15 @@ module ilc_mbx_props
     end
   end
 
+  // SLOTS WITH AN MDN_END TAKEN
+  // For the cover of a second sector in one mailbox slot.
+  logic [NUM_MBX-1:0] handed_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) handed_end_r <= '0;
+    else handed_end_r <= handed_end_r | end_taken;
+  end
+
   // GENERATIONS AND TIMEOUTS, ONE CYCLE ON
   logic [NUM_MBX-1:0]                 granted_r;
   logic [NUM_MBX-1:0]                 times_out_r;
@@ -239,6 +248,7 @@ module ilc_mbx_props
   end
 
   always_comb if (checking) a_end_once: assert (end_once);
+  always_comb if (checking) c_regrant: cover ((granted & handed_end_r) != '0);
   always_comb if (checking) a_end_status: assert (end_status_ok);
   always_comb if (checking) a_state: assert (state_ok);
 `else
