@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 2
+depth 6
 
 [engines]
 smtbmc yices
