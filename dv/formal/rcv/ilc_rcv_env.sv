@@ -209,6 +209,9 @@ module ilc_rcv_env
         // the slot is freed.
         if (own_r[s] != OWN_FREE) assume (ctx[s] == ctx_r[s]);
         assume (ctx[s].mode.kind != 2'd3 && ctx[s].mode.chase_l != 3'd7);
+`ifdef ILC_RCV_RETRIES
+        assume (ctx[s].mode.retries <= ROWSEL_W'(`ILC_RCV_RETRIES));
+`endif
 
         // Fields the controller only passes on are held at zero to keep the
         // proof small.

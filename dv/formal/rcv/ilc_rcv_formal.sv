@@ -93,6 +93,16 @@ module ilc_rcv_formal
     if (started_r) assume (i_track == track_r);
   end
 
+`ifdef ILC_RCV_ONE_SECTOR
+  // Only the tracked slot takes a sector, which keeps a whole recovery
+  // within reach of the bounded run.
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (started_r && i_res_valid[c] && i_res_free[c].rkind == RK_NORMAL) assume (i_res_free[c].slot == track_r);
+    end
+  end
+`endif
+
   ilc_rcv u_dut (.*);
 
   // Only the bound needs bounded answers.
@@ -106,6 +116,8 @@ module ilc_rcv_formal
     .K       (`ILC_RCV_K),
     .BOUNDED (BOUNDED)
   ) u_env (.*);
+
+  ilc_rcv_reach u_reach (.*);
 
   ilc_rcv_ends #(
     .BOUND      (`ILC_RCV_BOUND),
