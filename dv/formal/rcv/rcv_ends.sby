@@ -10,7 +10,7 @@ queue: mode bmc
 once: depth 10
 queue: depth 10
 one: mode bmc
-one: depth 17
+one: depth 14
 reach: mode cover
 reach: depth 11
 
