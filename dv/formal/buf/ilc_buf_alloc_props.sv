@@ -11,36 +11,36 @@ module ilc_buf_alloc_props
   localparam int LCNT_W = $clog2(SHARED + 1),
   localparam int FCNT_W = $clog2(NUM_FREE + 1)
 ) (
-  input logic                       i_clk,
-  input logic                       i_rst_n,
-  input logic [NUM_QUEUES-1:0][5:0] i_shared_cap,
-  input logic [NUM_CHAN-1:0]        i_alloc_req,
-  input sect_ctx_t                  i_alloc_ctx [NUM_CHAN],
-  input logic [NUM_CHAN-1:0]        o_alloc_ack,
-  input logic [NUM_CHAN-1:0]        o_alloc_ok,
-  input logic [SLOT_W-1:0]          o_alloc_slot [NUM_CHAN],
-  input logic [NUM_FREE-1:0]        i_free_valid,
-  input logic [SLOT_W-1:0]          i_free_slot [NUM_FREE],
-  input logic                       i_rcvmark_valid,
-  input logic [SLOT_W-1:0]          i_rcvmark_slot,
-  input sect_ctx_t                  o_slot_ctx [SLOTS],
-  input logic [SLOTS-1:0]       o_slot_busy,
-  input logic [NUM_CHAN-1:0]        rcv_block,
+  input logic                              i_clk,
+  input logic                              i_rst_n,
+  input logic [NUM_QUEUES-1:0][5:0]        i_shared_cap,
+  input logic [NUM_CHAN-1:0]               i_alloc_req,
+  input sect_ctx_t                         i_alloc_ctx [NUM_CHAN],
+  input logic [NUM_CHAN-1:0]               o_alloc_ack,
+  input logic [NUM_CHAN-1:0]               o_alloc_ok,
+  input logic [SLOT_W-1:0]                 o_alloc_slot [NUM_CHAN],
+  input logic [NUM_FREE-1:0]               i_free_valid,
+  input logic [SLOT_W-1:0]                 i_free_slot [NUM_FREE],
+  input logic                              i_rcvmark_valid,
+  input logic [SLOT_W-1:0]                 i_rcvmark_slot,
+  input sect_ctx_t                         o_slot_ctx [SLOTS],
+  input logic [SLOTS-1:0]                  o_slot_busy,
+  input logic [NUM_CHAN-1:0]               rcv_block,
 
   // ALLOCATOR STATE, FOR THE INDUCTION
-  input logic [NUM_QUEUES-1:0][5:0] rtl_shared_cnt,
-  input logic [NUM_FREE-1:0]        rtl_sh_rel,
-  input logic [NUM_FREE-1:0][QUEUE_W-1:0] rtl_sh_rel_queue,
+  input logic [NUM_QUEUES-1:0][5:0]        rtl_shared_cnt,
+  input logic [NUM_FREE-1:0]               rtl_sh_rel,
+  input logic [NUM_FREE-1:0][QUEUE_W-1:0]  rtl_sh_rel_queue,
   input logic [NUM_QUEUES-1:0][FCNT_W-1:0] rtl_sh_dec,
-  input logic [SLOT_W-1:0]          rtl_list [LIST_DEPTH],
-  input logic [LIST_W-1:0]          rtl_head,
-  input logic [LIST_W-1:0]          rtl_tail,
-  input logic [LCNT_W-1:0]          rtl_list_cnt,
-  input logic [NUM_CHAN-1:0]        rtl_sh_valid,
-  input logic [SLOT_W-1:0]          rtl_sh_slot [NUM_CHAN],
-  input logic [NUM_CHAN-1:0]        rtl_rsv_valid,
-  input logic [SLOT_W-1:0]          rtl_rsv_slot [NUM_CHAN],
-  input logic                       rtl_decided
+  input logic [SLOT_W-1:0]                 rtl_list [LIST_DEPTH],
+  input logic [LIST_W-1:0]                 rtl_head,
+  input logic [LIST_W-1:0]                 rtl_tail,
+  input logic [LCNT_W-1:0]                 rtl_list_cnt,
+  input logic [NUM_CHAN-1:0]               rtl_sh_valid,
+  input logic [SLOT_W-1:0]                 rtl_sh_slot [NUM_CHAN],
+  input logic [NUM_CHAN-1:0]               rtl_rsv_valid,
+  input logic [SLOT_W-1:0]                 rtl_rsv_slot [NUM_CHAN],
+  input logic                              rtl_decided
 );
 
   localparam int CNT_W = 8;
@@ -86,13 +86,13 @@ module ilc_buf_alloc_props
 
   // SECTORS HOLDING SLOTS
   // A slot is held from the cycle after its answer until its free.
-  logic [SLOTS-1:0]                held_r;
-  logic [SLOTS-1:0][QUEUE_W-1:0]   held_queue_r;
-  logic [SLOTS-1:0]                answered;
-  logic [SLOTS-1:0][QUEUE_W-1:0]   answered_queue;
-  logic [SLOTS-1:0]                freed;
-  logic [SLOTS-1:0]                holds;           // busy as the allocator must see it
-  logic [SLOTS-1:0][QUEUE_W-1:0]   holds_queue;
+  logic [SLOTS-1:0]                    held_r;
+  logic [SLOTS-1:0][QUEUE_W-1:0]       held_queue_r;
+  logic [SLOTS-1:0]                    answered;
+  logic [SLOTS-1:0][QUEUE_W-1:0]       answered_queue;
+  logic [SLOTS-1:0]                    freed;
+  logic [SLOTS-1:0]                    holds;           // busy as the allocator must see it
+  logic [SLOTS-1:0][QUEUE_W-1:0]       holds_queue;
 
   always_comb begin
     answered = '0;
@@ -180,8 +180,8 @@ module ilc_buf_alloc_props
   // DECISION CYCLE
   // Candidates are registered, so a decision sees the slots held one cycle
   // before it. The answer arrives in the cycle after the decision.
-  logic [SLOTS-1:0]             holds_prev_r;
-  logic [SLOTS-1:0]             seen_r;            // holds as the decision saw it
+  logic [SLOTS-1:0]                 holds_prev_r;
+  logic [SLOTS-1:0]                 seen_r;            // holds as the decision saw it
   logic [NUM_QUEUES-1:0][CNT_W-1:0] count_r;           // shared holds at the decision
   logic [NUM_QUEUES-1:0][5:0]       cap_r;
   logic [NUM_CHAN-1:0]              open_r;            // not held back by the recovery cap

@@ -4,7 +4,7 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 15
 reach: mode cover
 reach: depth 14
 
