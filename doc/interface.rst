@@ -1039,6 +1039,15 @@ programs are:
 * set offset: send the current retry row's offset bytes.
 * die reset: after a channel reset and after a die timeout.
 
+One program runs at a time on each channel. When the engine is free, the
+sequencer resumes a suspended program whose die is ready, else starts a die
+reset, else an array read or set offset, else a data-out, round-robin over the
+dies within each kind. The die is chosen one cycle ahead from the die states
+of that cycle, and its program starts only if the die still waits for a
+program of the same kind. A program therefore starts at the earliest in the
+cycle after its die became ready for it, and a suspended program in the
+second cycle after its die raises ``i_phy_rb_n``.
+
 The microcode store is empty after ``i_rst_n``, so the die reset pass that
 follows a block reset runs no step. Firmware loads the programs and then sets
 and clears ``CHAN_RESET`` on each channel to reset its dies before the first

@@ -68,18 +68,18 @@ module ilc_seq
   localparam int NDIE = DIES_PER_CHAN;
 
   // DIE STATE
-  phase_e                    phase          [NDIE];
-  prog_e                     prog           [NDIE];
-  logic       [ UADDR_W-1:0] pc             [NDIE];
-  disp_t                     job            [NDIE];
-  logic       [SECLEN_W-1:0] len            [NDIE];
-  logic       [ COUNT_W-1:0] next           [NDIE];
-  logic       [   COL_W-1:0] col            [NDIE];
+  phase_e                    phase         [NDIE];
+  prog_e                     prog          [NDIE];
+  logic       [ UADDR_W-1:0] pc            [NDIE];
+  disp_t                     job           [NDIE];
+  logic       [SECLEN_W-1:0] len           [NDIE];
+  logic       [ COUNT_W-1:0] next          [NDIE];
+  logic       [   COL_W-1:0] col           [NDIE];
   logic       [    NDIE-1:0] rr_act;
-  reread_t                   rr             [NDIE];
-  logic       [         2:0] rr_idx         [NDIE];
-  logic       [   COL_W-1:0] rr_col         [NDIE];
-  retry_row_t                tgt_ofs        [NDIE];
+  reread_t                   rr            [NDIE];
+  logic       [         2:0] rr_idx        [NDIE];
+  logic       [   COL_W-1:0] rr_col        [NDIE];
+  retry_row_t                tgt_ofs       [NDIE];
   logic       [    NDIE-1:0] need_ofs;
   logic       [    NDIE-1:0] aborting;
   logic       [    NDIE-1:0] rr_abort;
@@ -88,16 +88,16 @@ module ilc_seq
   logic       [    NDIE-1:0] meta_job;
   logic       [    NDIE-1:0] backoff_done;
   logic       [    NDIE-1:0] hold_valid;
-  logic       [  SLOT_W-1:0] hold_slot      [NDIE];
+  logic       [  SLOT_W-1:0] hold_slot     [NDIE];
   logic       [    NDIE-1:0] hold_drop;
   logic       [    NDIE-1:0] refused;
   logic       [    NDIE-1:0] die_idle;
   logic       [    NDIE-1:0] open;
   logic       [    NDIE-1:0] end_pend;
-  status_e                   end_status     [NDIE];
-  logic       [ COUNT_W-1:0] end_from       [NDIE];
+  status_e                   end_status    [NDIE];
+  logic       [ COUNT_W-1:0] end_from      [NDIE];
   logic       [    NDIE-1:0] drop_pend;
-  status_e                   drop_status    [NDIE];
+  status_e                   drop_status   [NDIE];
   logic       [    NDIE-1:0] pass;
 
   // NEW WORK
@@ -111,17 +111,24 @@ module ilc_seq
   logic       [   COL_W-1:0] rcol;
 
   // RUNNING PROGRAM
-  logic       [   DIE_W-1:0] run_die_r;
-  prog_e                     run_prog_r;
-  logic                      run_reread_r;
-  logic                      run_started_r;
-  logic       [   COL_W-1:0] run_col_r;
-  logic       [   ROW_W-1:0] run_row_r;
-  retry_row_t                run_ofs_r;
-  logic       [SECLEN_W-1:0] run_len_r;
-  logic       [SECLEN_W-1:0] run_dout_len_r;
-  logic                      run_once_r;
-  logic                      run_issued_r;
+  logic       [    NDIE-1:0] cand_resume;
+  logic       [    NDIE-1:0] cand_reset;
+  logic       [    NDIE-1:0] cand_read;
+  logic       [    NDIE-1:0] cand_dout;
+  logic                      start;
+  logic       [   DIE_W-1:0] start_die;
+  prog_e                     start_prog;
+  logic       [ UADDR_W-1:0] start_pc;
+  logic       [   DIE_W-1:0] run_die;
+  prog_e                     run_prog;
+  logic                      run_reread;
+  logic                      run_started;
+  logic       [   COL_W-1:0] run_col;
+  logic       [   ROW_W-1:0] run_row;
+  retry_row_t                run_ofs;
+  logic       [SECLEN_W-1:0] run_dout_len;
+  logic                      run_once;
+  logic                      run_issued;
   logic                      run_loop;
   logic                      run_more;
   logic                      run_job;
@@ -138,24 +145,6 @@ module ilc_seq
   logic                      dout_skip;
   logic                      stop_abort;
   logic                      stop_park;
-  logic                      park_now;
-  logic                      issue_ok;
-
-  // SCHEDULER
-  logic       [    NDIE-1:0] cand_resume;
-  logic       [    NDIE-1:0] cand_reset;
-  logic       [    NDIE-1:0] cand_read;
-  logic       [    NDIE-1:0] cand_dout;
-  logic       [    NDIE-1:0] cand;
-  logic                      start;
-  logic                      load_run;
-  logic       [   DIE_W-1:0] start_die;
-  prog_e                     start_prog;
-  logic       [ UADDR_W-1:0] start_pc;
-  prog_e                     die_prog       [NDIE];
-  logic       [ UADDR_W-1:0] die_pc         [NDIE];
-  logic       [SECLEN_W-1:0] die_dout_len   [NDIE];
-  logic       [   DIE_W-1:0] rr_ptr_r;
 
   // DATA-OUT STEP WAITING IN THE STEP REGISTER
   logic                      pend_valid_r;
@@ -178,7 +167,7 @@ module ilc_seq
   logic       [  SLOT_W-1:0] tail_slot;
   logic       [    NDIE-1:0] strm_job;
   logic       [    NDIE-1:0] strm_rr;
-  logic       [  SECT_W-1:0] cut_rel        [NDIE];
+  logic       [  SECT_W-1:0] cut_rel       [NDIE];
 
   // SLOT RESERVATION
   logic                      alloc_busy_r;
@@ -263,12 +252,12 @@ module ilc_seq
       .i_start        (start),
       .i_start_die    (start_die),
       .i_start_prog   (start_prog),
-      .i_run_die      (run_die_r),
-      .i_run_prog     (run_prog_r),
-      .i_run_started  (run_started_r),
+      .i_run_die      (run_die),
+      .i_run_prog     (run_prog),
+      .i_run_started  (run_started),
       .i_run_loop     (run_loop),
       .i_run_more     (run_more),
-      .i_run_issued   (run_issued_r),
+      .i_run_issued   (run_issued),
       .i_col_step     (col_step),
       .i_eng_susp     (eng_susp),
       .i_eng_susp_pc  (eng_susp_pc),
@@ -369,11 +358,11 @@ module ilc_seq
       .i_ucode_wdata(i_ucode_wdata),
       .i_start      (start),
       .i_start_pc   (start_pc),
-      .i_die        (run_die_r),
-      .i_col        (run_col_r),
-      .i_row        (run_row_r),
-      .i_ofs        (run_ofs_r),
-      .i_len        (run_dout_len_r),
+      .i_die        (run_die),
+      .i_col        (run_col),
+      .i_row        (run_row),
+      .i_ofs        (run_ofs),
+      .i_len        (run_dout_len),
       .o_run        (eng_run),
       .o_end        (eng_end),
       .o_susp       (eng_susp),
@@ -382,7 +371,7 @@ module ilc_seq
       .o_dout_free  (eng_dout_free),
       .i_dout_issue (dout_issue),
       .i_dout_skip  (dout_skip),
-      .i_dout_once  (run_once_r),
+      .i_dout_once  (run_once),
       .i_stop       (stop_abort || stop_park),
       .o_step_valid (o_step_valid),
       .i_step_ready (i_step_ready),
@@ -391,26 +380,7 @@ module ilc_seq
       .o_quiet      (quiet)
   );
 
-  // DATA-OUT DECISIONS
-  // Each sector of a job is a boundary: abort first, then a refused slot or a
-  // waiting re-read parks the job. A re-read sends its one sector into the
-  // slot it already holds.
-  assign run_job = !run_reread_r;
-  assign run_more = run_reread_r ? !run_issued_r : next[run_die_r] < job[run_die_r].count;
-  assign dout_skip = eng_dout_at && !run_more;
-  assign stop_abort = eng_dout_at && run_more && run_job && aborting[run_die_r];
-  assign park_now = (!hold_valid[run_die_r] && refused[run_die_r])
-      || (rr_pend[run_die_r] && !run_once_r);
-  assign stop_park = eng_dout_at && run_more && run_job && !aborting[run_die_r] && park_now;
-  assign issue_ok = !aborting[run_die_r] && hold_valid[run_die_r]
-      && (!rr_pend[run_die_r] || run_once_r);
-  assign dout_issue = eng_dout_free && run_more && (run_reread_r || issue_ok);
-  assign col_step = run_col_r + COL_W'(run_len_r);
-  assign dout_take = eng_take && o_step.op == STEP_DOUT;
-
-  // SCHEDULER
-  // Resumes and resets first, then array reads, which are short, ahead of
-  // data-outs, so more dies have their tR running while the bus streams.
+  // CANDIDATES
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
       cand_resume[d] = phase[d] == PH_SUSP && ready[d];
@@ -420,95 +390,62 @@ module ilc_seq
       cand_dout[d] = phase[d] == PH_DOUT
                      && (rr_act[d] || (!aborting[d] && !rr_pend[d] && (!meta_job[d] || hold_valid[d])));
     end
-    if (|cand_resume) cand = cand_resume;
-    else if (|cand_reset) cand = cand_reset;
-    else if (|cand_read) cand = cand_read;
-    else cand = cand_dout;
-    load_run = !eng_run && |cand;
-    start = load_run && !i_chan_rst;
-    start_die = pick(cand, rr_ptr_r);
-    start_prog = die_prog[start_die];
-    start_pc = die_pc[start_die];
   end
 
-  // Each die's program and data-out length follow from its own state, ahead
-  // of the choice of die.
-  always_comb begin
-    for (int d = 0; d < NDIE; d++) begin
-      if (rr_act[d]) die_dout_len[d] = flash_bytes(rr[d].ctx.mode);
-      else if (meta_job[d]) die_dout_len[d] = SECLEN_W'(META_BYTES);
-      else die_dout_len[d] = len[d];
+  // SCHEDULER
+  ilc_seq_sched u_sched (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_chan_rst     (i_chan_rst),
+      .i_ucode_entry  (i_ucode_entry),
+      .i_prog         (prog),
+      .i_pc           (pc),
+      .i_job          (job),
+      .i_len          (len),
+      .i_next         (next),
+      .i_col          (col),
+      .i_rr_act       (rr_act),
+      .i_rr           (rr),
+      .i_rr_col       (rr_col),
+      .i_tgt_ofs      (tgt_ofs),
+      .i_need_ofs     (need_ofs),
+      .i_aborting     (aborting),
+      .i_rr_pend      (rr_pend),
+      .i_meta_job     (meta_job),
+      .i_hold_valid   (hold_valid),
+      .i_refused      (refused),
+      .i_cand_resume  (cand_resume),
+      .i_cand_reset   (cand_reset),
+      .i_cand_read    (cand_read),
+      .i_cand_dout    (cand_dout),
+      .i_eng_run      (eng_run),
+      .i_eng_dout_at  (eng_dout_at),
+      .i_eng_dout_free(eng_dout_free),
+      .o_start        (start),
+      .o_start_die    (start_die),
+      .o_start_prog   (start_prog),
+      .o_start_pc     (start_pc),
+      .o_run_die      (run_die),
+      .o_run_prog     (run_prog),
+      .o_run_reread   (run_reread),
+      .o_run_started  (run_started),
+      .o_run_col      (run_col),
+      .o_run_row      (run_row),
+      .o_run_ofs      (run_ofs),
+      .o_run_dout_len (run_dout_len),
+      .o_run_once     (run_once),
+      .o_run_issued   (run_issued),
+      .o_run_loop     (run_loop),
+      .o_run_more     (run_more),
+      .o_run_job      (run_job),
+      .o_col_step     (col_step),
+      .o_dout_issue   (dout_issue),
+      .o_dout_skip    (dout_skip),
+      .o_stop_abort   (stop_abort),
+      .o_stop_park    (stop_park)
+  );
 
-      if (phase[d] == PH_SUSP) begin
-        die_prog[d] = prog[d];
-        die_pc[d]   = pc[d];
-      end else if (phase[d] == PH_RST) begin
-        die_prog[d] = PG_RESET;
-        die_pc[d]   = i_ucode_entry.reset;
-      end else if (phase[d] == PH_READ && need_ofs[d]) begin
-        die_prog[d] = PG_SETOFS;
-        die_pc[d]   = i_ucode_entry.set_offset;
-      end else if (phase[d] == PH_READ) begin
-        die_prog[d] = PG_READ;
-        die_pc[d]   = i_ucode_entry.read;
-      end else begin
-        die_prog[d] = PG_DOUT;
-        die_pc[d]   = i_ucode_entry.dout;
-      end
-    end
-  end
-
-  // The run registers load whenever the engine is free with a candidate, so
-  // the channel reset input stays off their enables; a load that starts
-  // nothing is harmless because every use waits for the engine to run.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rr_ptr_r <= '0;
-      run_die_r <= '0;
-      run_prog_r <= PG_RESET;
-      run_reread_r <= 1'b0;
-      run_started_r <= 1'b0;
-    end else begin
-      run_started_r <= start;
-      if (start) rr_ptr_r <= start_die + DIE_W'(1'b1);
-      if (load_run) begin
-        run_die_r <= start_die;
-        run_prog_r <= start_prog;
-        run_reread_r <= rr_act[start_die];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (load_run) begin
-      run_col_r <= rr_act[start_die] ? rr_col[start_die] : col[start_die];
-      run_row_r <= rr_act[start_die] ? rr[start_die].ctx.row : job[start_die].row;
-      run_len_r <= len[start_die];
-      run_dout_len_r <= die_dout_len[start_die];
-      run_once_r <= rr_act[start_die] || meta_job[start_die];
-    end else if (dout_issue) begin
-      run_col_r <= col_step;
-    end
-  end
-
-  // The offsets are needed only by the DIN steps, several cycles after the
-  // start, so they are taken from the running die's target a cycle late.
-  always_ff @(posedge i_clk) begin
-    if (run_started_r) run_ofs_r <= tgt_ofs[run_die_r];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_issued_r <= 1'b0;
-    end else if (load_run) begin
-      run_issued_r <= 1'b0;
-    end else if (dout_issue) begin
-      run_issued_r <= 1'b1;
-    end
-  end
-
-  // A metadata-only job runs the data-out program once per sector.
-  assign run_loop = run_once_r && run_issued_r && run_more;
+  assign dout_take = eng_take && o_step.op == STEP_DOUT;
 
   // SLOT RESERVATION
   // The running data-out asks for its next sector's slot while the current
@@ -525,11 +462,11 @@ module ilc_seq
     alloc_new = 1'b0;
     alloc_new_die = pick(wait_req, '0);
     if (!alloc_busy_r && !i_chan_rst) begin
-      if (eng_run && run_job && run_prog_r == PG_DOUT && phase[run_die_r] == PH_RUN && run_more
-          && !hold_valid[run_die_r] && !refused[run_die_r] && !aborting[run_die_r]
-          && !rr_pend[run_die_r]) begin
+      if (eng_run && run_job && run_prog == PG_DOUT && phase[run_die] == PH_RUN && run_more
+          && !hold_valid[run_die] && !refused[run_die] && !aborting[run_die]
+          && !rr_pend[run_die]) begin
         alloc_new = 1'b1;
-        alloc_new_die = run_die_r;
+        alloc_new_die = run_die;
       end else if (|wait_req) begin
         alloc_new = 1'b1;
       end
@@ -580,13 +517,13 @@ module ilc_seq
 
   always_ff @(posedge i_clk) begin
     if (dout_issue) begin
-      if (run_reread_r) begin
-        pend_slot_r <= rr[run_die_r].slot;
-        pend_ctx_r  <= reread_ctx(rr[run_die_r], rr_idx[run_die_r]);
-        pend_soft_r <= reread_tag(rr[run_die_r], rr_idx[run_die_r]);
+      if (run_reread) begin
+        pend_slot_r <= rr[run_die].slot;
+        pend_ctx_r  <= reread_ctx(rr[run_die], rr_idx[run_die]);
+        pend_soft_r <= reread_tag(rr[run_die], rr_idx[run_die]);
       end else begin
-        pend_slot_r <= hold_slot[run_die_r];
-        pend_ctx_r  <= make_ctx(job[run_die_r], run_die_r, next[run_die_r]);
+        pend_slot_r <= hold_slot[run_die];
+        pend_ctx_r  <= make_ctx(job[run_die], run_die, next[run_die]);
         pend_soft_r <= '0;
       end
     end
@@ -749,7 +686,7 @@ module ilc_seq
   else $error("ilc_seq: data-out step without a held slot");
   a_issue_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dout_issue |-> (run_reread_r || hold_valid[run_die_r])
+      dout_issue |-> (run_reread || hold_valid[run_die])
       && (!pend_valid_r || dout_take))
   else $error("ilc_seq: data-out issued without a reserved slot");
   a_dout_len :

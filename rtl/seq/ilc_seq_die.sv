@@ -282,66 +282,73 @@ module ilc_seq_die
       phase_nxt[i_start_die] = PH_RUN;
       prog_nxt[i_start_die]  = i_start_prog;
     end
-    if (i_run_started && i_run_prog == PG_SETOFS) ofs_nxt[i_run_die] = tgt_ofs_r[i_run_die];
-    if (i_run_started && i_run_prog == PG_RESET) ofs_nxt[i_run_die] = '0;
 
-    // Engine events of the running die
-    if (i_eng_susp) begin
-      phase_nxt[i_run_die] = PH_SUSP;
-      pc_nxt[i_run_die] = i_eng_susp_pc;
-    end
-    if (i_eng_end) begin
-      case (i_run_prog)
-        PG_RESET: begin
-          phase_nxt[i_run_die] = under_stay[i_run_die] ? PH_PARK : PH_IDLE;
-          under_nxt[i_run_die] = 1'b0;
-          pass_nxt[i_run_die]  = 1'b0;
-          dead_nxt[i_run_die]  = 1'b0;
+    // Running die. Each die tests its own number against the running die's,
+    // so no field of the running die is looked up through a multiplexer.
+    for (int d = 0; d < NDIE; d++) begin
+      if (int'(i_run_die) == d) begin
+        if (i_run_started && i_run_prog == PG_SETOFS) ofs_nxt[d] = tgt_ofs_r[d];
+        if (i_run_started && i_run_prog == PG_RESET) ofs_nxt[d] = '0;
+
+        // Engine events
+        if (i_eng_susp) begin
+          phase_nxt[d] = PH_SUSP;
+          pc_nxt[d] = i_eng_susp_pc;
         end
-        PG_SETOFS: phase_nxt[i_run_die] = PH_READ;
-        PG_READ:   phase_nxt[i_run_die] = PH_DOUT;
-        PG_DOUT: begin
-          if (rr_act_r[i_run_die]) begin
-            if (!i_run_issued) begin
-              phase_nxt[i_run_die] = PH_FIN;
-              rr_fail_nxt[i_run_die] = 1'b1;
-              rr_status_nxt[i_run_die] = ST_NAND_TIMEOUT;
-            end else if (rr_idx_r[i_run_die] == reread_count(rr_r[i_run_die])) begin
-              phase_nxt[i_run_die] = PH_FIN;
-            end else begin
-              phase_nxt[i_run_die] = PH_READ;
+        if (i_eng_end) begin
+          case (i_run_prog)
+            PG_RESET: begin
+              phase_nxt[d] = under_stay[d] ? PH_PARK : PH_IDLE;
+              under_nxt[d] = 1'b0;
+              pass_nxt[d]  = 1'b0;
+              dead_nxt[d]  = 1'b0;
             end
-          end else if (i_run_loop) begin
-            phase_nxt[i_run_die] = PH_DOUT;
+            PG_SETOFS: phase_nxt[d] = PH_READ;
+            PG_READ:   phase_nxt[d] = PH_DOUT;
+            PG_DOUT: begin
+              if (rr_act_r[d]) begin
+                if (!i_run_issued) begin
+                  phase_nxt[d] = PH_FIN;
+                  rr_fail_nxt[d] = 1'b1;
+                  rr_status_nxt[d] = ST_NAND_TIMEOUT;
+                end else if (rr_idx_r[d] == reread_count(rr_r[d])) begin
+                  phase_nxt[d] = PH_FIN;
+                end else begin
+                  phase_nxt[d] = PH_READ;
+                end
+              end else if (i_run_loop) begin
+                phase_nxt[d] = PH_DOUT;
+              end else begin
+                phase_nxt[d] = PH_FIN;
+                end_status_nxt[d] = i_run_more ? ST_NAND_TIMEOUT : ST_OK;
+                end_from_nxt[d] = next_r[d];
+              end
+            end
+            default:   ;
+          endcase
+        end
+
+        // Data-out decisions
+        if (i_dout_issue) begin
+          if (rr_act_r[d]) begin
+            rr_idx_nxt[d] = rr_idx_r[d] + 3'd1;
           end else begin
-            phase_nxt[i_run_die] = PH_FIN;
-            end_status_nxt[i_run_die] = i_run_more ? ST_NAND_TIMEOUT : ST_OK;
-            end_from_nxt[i_run_die] = next_r[i_run_die];
+            next_nxt[d] = next_r[d] + COUNT_W'(1'b1);
+            col_nxt[d] = i_col_step;
+            hold_valid_nxt[d] = 1'b0;
           end
         end
-        default:   ;
-      endcase
-    end
-
-    // Data-out decisions of the running die
-    if (i_dout_issue) begin
-      if (rr_act_r[i_run_die]) begin
-        rr_idx_nxt[i_run_die] = rr_idx_r[i_run_die] + 3'd1;
-      end else begin
-        next_nxt[i_run_die] = next_r[i_run_die] + COUNT_W'(1'b1);
-        col_nxt[i_run_die] = i_col_step;
-        hold_valid_nxt[i_run_die] = 1'b0;
+        if (i_stop_abort) begin
+          phase_nxt[d] = PH_FIN;
+          end_status_nxt[d] = ST_ABORTED;
+          end_from_nxt[d] = next_r[d];
+        end
+        if (i_stop_park) begin
+          phase_nxt[d]   = PH_PARK;
+          backoff_nxt[d] = BACKOFF_W'(BACKOFF);
+          refused_nxt[d] = 1'b0;
+        end
       end
-    end
-    if (i_stop_abort) begin
-      phase_nxt[i_run_die] = PH_FIN;
-      end_status_nxt[i_run_die] = ST_ABORTED;
-      end_from_nxt[i_run_die] = next_r[i_run_die];
-    end
-    if (i_stop_park) begin
-      phase_nxt[i_run_die]   = PH_PARK;
-      backoff_nxt[i_run_die] = BACKOFF_W'(BACKOFF);
-      refused_nxt[i_run_die] = 1'b0;
     end
 
     // Slot answers; a parked job whose die has a re-read waiting stays parked

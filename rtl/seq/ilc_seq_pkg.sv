@@ -27,6 +27,14 @@ package ilc_seq_pkg;
     PG_RESET
   } prog_e;
 
+  // Kind of program a die is picked for, in order of priority.
+  typedef enum logic [1:0] {
+    PK_RESUME,  // suspended program, die ready
+    PK_RESET,   // die reset
+    PK_READ,    // set offset or array read
+    PK_DOUT     // data-out
+  } pick_e;
+
   // Lowest set bit at or after ptr, wrapping.
   function automatic logic [DIE_W-1:0] pick(logic [DIES_PER_CHAN-1:0] req, logic [DIE_W-1:0] ptr);
     logic [DIE_W-1:0] idx;
