@@ -73,8 +73,8 @@ module ilc_mbx
   logic [MBX_GEN_W-1:0] gen_r[NUM_MBX];
   logic [SLOT_W-1:0] slot_r[NUM_MBX];
   logic [QUEUE_W-1:0] queue_r[NUM_MBX];
-  mbx_id_t id_r[NUM_MBX];
-  loc_sum_t loc_r[NUM_MBX];
+  mbx_id_t id[NUM_MBX];
+  loc_sum_t loc[NUM_MBX];
   logic [CNT_W-1:0] count_r[NUM_MBX];  // positions of the accepted apply
   logic [31:0] timer_r[NUM_MBX];  // cycles in READY, from 1
   logic [NUM_MBX-1:0] filled_r;  // MEV_FILL seen, the sector is ours
@@ -180,79 +180,18 @@ module ilc_mbx
   end
 
   // SECTOR IDENTITY
-  // The slot table is read the cycle after the grant and the tag table the
-  // cycle after that, long before the slot can be READY.
-  logic                cap1_valid_r;
-  logic  [  MBX_W-1:0] cap1_mslot_r;
-  logic  [ SLOT_W-1:0] cap1_slot_r;
-  logic                cap2_valid_r;
-  logic  [  MBX_W-1:0] cap2_mslot_r;
-  logic  [  JOB_W-1:0] ctx_job;
-  logic  [ SECT_W-1:0] ctx_sector;
-  logic  [ CHAN_W-1:0] ctx_chan;
-  logic  [  DIE_W-1:0] ctx_die;
-  logic  [PTYPE_W-1:0] ctx_ptype;
-  logic  [  ROW_W-1:0] ctx_row;
-  logic                ctx_sect_1k;
-  logic                ctx_soft5;
-  tsel_e               ctx_tsel;
-  logic  [       15:0] tag_word;
-
-  assign ctx_job = i_slot_ctx[cap1_slot_r].job;
-  assign ctx_sector = i_slot_ctx[cap1_slot_r].sector;
-  assign ctx_chan = i_slot_ctx[cap1_slot_r].chan;
-  assign ctx_die = i_slot_ctx[cap1_slot_r].die;
-  assign ctx_ptype = i_slot_ctx[cap1_slot_r].ptype;
-  assign ctx_row = i_slot_ctx[cap1_slot_r].row;
-  assign ctx_sect_1k = i_slot_ctx[cap1_slot_r].mode.sect_1k;
-  assign ctx_soft5 = i_slot_ctx[cap1_slot_r].mode.soft5;
-  assign ctx_tsel = i_slot_ctx[cap1_slot_r].mode.tsel;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cap1_valid_r <= 1'b0;
-      cap2_valid_r <= 1'b0;
-    end else begin
-      cap1_valid_r <= grant_ok;
-      cap2_valid_r <= cap1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    cap1_mslot_r <= free_mslot;
-    cap1_slot_r  <= i_mw_slot[grant_q];
-    cap2_mslot_r <= cap1_mslot_r;
-  end
-
-  ilc_ram_1r1w #(
-      .WIDTH(16),
-      .DEPTH(NUM_JOBS)
-  ) u_tags (
-      .i_clk  (i_clk),
-      .i_we   (i_tag_we),
-      .i_waddr(i_tag_job),
-      .i_wdata(i_tag),
-      .i_re   (cap1_valid_r),
-      .i_raddr(ctx_job),
-      .o_rdata(tag_word)
+  ilc_mbx_id u_id (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tag_we     (i_tag_we),
+      .i_tag_job    (i_tag_job),
+      .i_tag        (i_tag),
+      .i_grant      (grant_ok),
+      .i_grant_mslot(free_mslot),
+      .i_grant_slot (i_mw_slot[grant_q]),
+      .i_slot_ctx   (i_slot_ctx),
+      .o_id         (id)
   );
-
-  always_ff @(posedge i_clk) begin
-    for (int m = 0; m < NUM_MBX; m++) begin
-      if (cap1_valid_r && cap1_mslot_r == MBX_W'(m)) begin
-        id_r[m].sector <= ctx_sector;
-        id_r[m].chan <= ctx_chan;
-        id_r[m].die <= ctx_die;
-        id_r[m].ptype <= ctx_ptype;
-        id_r[m].row <= ctx_row;
-        id_r[m].sect_1k <= ctx_sect_1k;
-        id_r[m].soft5 <= ctx_soft5;
-        id_r[m].t <= 7'(t_of(ctx_tsel));
-        id_r[m].n <= code_len(ctx_sect_1k, ctx_tsel);
-      end
-      if (cap2_valid_r && cap2_mslot_r == MBX_W'(m)) id_r[m].tag <= tag_word;
-    end
-  end
 
   // SECTOR NEWS
   logic [NUM_MBX-1:0] mev_hit;
@@ -281,7 +220,7 @@ module ilc_mbx
   logic [   MBX_W-1:0] copy_mslot;
 
   always_comb begin
-    for (int m = 0; m < NUM_MBX; m++) soft5[m] = id_r[m].soft5;
+    for (int m = 0; m < NUM_MBX; m++) soft5[m] = id[m].soft5;
   end
 
   ilc_mbx_copy u_copy (
@@ -304,80 +243,36 @@ module ilc_mbx
   );
 
   // LOCATOR RUNS
-  logic [NUM_MBX-1:0] loc_pend_r;  // run still to ask for
-  logic [NUM_MBX-1:0] loc_run_r;  // granted, result not back
-  logic               loc_req_r;
-  logic [  MBX_W-1:0] loc_mslot_r;
-  logic               loc_load;
-  logic [  MBX_W-1:0] loc_next;
-  logic [  MBX_W-1:0] loc_rr_r;
   logic [NUM_MBX-1:0] synd_hit;
   logic [NUM_MBX-1:0] res_hit;
   logic [  MBX_W-1:0] synd_mslot;
   logic [  MBX_W-1:0] res_mslot;
 
-  // Pending runs round-robin
-  always_comb begin
-    loc_next = loc_rr_r;
-    for (int k = NUM_MBX - 1; k >= 0; k--) begin
-      logic [MBX_W-1:0] m;
-      m = loc_rr_r + MBX_W'(k);
-      if (loc_pend_r[m]) loc_next = m;
-    end
-  end
+  ilc_mbx_loc u_loc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_slot          (slot_r),
+      .i_queue         (queue_r),
+      .i_fill          (fill),
+      .i_fill_mslot    (mev_mslot),
+      .o_loc_req       (o_loc_req),
+      .o_loc_q         (o_loc_q),
+      .o_loc_slot      (o_loc_slot),
+      .i_loc_grant     (i_loc_grant),
+      .i_loc_synd_valid(i_loc_synd_valid),
+      .i_loc_synd_slot (i_loc_synd_slot),
+      .i_loc_res_valid (i_loc_res_valid),
+      .i_loc_res_slot  (i_loc_res.slot),
+      .i_loc_res_fail  (i_loc_res.fail),
+      .i_loc_res_degree(i_loc_res.degree),
+      .o_synd_hit      (synd_hit),
+      .o_synd_mslot    (synd_mslot),
+      .o_res_hit       (res_hit),
+      .o_res_mslot     (res_mslot),
+      .o_loc           (loc)
+  );
 
-  assign loc_load = !loc_req_r && (loc_pend_r != '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      loc_pend_r <= '0;
-      loc_run_r  <= '0;
-      loc_req_r  <= 1'b0;
-      loc_rr_r   <= '0;
-    end else begin
-      if (loc_load) begin
-        loc_req_r <= 1'b1;
-        loc_rr_r  <= loc_next + MBX_W'(1);
-      end else if (i_loc_grant) begin
-        loc_req_r <= 1'b0;
-      end
-      for (int m = 0; m < NUM_MBX; m++) begin
-        if (fill && mev_mslot == MBX_W'(m)) loc_pend_r[m] <= 1'b1;
-        else if (loc_load && loc_next == MBX_W'(m)) loc_pend_r[m] <= 1'b0;
-        if (loc_req_r && i_loc_grant && loc_mslot_r == MBX_W'(m)) loc_run_r[m] <= 1'b1;
-        else if (res_hit[m]) loc_run_r[m] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (loc_load) loc_mslot_r <= loc_next;
-  end
-
-  assign o_loc_req = loc_req_r && i_rst_n;
-  assign o_loc_q = queue_r[loc_mslot_r];
-  assign o_loc_slot = slot_r[loc_mslot_r];
   assign o_loc_res_ready = i_rst_n;
-
-  always_comb begin
-    synd_mslot = '0;
-    res_mslot  = '0;
-    for (int m = 0; m < NUM_MBX; m++) begin
-      synd_hit[m] = i_loc_synd_valid && loc_run_r[m] && (slot_r[m] == i_loc_synd_slot);
-      res_hit[m]  = i_loc_res_valid && loc_run_r[m] && (slot_r[m] == i_loc_res.slot);
-      if (synd_hit[m]) synd_mslot = MBX_W'(m);
-      if (res_hit[m]) res_mslot = MBX_W'(m);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int m = 0; m < NUM_MBX; m++) begin
-      if (res_hit[m]) begin
-        loc_r[m].fail   <= i_loc_res.fail;
-        loc_r[m].degree <= i_loc_res.degree;
-      end
-    end
-  end
 
   // COMMANDS AND APPLY
   logic               cmd_release;
@@ -438,8 +333,8 @@ module ilc_mbx
       .i_state       (state_r),
       .i_gen         (gen_r),
       .i_queue       (queue_r),
-      .i_id          (id_r),
-      .i_loc         (loc_r),
+      .i_id          (id),
+      .i_loc         (loc),
       .i_leaving     (leaving),
       .i_grant       (grant_ok),
       .i_grant_mslot (free_mslot),
@@ -640,10 +535,6 @@ module ilc_mbx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_capture_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cap1_valid_r |-> (cap1_slot_r < SLOT_W'(NUM_SLOTS)))
-  else $error("ilc_mbx: captured buffer slot %0d past the table", cap1_slot_r);
 
   // A discard flag stays up until the slot is freed, which the ends above rely on.
   for (genvar m = 0; m < NUM_MBX; m++) begin : g_sticky
@@ -750,26 +641,9 @@ module ilc_mbx
             mev_hit
         )
     );
-  a_synd_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loc_synd_valid |-> $onehot(synd_hit))
-  else $error("ilc_mbx: locator syndromes for slot %0d without a run", i_loc_synd_slot);
-  a_res_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loc_res_valid |-> $onehot(res_hit))
-  else $error("ilc_mbx: locator result for slot %0d without a run", i_loc_res.slot);
   a_apply_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply_res_valid |-> $onehot(apply_hit))
   else $error("ilc_mbx: apply result for slot %0d without an apply", i_apply_res.slot);
-  a_loc_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_loc_req && !i_loc_grant) |=> (o_loc_req && $stable(
-      o_loc_q
-  ) && $stable(
-      o_loc_slot
-  )))
-  else $error("ilc_mbx: locator request changed before its grant");
-  a_loc_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loc_grant |-> o_loc_req)
-  else $error("ilc_mbx: locator grant without a request");
   a_mdone_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_mdone_valid && !i_mdone_ready) |=> (o_mdone_valid && $stable(
