@@ -170,16 +170,9 @@ module ilc_seq
   logic       [  SECT_W-1:0] cut_rel       [NDIE];
 
   // SLOT RESERVATION
-  logic                      alloc_busy_r;
-  logic                      alloc_ask_r;
-  logic       [   DIE_W-1:0] alloc_die_r;
-  sect_ctx_t                 alloc_ctx_r;
+  logic                      alloc_busy;
+  logic       [   DIE_W-1:0] alloc_die;
   logic                      alloc_ack;
-  logic                      alloc_new;
-  logic       [   DIE_W-1:0] alloc_new_die;
-  logic       [    NDIE-1:0] park_req;
-  logic       [    NDIE-1:0] dout_req;
-  logic       [    NDIE-1:0] wait_req;
 
   // ENDS AND FREES
   logic                      jobend_load;
@@ -190,44 +183,6 @@ module ilc_seq
   logic       [   DIE_W-1:0] drop_die;
   logic                      free_hold;
   logic       [   DIE_W-1:0] free_die;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic sect_ctx_t make_ctx(disp_t j, logic [DIE_W-1:0] die, logic [COUNT_W-1:0] rel);
-    sect_ctx_t c;
-    c.job = j.job;
-    c.queue = j.queue;
-    c.chan = CHAN_W'(CHAN);
-    c.die = die;
-    c.ptype = j.ptype;
-    c.row = j.row;
-    c.sector = j.first + rel[SECT_W-1:0];
-    c.rel = rel[SECT_W-1:0];
-    c.mode = j.mode;
-    c.rkind = RK_NORMAL;
-    return c;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic sect_ctx_t reread_ctx(reread_t r, logic [2:0] idx);
-    sect_ctx_t c;
-    c = r.ctx;
-    if (!r.soft_read) c.rkind = RK_RETRY;
-    else if (idx == reread_count(r) - 3'd1) c.rkind = RK_CENTRE;
-    else c.rkind = RK_SOFT;
-    return c;
-  endfunction
-
-  function automatic soft_tag_t reread_tag(reread_t r, logic [2:0] idx);
-    soft_tag_t t;
-    t = '0;
-    if (r.soft_read) begin
-      t.valid = 1'b1;
-      t.soft_slot = r.soft_slot;
-      t.idx = idx;
-      t.centre = idx == reread_count(r) - 3'd1;
-    end
-    return t;
-  endfunction
 
   // PER-DIE STATE
   ilc_seq_die u_die (
@@ -266,8 +221,8 @@ module ilc_seq
       .i_dout_issue   (dout_issue),
       .i_stop_abort   (stop_abort),
       .i_stop_park    (stop_park),
-      .i_alloc_busy   (alloc_busy_r),
-      .i_alloc_die    (alloc_die_r),
+      .i_alloc_busy   (alloc_busy),
+      .i_alloc_die    (alloc_die),
       .i_alloc_ack    (alloc_ack),
       .i_alloc_ok     (i_alloc_ok),
       .i_alloc_slot   (i_alloc_slot),
@@ -389,6 +344,7 @@ module ilc_seq
                      && (rr_act[d] ? !rr_abort[d] : !aborting[d] && !rr_pend[d]);
       cand_dout[d] = phase[d] == PH_DOUT
                      && (rr_act[d] || (!aborting[d] && !rr_pend[d] && (!meta_job[d] || hold_valid[d])));
+
     end
   end
 
@@ -448,61 +404,34 @@ module ilc_seq
   assign dout_take = eng_take && o_step.op == STEP_DOUT;
 
   // SLOT RESERVATION
-  // The running data-out asks for its next sector's slot while the current
-  // one streams; parked dies ask again when their back-off runs out. A
-  // metadata-only job waiting for its next data-out asks before it runs.
-  always_comb begin
-    for (int d = 0; d < NDIE; d++) begin
-      park_req[d] = phase[d] == PH_PARK && !rr_act[d] && backoff_done[d] && !aborting[d] && !hold_valid[d]
-                    && !rr_pend[d];
-      dout_req[d] = phase[d] == PH_DOUT && !rr_act[d] && meta_job[d] && !aborting[d] && !hold_valid[d]
-                    && !refused[d] && !rr_pend[d];
-    end
-    wait_req = park_req | dout_req;
-    alloc_new = 1'b0;
-    alloc_new_die = pick(wait_req, '0);
-    if (!alloc_busy_r && !i_chan_rst) begin
-      if (eng_run && run_job && run_prog == PG_DOUT && phase[run_die] == PH_RUN && run_more
-          && !hold_valid[run_die] && !refused[run_die] && !aborting[run_die]
-          && !rr_pend[run_die]) begin
-        alloc_new = 1'b1;
-        alloc_new_die = run_die;
-      end else if (|wait_req) begin
-        alloc_new = 1'b1;
-      end
-    end
-  end
-
-  assign alloc_ack = alloc_ask_r && i_alloc_ack;
-
-  // The request goes out a cycle after the choice of die, with the context
-  // read from the registered die. The sector and job of that die cannot
-  // change meanwhile, because the die holds no slot for its next sector.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_busy_r <= 1'b0;
-      alloc_ask_r  <= 1'b0;
-      alloc_die_r  <= '0;
-    end else begin
-      alloc_ask_r <= (alloc_busy_r && !alloc_ask_r) || (alloc_ask_r && !alloc_ack);
-      if (alloc_new) begin
-        alloc_busy_r <= 1'b1;
-        alloc_die_r  <= alloc_new_die;
-      end else if (alloc_ack) begin
-        alloc_busy_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (alloc_busy_r && !alloc_ask_r)
-      alloc_ctx_r <= make_ctx(job[alloc_die_r], alloc_die_r, next[alloc_die_r]);
-  end
-
-  // A request holds until its answer, also across a channel reset; a slot
-  // granted to a job that is gone is freed again.
-  assign o_alloc_req = alloc_ask_r;
-  assign o_alloc_ctx = alloc_ctx_r;
+  ilc_seq_alloc #(
+      .CHAN(CHAN)
+  ) u_alloc (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_chan_rst    (i_chan_rst),
+      .i_phase       (phase),
+      .i_job         (job),
+      .i_next        (next),
+      .i_rr_act      (rr_act),
+      .i_backoff_done(backoff_done),
+      .i_aborting    (aborting),
+      .i_hold_valid  (hold_valid),
+      .i_refused     (refused),
+      .i_rr_pend     (rr_pend),
+      .i_meta_job    (meta_job),
+      .i_eng_run     (eng_run),
+      .i_run_job     (run_job),
+      .i_run_prog    (run_prog),
+      .i_run_die     (run_die),
+      .i_run_more    (run_more),
+      .o_alloc_req   (o_alloc_req),
+      .o_alloc_ctx   (o_alloc_ctx),
+      .i_alloc_ack   (i_alloc_ack),
+      .o_busy        (alloc_busy),
+      .o_die         (alloc_die),
+      .o_ack         (alloc_ack)
+  );
 
   // DATA-OUT STEP REGISTER
   always_ff @(posedge i_clk) begin
@@ -523,7 +452,7 @@ module ilc_seq
         pend_soft_r <= reread_tag(rr[run_die], rr_idx[run_die]);
       end else begin
         pend_slot_r <= hold_slot[run_die];
-        pend_ctx_r  <= make_ctx(job[run_die], run_die, next[run_die]);
+        pend_ctx_r  <= make_ctx(job[run_die], CHAN_W'(CHAN), run_die, next[run_die]);
         pend_soft_r <= '0;
       end
     end
@@ -642,15 +571,6 @@ module ilc_seq
   assign strm_held = (o_strm_ctx.rkind == RK_NORMAL) ? job_slot_r[o_strm.slot] : rr_slot_r[o_strm.slot];
   assign strm_soft_kind = o_strm_ctx.rkind inside {RK_SOFT, RK_CENTRE};
 
-  // Last cycle's request, for the hold check
-  logic      alloc_wait_r;
-  sect_ctx_t alloc_ctx_q;
-
-  always_ff @(posedge i_clk) begin
-    alloc_wait_r <= i_rst_n && o_alloc_req && !i_alloc_ack;
-    alloc_ctx_q  <= o_alloc_ctx;
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_jobs_r <= '0;
@@ -676,10 +596,6 @@ module ilc_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_jobend_valid && i_jobend_ready |-> open_jobs_r[o_jobend.job])
   else $error("ilc_seq: job end for a job that is not open");
-  a_alloc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_wait_r |-> o_alloc_req && o_alloc_ctx == alloc_ctx_q)
-  else $error("ilc_seq: slot request changed before its answer");
   a_dout_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
       o_step_valid && o_step.op == STEP_DOUT |-> pend_valid_r)

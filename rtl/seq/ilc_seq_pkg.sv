@@ -67,4 +67,46 @@ package ilc_seq_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Context of sector rel of a job.
+  function automatic sect_ctx_t make_ctx(disp_t j, logic [CHAN_W-1:0] chan, logic [DIE_W-1:0] die,
+                                         logic [COUNT_W-1:0] rel);
+    sect_ctx_t c;
+    c.job = j.job;
+    c.queue = j.queue;
+    c.chan = chan;
+    c.die = die;
+    c.ptype = j.ptype;
+    c.row = j.row;
+    c.sector = j.first + rel[SECT_W-1:0];
+    c.rel = rel[SECT_W-1:0];
+    c.mode = j.mode;
+    c.rkind = RK_NORMAL;
+    return c;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Context and soft tag of read idx of a re-read.
+  function automatic sect_ctx_t reread_ctx(reread_t r, logic [2:0] idx);
+    sect_ctx_t c;
+    c = r.ctx;
+    if (!r.soft_read) c.rkind = RK_RETRY;
+    else if (idx == reread_count(r) - 3'd1) c.rkind = RK_CENTRE;
+    else c.rkind = RK_SOFT;
+    return c;
+  endfunction
+
+  function automatic soft_tag_t reread_tag(reread_t r, logic [2:0] idx);
+    soft_tag_t t;
+    t = '0;
+    if (r.soft_read) begin
+      t.valid = 1'b1;
+      t.soft_slot = r.soft_slot;
+      t.idx = idx;
+      t.centre = idx == reread_count(r) - 3'd1;
+    end
+    return t;
+  endfunction
+
 endpackage
