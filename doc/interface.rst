@@ -1042,11 +1042,21 @@ programs are:
 One program runs at a time on each channel. When the engine is free, the
 sequencer resumes a suspended program whose die is ready, else starts a die
 reset, else an array read or set offset, else a data-out, round-robin over the
-dies within each kind. The die is chosen one cycle ahead from the die states
-of that cycle, and its program starts only if the die still waits for a
-program of the same kind. A program therefore starts at the earliest in the
-cycle after its die became ready for it, and a suspended program in the
-second cycle after its die raises ``i_phy_rb_n``.
+dies within each kind. The die is chosen one cycle ahead, and its program
+starts only if the die then waits for a program of that kind. The choice looks
+ahead where the next state is already known, so these programs start at the
+earliest:
+
+* a suspended program in the cycle after its die's ``i_phy_rb_n`` is first
+  seen high,
+* an array read in the cycle after the die's start column is computed,
+* the program that follows a resumed array read or set offset, and the next
+  data-out of a metadata-only read, in the cycle after the running program
+  ends.
+
+Any other program starts at the earliest one cycle after the change of die
+state that allows it, for example a parked job's array read two cycles after
+its slot is granted.
 
 The microcode store is empty after ``i_rst_n``, so the die reset pass that
 follows a block reset runs no step. Firmware loads the programs and then sets

@@ -115,6 +115,8 @@ module ilc_seq
   logic       [    NDIE-1:0] cand_reset;
   logic       [    NDIE-1:0] cand_read;
   logic       [    NDIE-1:0] cand_dout;
+  logic       [    NDIE-1:0] early_resume;
+  logic       [    NDIE-1:0] early_read;
   logic                      start;
   logic       [   DIE_W-1:0] start_die;
   prog_e                     start_prog;
@@ -345,6 +347,11 @@ module ilc_seq
       cand_dout[d] = phase[d] == PH_DOUT
                      && (rr_act[d] || (!aborting[d] && !rr_pend[d] && (!meta_job[d] || hold_valid[d])));
 
+      // A cycle ahead: R/B# before its input register, and the start column
+      // that moves a die from PH_LOAD to PH_READ
+      early_resume[d] = phase[d] == PH_SUSP && quiet[d] && i_rb_n[d];
+      early_read[d] = cand_read[d] || (jcol_valid && int'(jcol_die) == d)
+                      || (rcol_valid && int'(rcol_die) == d);
     end
   end
 
@@ -374,6 +381,8 @@ module ilc_seq
       .i_cand_reset   (cand_reset),
       .i_cand_read    (cand_read),
       .i_cand_dout    (cand_dout),
+      .i_early_resume (early_resume),
+      .i_early_read   (early_read),
       .i_eng_run      (eng_run),
       .i_eng_dout_at  (eng_dout_at),
       .i_eng_dout_free(eng_dout_free),

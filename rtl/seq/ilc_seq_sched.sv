@@ -31,6 +31,8 @@ module ilc_seq_sched
     input logic [DIES_PER_CHAN-1:0] i_cand_reset,
     input logic [DIES_PER_CHAN-1:0] i_cand_read,
     input logic [DIES_PER_CHAN-1:0] i_cand_dout,
+    input logic [DIES_PER_CHAN-1:0] i_early_resume,  // R/B# high now, ready next cycle
+    input logic [DIES_PER_CHAN-1:0] i_early_read,    // array read next cycle
 
     // ENGINE
     input logic i_eng_run,
@@ -95,24 +97,44 @@ module ilc_seq_sched
   logic                      run_once_r;
   logic                      run_issued_r;
   logic       [ COUNT_W-1:0] run_left_r;  // job sectors still to issue
+  logic                      run_resumed_r;
   logic                      park_now;
   logic                      issue_ok;
+
+  // EARLY CANDIDATES
+  // The pick looks a cycle ahead where the next state is already known: a
+  // resumed array read or set offset has only its END left, and a
+  // metadata-only job that has sent its sector runs its data-out again.
+  logic                      next_read;
+  logic                      next_dout;
+  logic       [    NDIE-1:0] early_read;
+  logic       [    NDIE-1:0] early_dout;
+
+  assign next_read = i_eng_run && run_resumed_r && run_prog_r == PG_SETOFS;
+  assign next_dout = i_eng_run && ((run_resumed_r && run_prog_r == PG_READ) || o_run_loop);
+
+  always_comb begin
+    for (int d = 0; d < NDIE; d++) begin
+      early_read[d] = i_early_read[d] || (next_read && int'(run_die_r) == d);
+      early_dout[d] = i_cand_dout[d] || (next_dout && int'(run_die_r) == d);
+    end
+  end
 
   // PRIORITY
   // Resumes and resets first, then array reads, which are short, ahead of
   // data-outs, so more dies have their tR running while the bus streams.
   always_comb begin
-    if (|i_cand_resume) begin
-      cand = i_cand_resume;
+    if (|i_early_resume) begin
+      cand = i_early_resume;
       cand_kind = PK_RESUME;
     end else if (|i_cand_reset) begin
       cand = i_cand_reset;
       cand_kind = PK_RESET;
-    end else if (|i_cand_read) begin
-      cand = i_cand_read;
+    end else if (|early_read) begin
+      cand = early_read;
       cand_kind = PK_READ;
     end else begin
-      cand = i_cand_dout;
+      cand = early_dout;
       cand_kind = PK_DOUT;
     end
   end
@@ -132,9 +154,9 @@ module ilc_seq_sched
   // PICK REGISTER
   // The die and the kind of its program are picked a cycle ahead of the
   // start, so the start and the run registers see only a registered die
-  // number. The start checks that the die is still a candidate of that kind
+  // number. The start checks that the die is a candidate of that kind by then
   // and takes the program from the die's state of that cycle. A pick that
-  // went stale costs one cycle.
+  // went stale or guessed wrong costs one cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
@@ -188,6 +210,7 @@ module ilc_seq_sched
       run_prog_r <= PG_RESET;
       run_reread_r <= 1'b0;
       run_started_r <= 1'b0;
+      run_resumed_r <= 1'b0;
     end else begin
       run_started_r <= o_start;
       if (o_start) rr_ptr_r <= pick_die_r + DIE_W'(1'b1);
@@ -195,6 +218,7 @@ module ilc_seq_sched
         run_die_r <= pick_die_r;
         run_prog_r <= o_start_prog;
         run_reread_r <= i_rr_act[pick_die_r];
+        run_resumed_r <= pick_kind_r == PK_RESUME;
       end
     end
   end
