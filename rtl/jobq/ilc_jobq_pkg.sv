@@ -192,20 +192,6 @@ package ilc_jobq_pkg;
     return idx;
   endfunction
 
-  function automatic logic [1:0] rr_pick4(logic [3:0] req, logic [1:0] ptr);
-    logic [1:0] idx;
-    logic       found;
-    idx = ptr;
-    found = 1'b0;
-    for (int k = 0; k < 4; k++) begin
-      if (!found && req[2'(ptr + 2'(k))]) begin
-        idx = 2'(ptr + 2'(k));
-        found = 1'b1;
-      end
-    end
-    return idx;
-  endfunction
-
   // Lowest set bit.
   function automatic logic [JOB_W-1:0] first_one(logic [NUM_JOBS-1:0] v);
     logic [JOB_W-1:0] idx;

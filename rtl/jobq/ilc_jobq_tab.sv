@@ -97,12 +97,16 @@ module ilc_jobq_tab
   // DISPATCH
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] cand;
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_idle_r;
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_after_r;    // dies after each channel's last pick
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_hot;
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_after;
   logic [NUM_CHAN-1:0][DIE_W-1:0]         die_pick;
-  logic [NUM_CHAN-1:0][DIE_W-1:0]         die_ptr_r;
   logic [NUM_CHAN-1:0][JOB_W-1:0]         die_job;        // head of each channel's picked die
   logic [NUM_CHAN-1:0]                    chan_want;
+  logic [NUM_CHAN-1:0]                    chan_after_r;   // channels after the last pick
+  logic [NUM_CHAN-1:0]                    chan_hot;
+  logic [NUM_CHAN-1:0]                    chan_after;
   logic [CHAN_W-1:0]                      chan_pick;
-  logic [CHAN_W-1:0]                      chan_ptr_r;
   logic                                   sel;
   logic [JOB_W-1:0]                       sel_job;
   logic                                   sel_r;
@@ -137,6 +141,45 @@ module ilc_jobq_tab
       seen = seen || v[i];
     end
     return {found, idx};
+  endfunction
+
+  // Round-robin pick as a one-hot vector: the lowest request after the last
+  // pick, else the lowest request.
+  function automatic logic [DIES_PER_CHAN-1:0] die_rr(logic [DIES_PER_CHAN-1:0] req,
+                                                      logic [DIES_PER_CHAN-1:0] after);
+    logic [DIES_PER_CHAN-1:0] upper;
+    logic [DIES_PER_CHAN-1:0] hot_upper;
+    logic [DIES_PER_CHAN-1:0] hot_any;
+    logic                     seen_upper;
+    logic                     seen_any;
+    upper = req & after;
+    seen_upper = 1'b0;
+    seen_any = 1'b0;
+    for (int i = 0; i < DIES_PER_CHAN; i++) begin
+      hot_upper[i] = upper[i] && !seen_upper;
+      hot_any[i] = req[i] && !seen_any;
+      seen_upper = seen_upper || upper[i];
+      seen_any = seen_any || req[i];
+    end
+    return seen_upper ? hot_upper : hot_any;
+  endfunction
+
+  function automatic logic [NUM_CHAN-1:0] chan_rr(logic [NUM_CHAN-1:0] req, logic [NUM_CHAN-1:0] after);
+    logic [NUM_CHAN-1:0] upper;
+    logic [NUM_CHAN-1:0] hot_upper;
+    logic [NUM_CHAN-1:0] hot_any;
+    logic                seen_upper;
+    logic                seen_any;
+    upper = req & after;
+    seen_upper = 1'b0;
+    seen_any = 1'b0;
+    for (int i = 0; i < NUM_CHAN; i++) begin
+      hot_upper[i] = upper[i] && !seen_upper;
+      hot_any[i] = req[i] && !seen_any;
+      seen_upper = seen_upper || upper[i];
+      seen_any = seen_any || req[i];
+    end
+    return seen_upper ? hot_upper : hot_any;
   endfunction
 
   // CANCELLATION
@@ -396,15 +439,45 @@ module ilc_jobq_tab
   // The pick does not look up the head's doomed flag, which would put a
   // 64-way mux in front of the round-robin. A doomed head that is picked
   // before its kill pops it is not offered.
+  // Both round-robin picks are one-hot and steer AND-OR muxes, and each
+  // pointer is kept as the mask of the entries after its last pick, so no
+  // index decode sits between the pointers and the info RAM's read address.
   always_comb begin
+    logic seen;
     for (int c = 0; c < NUM_CHAN; c++) begin
       chan_want[c] = (|cand[c]) && !pend_r[c] && !(sel_r && sel_chan_r == CHAN_W'(c));
-      die_pick[c] = rr_pick(cand[c], die_ptr_r[c]);
-      die_job[c] = head_r[{CHAN_W'(c), die_pick[c]}];
+      die_hot[c] = die_rr(cand[c], die_after_r[c]);
+      die_pick[c] = '0;
+      die_job[c] = '0;
+      for (int d = 0; d < DIES_PER_CHAN; d++) begin
+        if (die_hot[c][d]) begin
+          die_pick[c] = die_pick[c] | DIE_W'(d);
+          die_job[c] = die_job[c] | head_r[c*DIES_PER_CHAN+d];
+        end
+      end
     end
-    chan_pick = rr_pick4(chan_want, chan_ptr_r);
+    chan_hot = chan_rr(chan_want, chan_after_r);
+    seen = 1'b0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      chan_after[c] = seen;
+      seen = seen || chan_hot[c];
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      seen = 1'b0;
+      for (int d = 0; d < DIES_PER_CHAN; d++) begin
+        die_after[c][d] = seen;
+        seen = seen || die_hot[c][d];
+      end
+    end
+    chan_pick = '0;
+    sel_job = '0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (chan_hot[c]) begin
+        chan_pick = chan_pick | CHAN_W'(c);
+        sel_job = sel_job | die_job[c];
+      end
+    end
     sel = |chan_want;
-    sel_job = die_job[chan_pick];
   end
 
   always_ff @(posedge i_clk) begin
@@ -414,14 +487,16 @@ module ilc_jobq_tab
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_r <= 1'b0;
-      chan_ptr_r <= '0;
-      die_ptr_r <= '0;
+      chan_after_r <= '1;
+      die_after_r <= '1;
       pend_r <= '0;
     end else begin
       sel_r <= sel;
       if (sel) begin
-        chan_ptr_r <= chan_pick + CHAN_W'(1);
-        die_ptr_r[chan_pick] <= die_pick[chan_pick] + DIE_W'(1);
+        chan_after_r <= chan_after;
+        for (int c = 0; c < NUM_CHAN; c++) begin
+          if (chan_hot[c]) die_after_r[c] <= die_after[c];
+        end
       end
       pend_r <= '0;
       if (sel_r) pend_r[sel_chan_r] <= 1'b1;
