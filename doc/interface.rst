@@ -1086,7 +1086,7 @@ These are the cases where requests meet on one address or resource.
    * - ``SQ_TAIL`` write in the cycle a descriptor fetch reads the tail
      - the order is free; the fetch sees the old or the new tail, and a new descriptor is fetched at the latest after the write
    * - ``CQ_HEAD`` write in the cycle a completion is checked for room
-     - the order is free; the completion may wait one more cycle
+     - the order is free; the room check sees ``CQ_HEAD`` one cycle late, so the completion may wait up to two more cycles
    * - W1C write and a hardware set of the same ``IRQ_STATUS`` bit
      - the bit stays set
    * - several channels ask for a buffer slot in one cycle

@@ -56,6 +56,7 @@ module ilc_jobq_cpl
   logic [NUM_QUEUES-1:0]              phase_r;
   logic [NUM_QUEUES-1:0][RING_W-1:0]  tail_r;
   logic [NUM_QUEUES-1:0]              frozen_r;          // a write failed, CQ_TAIL stays
+  logic [NUM_QUEUES-1:0]              room_r;            // issue_next_r is not CQ_HEAD, as of the last cycle
 
   // SELECTION
   logic [NUM_QUEUES-1:0]              creq;
@@ -65,6 +66,7 @@ module ilc_jobq_cpl
   logic                               sel_spec;
 
   // BUILD AND OFFER
+  logic                               a_r;               // reads of the selected job
   logic                               b_r;
   logic [QUEUE_W-1:0]                 b_queue_r;
   logic [JOB_W-1:0]                   b_job_r;
@@ -84,14 +86,18 @@ module ilc_jobq_cpl
   logic                               rsp_take;
 
   // SLOT SELECTION
-  // One completion at a time between selection and hand-off, so the ring
-  // registers are always current when a queue is checked for room.
+  // One completion at a time between selection and hand-off. The room test
+  // is registered to keep CQ_HEAD off the selection, and it is current
+  // again before the next selection because a completion holds the unit for
+  // three cycles at least.
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) room_r[q] <= (issue_next_r[q] != i_cq_head[q]);
+  end
+
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      creq[q] = (issue_next_r[q] != i_cq_head[q]) && (i_spec_req[q] || i_list_ne[q]);
-    end
+    for (int q = 0; q < NUM_QUEUES; q++) creq[q] = room_r[q] && (i_spec_req[q] || i_list_ne[q]);
     qpick = rr_pick(creq, qptr_r);
-    sel = !b_r && !c_r && !rsp_full && (|creq);
+    sel = !a_r && !b_r && !c_r && !rsp_full && (|creq);
     sel_spec = i_spec_req[qpick];
   end
 
@@ -100,10 +106,13 @@ module ilc_jobq_cpl
     if (sel && sel_spec) o_spec_take[qpick] = 1'b1;
   end
 
-  assign o_pop = sel && !sel_spec;
-  assign o_pop_queue = qpick;
+  // A finished job is popped and its status and fields are read in the
+  // cycle after its selection, from registers, so the event unit's grant
+  // and RAM address do not wait for the selection.
+  assign o_pop = a_r && b_table_r;
+  assign o_pop_queue = b_queue_r;
   assign o_acc_re = o_pop;
-  assign o_acc_job = i_list_head[qpick];
+  assign o_acc_job = b_job_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -111,9 +120,11 @@ module ilc_jobq_cpl
       issue_r <= '0;
       issue_next_r <= '0;
       phase_r <= '0;
+      a_r <= 1'b0;
       b_r <= 1'b0;
     end else begin
-      b_r <= sel;
+      a_r <= sel;
+      b_r <= a_r;
       if (sel) begin
         qptr_r <= qpick + QUEUE_W'(1);
         issue_r[qpick] <= issue_next_r[qpick];
@@ -150,7 +161,7 @@ module ilc_jobq_cpl
     .i_waddr (i_info_job),
     .i_wdata (i_info),
     .i_re    (o_pop),
-    .i_raddr (i_list_head[qpick]),
+    .i_raddr (b_job_r),
     .o_rdata (info_rdata)
   );
 
@@ -269,8 +280,11 @@ module ilc_jobq_cpl
     b_r && b_table_r |-> i_acc.ended && (i_acc.live == '0))
     else $error("ilc_jobq_cpl: completion built for a job with sectors open");
   a_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sel |-> (issue_next_r[qpick] != i_cq_head[qpick]))
+    sel |-> (issue_next_r[qpick] != i_cq_head[qpick]) || $changed(i_cq_head))
     else $error("ilc_jobq_cpl: entry written into a full ring");
+  a_pop_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pop |-> i_list_ne[b_queue_r] && (i_list_head[b_queue_r] == b_job_r))
+    else $error("ilc_jobq_cpl: finished list head moved before its pop");
 `endif
 
 endmodule
