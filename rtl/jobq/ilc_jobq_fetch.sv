@@ -59,12 +59,11 @@ module ilc_jobq_fetch
   logic [NUM_QUEUES-1:0]              block_r;           // daddr_r one cycle behind the head
   logic [NUM_QUEUES-1:0]              inflight_r;
   logic [NUM_QUEUES-1:0]              stale_r;           // fetch in flight belongs to an earlier start
-  logic [NUM_QUEUES-1:0]              stg_head_r;        // slot of the oldest staged descriptor
-  logic [NUM_QUEUES-1:0][1:0]         stg_valid_r;
+  logic [NUM_QUEUES-1:0][1:0]         stg_valid_r;       // slot 0 holds the oldest staged descriptor
   logic [NUM_QUEUES-1:0][1:0]         stg_err_r;
   desc_t                              stg_r [NUM_QUEUES][2];
   logic [NUM_QUEUES-1:0]              stg_full;
-  logic [NUM_QUEUES-1:0]              push_slot;
+  logic [NUM_QUEUES-1:0]              push_second;       // arrival goes behind a staged descriptor
   desc_t                              asm_r;             // first beat of the descriptor in flight
   desc_t                              arrival;
   logic [NUM_QUEUES-1:0]              push;
@@ -302,14 +301,16 @@ module ilc_jobq_fetch
   end
 
   // A second staging slot keeps a queue's admission request up after a
-  // take, so WDRR can serve it again before the next fetch returns. A take
-  // only moves the head, and an arrival goes to the slot that is free after it.
+  // take, so WDRR can serve it again before the next fetch returns. The
+  // oldest descriptor is always in slot 0, and a take shifts slot 1 down, so
+  // the checks and the WDRR cost read registers and not a slot mux. An
+  // arrival goes to the first slot that is free after the take.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       push[q] = desc_beat && beat_last && (trk_head.queue == QUEUE_W'(q)) && !stale_r[q] && !i_drop[q] &&
                 !i_start[q];
       stg_full[q] = &stg_valid_r[q];
-      push_slot[q] = (stg_valid_r[q][stg_head_r[q]] && !stg_full[q]) ? !stg_head_r[q] : stg_head_r[q];
+      push_second[q] = i_take[q] ? stg_valid_r[q][1] : stg_valid_r[q][0];
     end
     arrival = asm_r;
     arrival.meta_addr = beat_data[0+:AXI_AW];
@@ -321,7 +322,6 @@ module ilc_jobq_fetch
       block_r <= '0;
       inflight_r <= '0;
       stale_r <= '0;
-      stg_head_r <= '0;
       stg_valid_r <= '0;
       stg_err_r <= '0;
       o_fetch_err <= '0;
@@ -335,12 +335,12 @@ module ilc_jobq_fetch
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (i_take[q]) begin
-          stg_valid_r[q][stg_head_r[q]] <= 1'b0;
-          stg_head_r[q] <= !stg_head_r[q];
+          stg_valid_r[q] <= {1'b0, stg_valid_r[q][1]};
+          stg_err_r[q][0] <= stg_err_r[q][1];
         end
         if (push[q]) begin
-          stg_valid_r[q][push_slot[q]] <= 1'b1;
-          stg_err_r[q][push_slot[q]] <= derr_r || beat_err;
+          stg_valid_r[q][push_second[q]] <= 1'b1;
+          stg_err_r[q][push_second[q]] <= derr_r || beat_err;
           if (derr_r || beat_err) o_fetch_err[q] <= 1'b1;
           else head_r[q] <= ring_next(head_r[q], i_sq_size[q]);
         end
@@ -371,7 +371,8 @@ module ilc_jobq_fetch
       asm_r.meta_addr <= '0;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (push[q]) stg_r[q][push_slot[q]] <= arrival;
+      if (i_take[q]) stg_r[q][0] <= stg_r[q][1];
+      if (push[q]) stg_r[q][push_second[q]] <= arrival;
     end
   end
 
@@ -386,9 +387,9 @@ module ilc_jobq_fetch
   assign o_inflight = inflight_r;
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      o_staged[q] = stg_valid_r[q][stg_head_r[q]];
-      o_staged_err[q] = stg_err_r[q][stg_head_r[q]];
-      o_desc[q] = stg_r[q][stg_head_r[q]];
+      o_staged[q] = stg_valid_r[q][0];
+      o_staged_err[q] = stg_err_r[q][0];
+      o_desc[q] = stg_r[q][0];
     end
   end
 
@@ -405,7 +406,7 @@ module ilc_jobq_fetch
       push[q] && !i_take[q] |-> !stg_full[q])
       else $error("ilc_jobq_fetch: descriptor arrived with both staging slots full");
     a_stage_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !stg_valid_r[q][stg_head_r[q]] |-> (stg_valid_r[q] == '0))
+      !stg_valid_r[q][0] |-> !stg_valid_r[q][1])
       else $error("ilc_jobq_fetch: descriptor staged behind an empty head slot");
   end
   a_desc_two_beats: assert property (@(posedge i_clk) disable iff (!i_rst_n)
