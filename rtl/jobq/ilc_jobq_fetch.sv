@@ -198,8 +198,10 @@ module ilc_jobq_fetch
 
   // SEGMENT BURST PLAN
   // A list is at most 136 bytes from its aligned start, so it crosses a
-  // 4 KiB boundary at most once, and always on a beat boundary.
-  assign sq_pop = !sq_empty && (!plan_r || (ar_seg && (plan_second_r || !plan_split_r)));
+  // 4 KiB boundary at most once, and always on a beat boundary. The next
+  // list is planned in the cycle after the last burst of the current one,
+  // which keeps the AR handshake off the list queue's count.
+  assign sq_pop = !sq_empty && !plan_r;
   assign list_bytes = {4'd0, sq_head.seg_addr[3], 3'd0} + {sq_head.segs, 3'd0};
   assign list_beats = LIST_BEATS_W'((list_bytes + 8'd15) >> 4);
   assign page_beats = PAGE_BEATS_W'(256) - PAGE_BEATS_W'(sq_head.seg_addr[11:4]);
