@@ -67,6 +67,7 @@ module ilc_jobq_seg
   logic [SEG_W-1:0]            cur_seg_r;            // segment being walked
   logic [REM_W-1:0]            rem_r;                // segment end minus off_r, signed
   logic [SKIP_W-1:0]           off_r;                // next sector start, from the walked segment's base
+  logic [SKIP_W-1:0]           past_r;               // -rem_r, modulo the width
   logic [COUNT_W-1:0]          sect_r;               // next sector to place
   logic [COUNT_W-1:0]          left_r;               // sectors still to place
   logic                        more_r;               // left_r is not zero
@@ -159,8 +160,10 @@ module ilc_jobq_seg
   end
 
   // LIST ENTRIES
+  // While the walker is idle, its registers follow the tag of the next list
+  // beat, so a start needs no enable and the beat's valid stays off them.
   always_ff @(posedge i_clk) begin
-    if (start_job) begin
+    if (!act_r) begin
       job_r <= i_sbeat_tag.job;
       segs_r <= i_sbeat_tag.segs;
       count_r <= i_sbeat_tag.count;
@@ -188,13 +191,17 @@ module ilc_jobq_seg
   end
 
   // SECTOR WALK
-  // The offset past the walked segment's end is -rem_r, below one sector.
+  // The offset past the walked segment's end is -rem_r, below one sector
+  // whenever an entry is taken. past_r follows it in the low bits, so the
+  // next segment is tested with a compare against its length instead of
+  // the sign and zero test of a sum.
   assign rem_load = rem_r + REM_W'(ent_len_r);
 
   always_ff @(posedge i_clk) begin
-    if (start_job) begin
+    if (!act_r) begin
       cur_seg_r <= '0;
       rem_r <= '0;
+      past_r <= '0;
       off_r <= '0;
       sect_r <= '0;
       left_r <= i_sbeat_tag.count;
@@ -206,13 +213,15 @@ module ilc_jobq_seg
       more_r <= (left_r != COUNT_W'(1));
       off_r <= off_r + sect_bytes;
       rem_r <= rem_r - REM_W'(sect_bytes);
+      past_r <= past_r + sect_bytes;
       in_seg_r <= (rem_r > REM_W'(sect_bytes));
     end else if (ent_pop) begin
       cur_seg_r <= ent_seg_r;
       if (more_r) begin
         rem_r <= rem_load;
-        off_r <= SKIP_W'(REM_W'(0) - rem_r);
-        in_seg_r <= !rem_load[REM_W-1] && (rem_load != '0);
+        past_r <= past_r - SKIP_W'(ent_len_r);
+        off_r <= past_r;
+        in_seg_r <= (ent_len_r > SEGLEN_W'(past_r));
       end
     end
   end
@@ -374,6 +383,9 @@ module ilc_jobq_seg
   a_place_in_segment: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place |-> !rem_r[REM_W-1] && (rem_r != '0))
     else $error("ilc_jobq_seg: sector placed past the end of its segment");
+  a_past_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ent_pop && more_r |-> (REM_W'(0) - rem_r) == REM_W'(past_r) && (past_r < sect_bytes))
+    else $error("ilc_jobq_seg: offset past the segment end lost");
   a_entries_in: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_done && !read_err_r |-> (next_seg_r == segs_r))
     else $error("ilc_jobq_seg: list ended with entries missing");
