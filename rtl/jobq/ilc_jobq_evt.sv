@@ -55,6 +55,7 @@ module ilc_jobq_evt
   logic [2:0]                        pick;
   logic [2:0]                        ptr_r;
   logic                              grant;
+  logic [NUM_CHAN-1:0][COUNT_W-1:0]  unread_cnt;        // per sequencer, ahead of the pick
   job_ev_t                           ev;
 
   // PIPELINE
@@ -109,6 +110,12 @@ module ilc_jobq_evt
     o_kill_ready = grant && (pick == 3'(SRC_KILL));
   end
 
+  // The unread counts are formed for every sequencer before the pick, which
+  // keeps the population count off the round-robin.
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) unread_cnt[c] = popcount(i_jobend[c].unread);
+  end
+
   always_comb begin
     sect_end_t se;
     jobend_t   je;
@@ -132,7 +139,7 @@ module ilc_jobq_evt
       ev.job = je.job;
       ev.status = je.status;
       ev.unread = je.unread;
-      ev.unread_cnt = popcount(je.unread);
+      ev.unread_cnt = unread_cnt[2'(pick - 3'(SRC_JOBEND))];
     end
   end
 
