@@ -90,6 +90,8 @@ module ilc_jobq_tab
   logic [NUM_CHAN-1:0][DIE_W-1:0]         pop_die;
   logic [NUM_CHAN-1:0][JOB_W-1:0]         pop_job;
   logic [NUM_CHAN-1:0][JOB_W-1:0]         pop_next;
+  logic [NUM_CHAN-1:0][DIE_W-1:0]         dead_die;       // lowest die with a killed head
+  logic [NUM_CHAN-1:0][JOB_W-1:0]         dead_job;
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] dead_head;
   logic [NUM_DIES-1:0]                    head_dead_r;    // head killed, as of the last cycle
   logic [NUM_DIES-1:0]                    head_moved_r;   // head written in the last cycle
@@ -353,19 +355,28 @@ module ilc_jobq_tab
 
   // LIST POPS
   // A channel pops one head a cycle: its dispatched job, else a killed job.
-  // Killed heads leave even while the die is busy.
+  // Killed heads leave even while the die is busy. Both candidates and their
+  // successors are looked up from registers, and the take, which depends on
+  // the sequencer's live idle flag, only picks between them. The offered job
+  // is the head of its die.
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
       disp_take[c] = o_disp_valid[c] && i_disp_ready[c];
       pop[c] = disp_take[c] || (|dead_head[c]);
-      pop_die[c] = pend_die_r[c];
-      if (!disp_take[c]) begin
-        for (int d = DIES_PER_CHAN - 1; d >= 0; d--) begin
-          if (dead_head[c][d]) pop_die[c] = DIE_W'(d);
-        end
+      dead_die[c] = '0;
+      for (int d = DIES_PER_CHAN - 1; d >= 0; d--) begin
+        if (dead_head[c][d]) dead_die[c] = DIE_W'(d);
       end
-      pop_job[c] = head_r[{CHAN_W'(c), pop_die[c]}];
-      pop_next[c] = next_r[pop_job[c]];
+      dead_job[c] = head_r[{CHAN_W'(c), dead_die[c]}];
+      if (disp_take[c]) begin
+        pop_die[c] = pend_die_r[c];
+        pop_job[c] = disp_r[c].job;
+        pop_next[c] = next_r[disp_r[c].job];
+      end else begin
+        pop_die[c] = dead_die[c];
+        pop_job[c] = dead_job[c];
+        pop_next[c] = next_r[dead_job[c]];
+      end
     end
   end
 
