@@ -42,6 +42,7 @@ module ilc_jobq_seg
 
   localparam int HALF_W = AXI_DW / 2;
   localparam int REM_W = SEGLEN_W + 1;
+  localparam int PAST_W = 11;                        // offsets below one 1 KiB sector
   localparam int SKIP_DEPTH = 2;
   localparam int SKIP_CNT_W = $clog2(SKIP_DEPTH + 1);
 
@@ -67,7 +68,7 @@ module ilc_jobq_seg
   logic [SEG_W-1:0]            cur_seg_r;            // segment being walked
   logic [REM_W-1:0]            rem_r;                // segment end minus off_r, signed
   logic [SKIP_W-1:0]           off_r;                // next sector start, from the walked segment's base
-  logic [SKIP_W-1:0]           past_r;               // -rem_r, modulo the width
+  logic [PAST_W-1:0]           past_r;               // -rem_r, modulo the width
   logic [COUNT_W-1:0]          sect_r;               // next sector to place
   logic [COUNT_W-1:0]          left_r;               // sectors still to place
   logic                        more_r;               // left_r is not zero
@@ -213,14 +214,14 @@ module ilc_jobq_seg
       more_r <= (left_r != COUNT_W'(1));
       off_r <= off_r + sect_bytes;
       rem_r <= rem_r - REM_W'(sect_bytes);
-      past_r <= past_r + sect_bytes;
+      past_r <= past_r + PAST_W'(sect_bytes);
       in_seg_r <= (rem_r > REM_W'(sect_bytes));
     end else if (ent_pop) begin
       cur_seg_r <= ent_seg_r;
       if (more_r) begin
         rem_r <= rem_load;
-        past_r <= past_r - SKIP_W'(ent_len_r);
-        off_r <= past_r;
+        past_r <= past_r - PAST_W'(ent_len_r);
+        off_r <= SKIP_W'(past_r);
         in_seg_r <= (ent_len_r > SEGLEN_W'(past_r));
       end
     end
@@ -384,7 +385,7 @@ module ilc_jobq_seg
     place |-> !rem_r[REM_W-1] && (rem_r != '0))
     else $error("ilc_jobq_seg: sector placed past the end of its segment");
   a_past_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ent_pop && more_r |-> (REM_W'(0) - rem_r) == REM_W'(past_r) && (past_r < sect_bytes))
+    ent_pop && more_r |-> (REM_W'(0) - rem_r) == REM_W'(past_r) && (SKIP_W'(past_r) < sect_bytes))
     else $error("ilc_jobq_seg: offset past the segment end lost");
   a_entries_in: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_done && !read_err_r |-> (next_seg_r == segs_r))
