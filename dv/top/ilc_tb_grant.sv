@@ -1,4 +1,4 @@
-// Reference weighted round-robin of the foreground decoder grants, and a probe on the pool's ports.
+// Reference deficit round-robin of the foreground decoder grants, and a probe on the pool's ports.
 package ilc_tb_grant_pkg;
 
   import ilc_tb_env_pkg::*;
@@ -9,58 +9,74 @@ package ilc_tb_grant_pkg;
   localparam int RULE_DECODE = 2;    // hard decodes alone
   localparam int NUM_RULES = 3;
 
-  // A grant is taken as in order when the reference picks it from the requests of its own
-  // cycle or of up to LOOK_BACK cycles before, because the arbiter may decide from registered
-  // requests.
-  localparam int LOOK_BACK = 2;
+  bit grant_check_on;           // misses are counted
+  bit grant_model_on;           // the model runs, from the first reset on
+  bit grant_trace;              // every grant and flag change of the apply rule is printed
 
-  // One visit per queue in queue order, up to WEIGHT grants a visit (0 acts as 1). A visit
-  // ends when the queue runs out of grants or has no request at a grant, and its unused
-  // grants are dropped.
-  class wrr_ref;
+  // The arbiter sees the request flags of the cycle before. A turn gives the queue WEIGHT
+  // grants (0 acts as 1) and ends when they are used or when the queue's flag is down in
+  // that registered view, in any cycle of the turn. The rest of the deficit is dropped.
+  class drr_ref;
     int weight[8];
     int current = -1;
-    int credit;
+    int deficit;
+    bit in_turn;
 
     function automatic int unit_weight(int q);
       return weight[q] == 0 ? 1 : weight[q];
     endfunction
 
-    function automatic int pick(bit [7:0] requests);
-      if (requests == 0) return -1;
-      if (current >= 0 && requests[current] && credit > 0) return current;
+    function automatic void new_cycle(bit [7:0] view);
+      if (in_turn && !view[current]) begin
+        in_turn = 0;
+        deficit = 0;
+      end
+    endfunction
+
+    function automatic int pick(bit [7:0] view);
+      if (in_turn && view[current]) return current;
       for (int k = 1; k <= 8; k++) begin
         int q;
         q = ((current < 0 ? 7 : current) + k) % 8;
-        if (requests[q]) return q;
+        if (view[q]) return q;
       end
       return -1;
     endfunction
 
     function automatic void take(int q);
-      if (q == current && credit > 0) begin
-        credit--;
-      end else begin
+      if (!(in_turn && q == current)) begin
         current = q;
-        credit = unit_weight(q) - 1;
+        deficit = unit_weight(q);
+        in_turn = 1;
+      end
+      deficit--;
+      if (deficit <= 0) begin
+        in_turn = 0;
+        deficit = 0;
       end
     endfunction
 
-    function automatic wrr_ref copy();
-      wrr_ref other;
+    function automatic drr_ref copy();
+      drr_ref other;
       other = new;
       other.weight = weight;
       other.current = current;
-      other.credit = credit;
+      other.deficit = deficit;
+      other.in_turn = in_turn;
       return other;
+    endfunction
+
+    function automatic string state();
+      if (!in_turn) return $sformatf("no turn open, last turn queue %0d", current);
+      return $sformatf("turn of queue %0d with deficit %0d", current, deficit);
     endfunction
   endclass
 
   class grant_order;
-    wrr_ref model[NUM_RULES];
-    bit [7:0] history[NUM_RULES][$];
+    drr_ref model[NUM_RULES];
+    bit [7:0] registered[NUM_RULES];
+    bit seen[NUM_RULES];
     int grants[NUM_RULES];
-    int late[NUM_RULES];           // matched only with an earlier cycle's requests
     int wrong[NUM_RULES];
     string first_wrong[NUM_RULES][$];
     int by_kind[3];                // decodes, locator runs, applies seen
@@ -73,16 +89,42 @@ package ilc_tb_grant_pkg;
       foreach (model[r]) model[r].weight[q] = value & 'hFF;
     endfunction
 
-    // Grants of one cycle, in every order, against the requests of that cycle and the ones
-    // before. The order with the fewest misses is kept.
+    // Reset of the block, which closes every turn
+    function automatic void restart();
+      foreach (model[r]) begin
+        model[r].current = -1;
+        model[r].deficit = 0;
+        model[r].in_turn = 0;
+        seen[r] = 0;
+      end
+    endfunction
+
+    // Grants of one cycle against the flags registered in the cycle before. The model follows
+    // every grant from reset, and misses count only while the check is on. Grants of one
+    // cycle have no order at the ports, so every order is tried and the one with the fewest
+    // misses is kept.
     function automatic void step(int rule, bit [7:0] requests, int granted[$]);
-      wrr_ref best;
+      drr_ref best;
       int best_wrong;
-      int best_late;
       string best_note;
       int orders[$][$];
-      history[rule].push_front(requests);
-      if (history[rule].size() > LOOK_BACK + 1) void'(history[rule].pop_back());
+      bit [7:0] view;
+      view = registered[rule];
+      registered[rule] = requests;
+      if (!seen[rule]) begin
+        seen[rule] = 1;
+        if (granted.size() != 0 && grant_check_on) begin
+          wrong[rule] += granted.size();
+          grants[rule] += granted.size();
+          note_wrong(rule, $sformatf("%0d: %0d grants in the first cycle after reset", cycle,
+                                     granted.size()));
+        end
+        return;
+      end
+      model[rule].new_cycle(view);
+      if (grant_trace && rule == RULE_APPLY && (granted.size() != 0 || requests != view))
+        $display("%0d: grant trace: registered flags %08b, flags now %08b, grants %p, %s", cycle,
+                 view, requests, granted, model[rule].state());
       if (granted.size() == 0) return;
       if (granted.size() == 1) orders.push_back(granted);
       else begin
@@ -95,47 +137,39 @@ package ilc_tb_grant_pkg;
       end
       best_wrong = 1 << 30;
       foreach (orders[o]) begin
-        wrr_ref trial;
+        drr_ref trial;
         int misses;
-        int lates;
         string note;
         trial = model[rule].copy();
         misses = 0;
-        lates = 0;
         note = "";
         foreach (orders[o][i]) begin
           int g;
           int want;
           g = orders[o][i];
-          want = trial.pick(history[rule][0]);
-          if (want != g) begin
-            bit found;
-            found = 0;
-            for (int k = 1; k < history[rule].size(); k++) if (trial.pick(history[rule][k]) == g) found = 1;
-            if (found) lates++;
-            else begin
-              misses++;
-              note = $sformatf("%0d: grant to queue %0d, the reference picks %0d (requests %08b, visiting %0d with %0d left)",
-                               cycle, g, want, history[rule][0], trial.current, trial.credit);
-            end
-          end
+          want = trial.pick(view);
+          if (want != g && misses++ == 0)
+            note = $sformatf("%0d: grant to queue %0d, expected queue %0d (registered flags %08b, flags now %08b, %s)",
+                             cycle, g, want, view, requests, trial.state());
           trial.take(g);
         end
         if (misses < best_wrong) begin
           best = trial;
           best_wrong = misses;
-          best_late = lates;
           best_note = note;
         end
       end
       model[rule] = best;
+      if (!grant_check_on) return;
       grants[rule] += granted.size();
-      late[rule] += best_late;
       wrong[rule] += best_wrong;
-      if (best_wrong != 0 && first_wrong[rule].size() < 8) begin
-        first_wrong[rule].push_back(best_note);
-        $display("grant order, rule %0d: %s", rule, best_note);
-      end
+      if (best_wrong != 0) note_wrong(rule, best_note);
+    endfunction
+
+    function automatic void note_wrong(int rule, string note);
+      if (first_wrong[rule].size() >= 8) return;
+      first_wrong[rule].push_back(note);
+      $display("grant order, rule %0d: %s", rule, note);
     endfunction
 
     static function automatic bit next_perm(ref int a[$]);
@@ -167,14 +201,13 @@ package ilc_tb_grant_pkg;
       $display("%s: %0d hard decode grants, %0d locator runs, %0d mailbox applies", what,
                by_kind[0], by_kind[1], by_kind[2]);
       for (int r = 0; r < NUM_RULES; r++) begin
-        $display("%s: weighted round-robin over %s: %0d grants, %0d out of order, %0d matched on an earlier cycle's requests",
-                 what, names[r], grants[r], wrong[r], late[r]);
+        $display("%s: deficit round-robin over %s: %0d grants, %0d out of order", what, names[r],
+                 grants[r], wrong[r]);
         foreach (first_wrong[r][i]) $display("  %s", first_wrong[r][i]);
       end
     endfunction
   endclass
 
-  bit grant_check_on;
   grant_order order = new;
 
 endpackage
@@ -198,8 +231,14 @@ module ilc_tb_grant_probe
 );
   import ilc_tb_grant_pkg::*;
 
+  initial begin
+    grant_model_on = $test$plusargs("grant_check");
+    grant_trace = $test$plusargs("grant_trace");
+  end
+
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && grant_check_on) begin
+    if (rst_n !== 1'b1) order.restart();
+    if (rst_n === 1'b1 && grant_model_on) begin
       bit [7:0] decodes;
       bit [7:0] locators;
       bit [7:0] applies;
@@ -217,15 +256,15 @@ module ilc_tb_grant_probe
                  ilc_tb_env_pkg::cycle, dec_req, dec_grant, dec_grant_q);
       if (dec_grant === 1'b1) begin
         dec_granted.push_back(int'(dec_grant_q));
-        order.by_kind[0]++;
+        if (grant_check_on) order.by_kind[0]++;
       end
       if (loc_grant === 1'b1) begin
         loc_granted.push_back(int'(loc_q));
-        order.by_kind[1]++;
+        if (grant_check_on) order.by_kind[1]++;
       end
       if (apply_valid === 1'b1 && apply_ready === 1'b1) begin
         app_granted.push_back(int'(slot_ctx[apply_slot].queue));
-        order.by_kind[2]++;
+        if (grant_check_on) order.by_kind[2]++;
       end
       order.step(RULE_DECODE, decodes, dec_granted);
       order.step(RULE_LOCATOR, decodes | locators, {dec_granted, loc_granted});
