@@ -717,6 +717,89 @@ package ilc_tb_dec_pkg;
       foreach (mine[i]) expect_outcome(mine[i], "metadata");
     endtask
 
+    // METADATA-ONLY READS IN EVERY MODE
+    // Data errors beyond t do not matter to such a read, and a double error in metadata word 0
+    // sets META_DBL. The scoreboard checks the words written and the entry.
+    task automatic t_dec_meta_only();
+      tb_job j;
+      fw_init();
+      twelve_modes(2);
+      for (int m = 0; m < 12; m++) begin
+        int t;
+        t = mode_t(m);
+        error_job(m / 4, m % 4, (m + 1) % 8, m % 4, random_first(m / 4, m % 4, 4),
+                  '{1, t + 5, t, 0}, '{3, 0, 0, -1}, j, 1, 1);
+      end
+      wait_done();
+      foreach (mine[i]) begin
+        if (!mine[i].done) tb_error($sformatf("metadata only: tag %0h never completed", mine[i].tag));
+        else if (mine[i].status_seen != ST_OK || mine[i].fail_seen != 0)
+          tb_error($sformatf("metadata only: tag %0h status %0d FAIL %08h, expected OK and none",
+                             mine[i].tag, mine[i].status_seen, mine[i].fail_seen));
+      end
+    endtask
+
+    // EVERY BUFFER SLOT HELD
+    // Host writes stall while four queues, one a channel, read whole pages. Every read sector
+    // keeps its slot until it is written, so the reads stop once the 12 reserved slots of each
+    // channel and the 48 shared ones are full. The queues' SHARED_CAP adds up to 64.
+    task automatic t_dec_slots_full();
+      tb_job list[$];
+      int held[4];
+      int total;
+      int last_total;
+      int slots;
+      longint unsigned still_since;
+      slots = 4 * ilc_tb_cover_pkg::DATA_RESERVED + ilc_tb_cover_pkg::DATA_SHARED;
+      fw_init();
+      for (int q = 0; q < 4; q++) begin
+        queue_setup(q, 8, 8, 1, 8);
+        reg_write(q_reg(q, Q_SHARED_CAP), 16);
+        set_mode(q, 0, make_mode(0, 0, 0));
+      end
+      axi_knobs.aw_ready_pct = 0;
+      axi_knobs.w_ready_pct = 0;
+      for (int k = 0; k < 4; k++) begin
+        for (int q = 0; q < 4; q++) begin
+          tb_job j;
+          clean_job(q, q, k, 0, j, 32, 1);
+          list.push_back(j);
+        end
+      end
+
+      // Sectors read so far, all of them held, until no new one is read for 8,000 cycles
+      last_total = -1;
+      still_since = cycle;
+      forever begin
+        tick(1000);
+        held = '{0, 0, 0, 0};
+        foreach (list[i])
+          for (int k = 0; k < list[i].count; k++)
+            if (data_read_of(list[i], list[i].first + k) != null) held[list[i].chan]++;
+        total = held.sum();
+        if (total != last_total) still_since = cycle;
+        last_total = total;
+        if (cycle - still_since >= 8000) break;
+        if (cycle - still_since > 200_000) $fatal(1, "reads never settle with host writes stalled");
+      end
+      $display("%0d: host writes stalled, sectors read and held per channel %p, %0d in all", cycle,
+               held, total);
+      if (total != slots)
+        tb_error($sformatf("slots full: %0d sectors read with host writes stalled, expected %0d",
+                           total, slots));
+      foreach (held[c])
+        if (held[c] < ilc_tb_cover_pkg::DATA_RESERVED ||
+            held[c] > ilc_tb_cover_pkg::DATA_RESERVED + ilc_tb_cover_pkg::DATA_SHARED)
+          tb_error($sformatf("slots full: channel %0d holds %0d slots", c, held[c]));
+
+      axi_knobs.aw_ready_pct = 100;
+      axi_knobs.w_ready_pct = 100;
+      wait_done();
+      foreach (list[i])
+        if (list[i].status_seen != ST_OK)
+          tb_error($sformatf("slots full: tag %0h status %0d", list[i].tag, list[i].status_seen));
+    endtask
+
     // ALL-ZERO PAGES IN EVERY MODE
     task automatic t_dec_zero_page();
       tb_job j;
@@ -858,10 +941,10 @@ package ilc_tb_dec_pkg;
       wait_done(600_000);
     endtask
 
-    // DECODER GRANTS UNDER WEIGHTS 4:2:1:1
-    // Queue q reads from as many dies of every channel as its weight and holds shared buffer
-    // slots in proportion, and queue 0 reads whole pages, so that every queue brings more
-    // sectors than its share of the decoder. Grants come from a probe on
+    // DECODER GRANTS UNDER WEIGHTS
+    // Each queue reads from its own dies of every channel and holds shared buffer slots in
+    // proportion to its weight, and queue 0 reads whole pages, so that every queue brings more
+    // sectors than its share of the decoder. A queue without dies feeds nothing. Grants come from a probe on
     // u_top.u_pool.o_dec_grant and o_dec_grant_q. The order check reads the pool's request and
     // grant ports through ilc_tb_grant_probe, because no port of the top shows a grant. These
     // are the only internal signals this test reads.
@@ -869,6 +952,7 @@ package ilc_tb_dec_pkg;
       tb_job j;
       int k;
       k = 0;
+      if (dies == 0) return;
       while (!stop) begin
         int n[$];
         int r[$];
@@ -885,58 +969,76 @@ package ilc_tb_dec_pkg;
     // For every queue, the grants of [from, to) at which it had a sector read at least 64
     // cycles earlier and not yet granted. We take a queue with a sector waiting at 99 % of the
     // grants as saturated.
-    function automatic void pending_share(int from, int to, output int pending[4]);
-      longint unsigned reads[4][$];
-      int next_read[4];
-      int granted[4];
+    function automatic void pending_share(int nq, int from, int to, output int pending[8]);
+      longint unsigned reads[8][$];
+      int next_read[8];
+      int granted[8];
       foreach (mine[i]) begin
         for (int k = 0; k < mine[i].count; k++) begin
           sector_read r;
           r = data_read_of(mine[i], mine[i].first + k);
-          if (r != null) reads[mine[i].queue & 3].push_back(r.last_cycle);
+          if (r != null) reads[mine[i].queue].push_back(r.last_cycle);
         end
       end
-      for (int q = 0; q < 4; q++) begin
+      for (int q = 0; q < 8; q++) begin
         reads[q].sort();
         next_read[q] = 0;
         granted[q] = 0;
         pending[q] = 0;
       end
       for (int g = 0; g < to; g++) begin
-        for (int q = 0; q < 4; q++) begin
+        for (int q = 0; q < nq; q++) begin
           while (next_read[q] < reads[q].size() && reads[q][next_read[q]] + 64 <= grant_at[g])
             next_read[q]++;
           if (g >= from && next_read[q] > granted[q]) pending[q]++;
         end
-        granted[grant_log[g] & 3]++;
+        granted[grant_log[g] % 8]++;
       end
     endfunction
 
+    // Four queues with weights 4, 2, 1 and 1 on 4, 2, 1 and 1 dies of each channel, or with
+    // +queues=8 eight queues with weights 2, 2 and six of 1 on one die each.
     task automatic t_dec_grant();
-      int weights[4] = '{4, 2, 1, 1};
-      int die_base[4] = '{0, 4, 6, 7};
+      int weights[8];
+      int die_base[8];
+      int dies[8];
+      int nq;
+      int total;
       int windows;
       int warmup;
       int span;
       int stop_at;
-      int pending[4];
+      int pending[8];
       bit stop;
       bit saturated;
       real worst;
       string verdict;
       string note;
       longint unsigned start_cycle;
+      if (!$value$plusargs("queues=%d", nq)) nq = 4;
+      if (nq == 8) begin
+        weights = '{2, 2, 1, 1, 1, 1, 1, 1};
+        die_base = '{0, 1, 2, 3, 4, 5, 6, 7};
+        dies = '{1, 1, 1, 1, 1, 1, 1, 1};
+      end else begin
+        nq = 4;
+        weights = '{4, 2, 1, 1, 1, 1, 1, 1};
+        die_base = '{0, 4, 6, 7, 0, 0, 0, 0};
+        dies = '{4, 2, 1, 1, 0, 0, 0, 0};
+      end
+      total = 0;
+      for (int q = 0; q < nq; q++) total += weights[q];
       if (!$value$plusargs("windows=%d", windows)) windows = 2;
       warmup = 256;
       fw_init();
-      for (int q = 0; q < 4; q++) begin
+      for (int q = 0; q < nq; q++) begin
         queue_setup(q, 4, 64, weights[q], 4 * weights[q]);
-        reg_write(q_reg(q, Q_SHARED_CAP), 6 * weights[q]);
+        reg_write(q_reg(q, Q_SHARED_CAP), 48 * weights[q] / total);
         set_mode(q, 0, make_mode(0, 5, 0));
       end
       grant_log.delete();
       grant_at.delete();
-      for (int q = 0; q < 8; q++) order.set_weight(q, q < 4 ? weights[q] : 1);
+      for (int q = 0; q < 8; q++) order.set_weight(q, q < nq ? weights[q] : 1);
       grant_log_on = 1;
       grant_check_on = $test$plusargs("grant_check");
       start_cycle = cycle;
@@ -944,10 +1046,14 @@ package ilc_tb_dec_pkg;
       stop_at = warmup + 4096 * windows + 256;
       if ($value$plusargs("grants=%d", stop_at)) ;
       fork
-        grant_feeder(0, die_base[0], weights[0], stop);
-        grant_feeder(1, die_base[1], weights[1], stop);
-        grant_feeder(2, die_base[2], weights[2], stop);
-        grant_feeder(3, die_base[3], weights[3], stop);
+        grant_feeder(0, die_base[0], dies[0], stop);
+        grant_feeder(1, die_base[1], dies[1], stop);
+        grant_feeder(2, die_base[2], dies[2], stop);
+        grant_feeder(3, die_base[3], dies[3], stop);
+        grant_feeder(4, die_base[4], dies[4], stop);
+        grant_feeder(5, die_base[5], dies[5], stop);
+        grant_feeder(6, die_base[6], dies[6], stop);
+        grant_feeder(7, die_base[7], dies[7], stop);
         begin
           while (grant_log.size() < stop_at) begin
             tick(500);
@@ -965,33 +1071,37 @@ package ilc_tb_dec_pkg;
       $display("%0d grants in %0d cycles (%0.2f per 1,000 cycles)", span,
                grant_at[span - 1] - grant_at[0], 1000.0 * span / (grant_at[span - 1] - grant_at[0] + 1));
       for (int b = 0; 512 * (b + 1) <= span; b++) begin
-        int got[4];
-        got = '{0, 0, 0, 0};
-        for (int g = 512 * b; g < 512 * (b + 1); g++) got[grant_log[g] & 3]++;
-        $display("grants %0d to %0d: %0d %0d %0d %0d", 512 * b, 512 * b + 511, got[0], got[1],
-                 got[2], got[3]);
+        int got[8];
+        string line;
+        got = '{8{0}};
+        for (int g = 512 * b; g < 512 * (b + 1); g++) got[grant_log[g] % 8]++;
+        line = "";
+        for (int q = 0; q < nq; q++) line = {line, $sformatf(" %0d", got[q])};
+        $display("grants %0d to %0d:%s", 512 * b, 512 * b + 511, line);
       end
       wait_done(1_000_000);
 
       // Every window of 4,096 grants between the warm-up and the end of the feed, sliding by 64
-      pending_share(warmup, span, pending);
+      pending_share(nq, warmup, span, pending);
       saturated = 1;
-      for (int q = 0; q < 4; q++) begin
+      for (int q = 0; q < nq; q++) begin
         $display("queue %0d had a sector waiting at %0.1f%% of the grants after the warm-up", q,
                  100.0 * pending[q] / (span - warmup));
         if (100 * pending[q] < 99 * (span - warmup)) saturated = 0;
       end
       worst = 0.0;
       for (int start = warmup; start + 4096 <= span; start += 64) begin
-        int got[4];
-        got = '{0, 0, 0, 0};
+        int got[8];
+        got = '{8{0}};
         for (int g = start; g < start + 4096; g++) begin
-          if (grant_log[g] > 3) tb_error($sformatf("grant to queue %0d", grant_log[g]));
-          got[grant_log[g] & 3]++;
+          if (grant_log[g] >= nq) tb_error($sformatf("grant to queue %0d", grant_log[g]));
+          got[grant_log[g] % 8]++;
         end
-        for (int q = 0; q < 4; q++) begin
+        for (int q = 0; q < nq; q++) begin
           real error;
-          error = 100.0 * (got[q] - 512.0 * weights[q]) / (512.0 * weights[q]);
+          real share;
+          share = 4096.0 * weights[q] / total;
+          error = 100.0 * (got[q] - share) / share;
           if (error < 0) error = -error;
           if (error > worst) worst = error;
         end
@@ -1000,20 +1110,20 @@ package ilc_tb_dec_pkg;
       // Short windows, where a weighted round-robin stays within a grant or two of the weights
       // and an arbiter that follows arrival order does not
       begin
-        int short_worst;
+        real short_worst;
         short_worst = 0;
         for (int start = warmup; start + 64 <= span; start++) begin
-          int got[4];
-          got = '{0, 0, 0, 0};
-          for (int g = start; g < start + 64; g++) got[grant_log[g] & 3]++;
-          for (int q = 0; q < 4; q++) begin
-            int off;
-            off = got[q] - 8 * weights[q];
+          int got[8];
+          got = '{8{0}};
+          for (int g = start; g < start + 64; g++) got[grant_log[g] % 8]++;
+          for (int q = 0; q < nq; q++) begin
+            real off;
+            off = got[q] - 64.0 * weights[q] / total;
             if (off < 0) off = -off;
             if (off > short_worst) short_worst = off;
           end
         end
-        $display("64-grant windows: a queue is at most %0d grants from its weighted share",
+        $display("64-grant windows: a queue is at most %0.1f grants from its weighted share",
                  short_worst);
       end
       // Order of every grant against the reference, from the pool's ports
@@ -1026,8 +1136,8 @@ package ilc_tb_dec_pkg;
       end
       verdict = (span >= warmup + 4096 * windows && worst <= 5.0 && saturated) ? "MET" : "MISSED";
       note = saturated ? "" : ", not every queue saturated";
-      $display("TARGET dec_grant_weight_error_pct %0.2f 5 %s (%0d whole 4,096-grant windows%s)",
-               worst, verdict, (span - warmup) / 4096, note);
+      $display("TARGET dec_grant_weight_error_pct %0.2f 5 %s (%0d queues, %0d whole 4,096-grant windows%s)",
+               worst, verdict, nq, (span - warmup) / 4096, note);
       if (verdict != "MET") tb_error("grant target missed");
     endtask
 
@@ -1039,6 +1149,8 @@ package ilc_tb_dec_pkg;
         "dec_uncorr": t_dec_uncorr();
         "dec_scrub": t_dec_scrub();
         "dec_meta": t_dec_meta();
+        "dec_meta_only": t_dec_meta_only();
+        "dec_slots_full": t_dec_slots_full();
         "dec_zero_page": t_dec_zero_page();
         "dec_random": t_dec_random();
         "dec_slow_host": t_dec_random(1);

@@ -476,6 +476,50 @@ package ilc_tb_mbx_iso_pkg;
       wait_done();
     endtask
 
+    // A command with neither APPLY nor RELEASE does nothing. The slot stays READY with its GEN,
+    // MB_ERR stays clear, and a later APPLY delivers the sector.
+    task automatic noop_case();
+      tb_job victim;
+      int m;
+      int gen;
+      int state;
+      int seen;
+      int unsigned v;
+      set_mbx_cap(Q_VICTIM, 1);
+      seen = fw_seen[Q_VICTIM];
+      victim = mbx_job(Q_VICTIM, CH_VICTIM, 5, 0, 6, 2, 6);
+      submit(victim);
+      wait_ready(victim, m, gen);
+      wait_fw_read(Q_VICTIM, seen, m);
+      reg_write(mb_reg(m, MBO_ERR), 'h7);
+      reg_write(mb_reg(m, MBO_CMD), gen | (5 << 8));
+      reg_read(mb_reg(m, MBO_ERR), v);
+      if (v != 0) tb_error($sformatf("no-op: slot %0d MB_ERR %0h after a command with neither bit", m, v));
+      tick(2000);
+      slot_state(m, state, seen);
+      if (state != SLOT_READY || seen != gen)
+        tb_error($sformatf("no-op: slot %0d state %0d GEN %0d, expected READY GEN %0d", m, state, seen,
+                           gen));
+      if (victim.done) tb_error($sformatf("no-op: tag %0h ended with status %0d", victim.tag,
+                                          victim.status_seen));
+      $display("%0d: no-op command on slot %0d GEN %0d, the slot stays READY", cycle, m, gen);
+      manual_apply(victim, 6, m, gen);
+      wait_job(victim);
+      expect_status(victim, ST_OK, "apply after a no-op");
+      expect_recovered(victim, 'b01, "apply after a no-op");
+      set_mbx_cap(Q_VICTIM, 0);
+    endtask
+
+    // Channel reset while the victim's slot is in FILL, then the no-op command
+    task automatic t_mbx_fill_reset();
+      cut_setup(3);
+      cut_case(CUT_FILL, 1);
+      noop_case();
+      free_holders();
+      fw_stop();
+      wait_done();
+    endtask
+
     // ISOLATION
     // Queue A (0) fills both of its mailbox slots with sectors firmware never answers and keeps
     // six more waiting, all on dies 0 to 3 of channel 0. Queue B (1) runs clean jobs, centre-read
@@ -857,6 +901,7 @@ package ilc_tb_mbx_iso_pkg;
       case (name)
         "mbx_abort": t_mbx_abort();
         "mbx_chan_reset": t_mbx_chan_reset();
+        "mbx_fill_reset": t_mbx_fill_reset();
         "mbx_isolation": t_mbx_isolation();
         "mbx_caps": t_mbx_caps();
         "rcv_storm_mbx": t_storm_mbx();

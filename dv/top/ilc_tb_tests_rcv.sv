@@ -25,6 +25,7 @@ package ilc_tb_rcv_pkg;
     int pred_rows[21];
     int pred_positions[78];
     int pred_bits;
+    int pred_source;
     int stimulus_errors;
 
     function new(virtual ilc_tb_ctl_if vif);
@@ -134,6 +135,7 @@ package ilc_tb_rcv_pkg;
                                 pred_rows, nreads, stage, source, host, w0, w1, bits, meta_status,
                                 pred_positions);
       pred_bits = bits;
+      pred_source = source;
       return result;
     endfunction
 
@@ -312,6 +314,54 @@ package ilc_tb_rcv_pkg;
       end
       wait_done();
       check_offset_sets("retry");
+    endtask
+
+    // Rows 7 to 15 of a 15-row table. Row k holds OFS0 = -8 k and the page's best offsets are
+    // row k's, so row k - 1 reads 136 / k errors, above t = 8, and row k reads clean.
+    task automatic t_retry_rows();
+      tb_job list[$];
+      int want[$];
+      fw_init();
+      queue_setup(0, 32, 32, 1, 16);
+      for (int r = 1; r < 16; r++) set_retry_row(0, r, (-8 * r) & 'hFF);
+      set_mode(0, 0, make_rcv_mode(0, 0, 0, 0, 15, 0));
+      for (int k = 7; k <= 15; k++) begin
+        tb_job j;
+        int row;
+        int chan;
+        int die;
+        chan = k % 4;
+        die = k % 8;
+        row = new_row();
+        make_page(chan, die, row, fw_mode[0][0], 1, 17 * mode_t_value(fw_mode[0][0]));
+        ilc_m_nand_set_best_offsets(chan, die, row, retry_rows[0][k]);
+        j = rcv_job(0, chan, die, 0, row, $urandom_range(30), 2, 1);
+        for (int i = 0; i < 2; i++) begin
+          expect_plan(j, j.first + i, 0, STAGE_RETRY);
+          if (pred_source != k) begin
+            stimulus_errors++;
+            tb_error($sformatf("stimulus: row %06h sector %0d first decodes at retry row %0d, planned %0d",
+                               row, j.first + i, pred_source, k));
+          end
+        end
+        submit(j);
+        list.push_back(j);
+        want.push_back(k);
+      end
+      wait_done();
+      foreach (list[i]) begin
+        expect_status(list[i], ST_OK, $sformatf("recovered at row %0d", want[i]));
+        expect_recovered(list[i], 'b11, $sformatf("recovered at row %0d", want[i]));
+        for (int s = 0; s < 2; s++) begin
+          sector_read last;
+          int n;
+          n = whole_reads(list[i], list[i].first + s, last);
+          if (n != want[i] + 1)
+            tb_error($sformatf("recovered at row %0d: sector %0d read %0d times, expected %0d",
+                               want[i], list[i].first + s, n, want[i] + 1));
+        end
+      end
+      check_offset_sets("retry rows");
     endtask
 
     // SOFT READS AND CHASE
@@ -1423,6 +1473,7 @@ package ilc_tb_rcv_pkg;
     virtual task automatic run_test(string name);
       case (name)
         "rcv_retry": t_retry();
+        "rcv_retry_rows": t_retry_rows();
         "rcv_soft": t_soft();
         "rcv_chase_fail": t_chase_fail();
         "rcv_two_ptypes": t_two_ptypes();

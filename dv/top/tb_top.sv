@@ -292,8 +292,8 @@ module tb;
       ilc_tb_mbx_rand_pkg::tb_tests_mbx_rand rand_env;
       rand_env = new(u_ctl);
       env = rand_env;
-    end else if (test_name inside {"mbx_abort", "mbx_chan_reset", "mbx_isolation", "mbx_caps",
-                                   "rcv_storm_mbx"}) begin
+    end else if (test_name inside {"mbx_abort", "mbx_chan_reset", "mbx_fill_reset", "mbx_isolation",
+                                   "mbx_caps", "rcv_storm_mbx"}) begin
       ilc_tb_mbx_iso_pkg::tb_tests_mbx_iso iso_env;
       iso_env = new(u_ctl);
       env = iso_env;
