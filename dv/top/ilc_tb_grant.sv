@@ -3,48 +3,62 @@ package ilc_tb_grant_pkg;
 
   import ilc_tb_env_pkg::*;
 
-  // Grant rules the probe can hold the pool to
-  localparam int RULE_APPLY = 0;     // hard decodes, locator runs and mailbox applies
-  localparam int RULE_LOCATOR = 1;   // hard decodes and locator runs
-  localparam int RULE_DECODE = 2;    // hard decodes alone
-  localparam int NUM_RULES = 3;
-
   bit grant_check_on;           // misses are counted
   bit grant_model_on;           // the model runs, from the first reset on
-  bit grant_trace;              // every grant and flag change of the apply rule is printed
+  bit grant_trace;              // every grant and flag change is printed
 
-  // The arbiter sees the request flags of the cycle before. A turn gives the queue WEIGHT
-  // grants (0 acts as 1) and ends when they are used or when the queue's flag is down in
-  // that registered view, in any cycle of the turn. The rest of the deficit is dropped.
+  // Weighted deficit round-robin on the request flags of the cycle before. A turn gives its
+  // queue WEIGHT grants (0 acts as 1) and ends when none is left or in a cycle whose
+  // registered flag of the queue is down, and the rest is dropped. In a later cycle, with no
+  // grant, the turn passes to the first queue flagged after the one that ended, that queue
+  // last. After reset the turn has just ended at queue 0.
   class drr_ref;
     int weight[8];
-    int current = -1;
+    int current;
     int deficit;
     bit in_turn;
+
+    function new();
+      restart();
+    endfunction
+
+    function automatic void restart();
+      current = 0;
+      deficit = 0;
+      in_turn = 0;
+    endfunction
 
     function automatic int unit_weight(int q);
       return weight[q] == 0 ? 1 : weight[q];
     endfunction
 
-    function automatic void new_cycle(bit [7:0] view);
-      if (in_turn && !view[current]) begin
+    // The queue that may be granted in a cycle with this view, or -1
+    function automatic int decide(bit [7:0] view);
+      if (!in_turn) begin
+        for (int k = 1; k <= 8; k++) begin
+          int q;
+          q = (current + k) % 8;
+          if (view[q]) begin
+            current = q;
+            deficit = unit_weight(q);
+            in_turn = 1;
+            break;
+          end
+        end
+        return -1;
+      end
+      if (!view[current]) begin
         in_turn = 0;
         deficit = 0;
+        return -1;
       end
+      return current;
     endfunction
 
-    function automatic int pick(bit [7:0] view);
-      if (in_turn && view[current]) return current;
-      for (int k = 1; k <= 8; k++) begin
-        int q;
-        q = ((current < 0 ? 7 : current) + k) % 8;
-        if (view[q]) return q;
-      end
-      return -1;
-    endfunction
-
+    // A grant the reference did not allow starts a turn of its own queue, so that one miss
+    // is not counted again at every later grant.
     function automatic void take(int q);
-      if (!(in_turn && q == current)) begin
+      if (!in_turn || q != current) begin
         current = q;
         deficit = unit_weight(q);
         in_turn = 1;
@@ -56,155 +70,71 @@ package ilc_tb_grant_pkg;
       end
     endfunction
 
-    function automatic drr_ref copy();
-      drr_ref other;
-      other = new;
-      other.weight = weight;
-      other.current = current;
-      other.deficit = deficit;
-      other.in_turn = in_turn;
-      return other;
-    endfunction
-
     function automatic string state();
-      if (!in_turn) return $sformatf("no turn open, last turn queue %0d", current);
-      return $sformatf("turn of queue %0d with deficit %0d", current, deficit);
+      if (!in_turn) return $sformatf("turn ended at queue %0d", current);
+      return $sformatf("turn of queue %0d with %0d grants left", current, deficit);
     endfunction
   endclass
 
   class grant_order;
-    drr_ref model[NUM_RULES];
-    bit [7:0] registered[NUM_RULES];
-    bit seen[NUM_RULES];
-    int grants[NUM_RULES];
-    int wrong[NUM_RULES];
-    string first_wrong[NUM_RULES][$];
+    drr_ref model = new;
+    bit [7:0] registered;
+    bit seen;
+    int grants;
+    int wrong;
+    string first_wrong[$];
     int by_kind[3];                // decodes, locator runs, applies seen
 
-    function new();
-      foreach (model[r]) model[r] = new;
-    endfunction
-
     function automatic void set_weight(int q, int value);
-      foreach (model[r]) model[r].weight[q] = value & 'hFF;
+      model.weight[q] = value & 'hFF;
     endfunction
 
-    // Reset of the block, which closes every turn
     function automatic void restart();
-      foreach (model[r]) begin
-        model[r].current = -1;
-        model[r].deficit = 0;
-        model[r].in_turn = 0;
-        seen[r] = 0;
-      end
+      model.restart();
+      seen = 0;
     endfunction
 
-    // Grants of one cycle against the flags registered in the cycle before. The model follows
-    // every grant from reset, and misses count only while the check is on. Grants of one
-    // cycle have no order at the ports, so every order is tried and the one with the fewest
-    // misses is kept.
-    function automatic void step(int rule, bit [7:0] requests, int granted[$]);
-      drr_ref best;
-      int best_wrong;
-      string best_note;
-      int orders[$][$];
+    // One cycle of the pool: the flags seen now, which the arbiter registers for the next
+    // cycle, and the grants made in this cycle.
+    function automatic void step(bit [7:0] requests, int granted[$]);
       bit [7:0] view;
-      view = registered[rule];
-      registered[rule] = requests;
-      if (!seen[rule]) begin
-        seen[rule] = 1;
-        if (granted.size() != 0 && grant_check_on) begin
-          wrong[rule] += granted.size();
-          grants[rule] += granted.size();
-          note_wrong(rule, $sformatf("%0d: %0d grants in the first cycle after reset", cycle,
-                                     granted.size()));
-        end
-        return;
-      end
-      model[rule].new_cycle(view);
-      if (grant_trace && rule == RULE_APPLY && (granted.size() != 0 || requests != view))
+      string prior;
+      int allowed;
+      view = seen ? registered : 8'h00;
+      registered = requests;
+      seen = 1;
+      prior = model.state();
+      allowed = model.decide(view);
+      if (grant_trace && (granted.size() != 0 || requests != view))
         $display("%0d: grant trace: registered flags %08b, flags now %08b, grants %p, %s", cycle,
-                 view, requests, granted, model[rule].state());
-      if (granted.size() == 0) return;
-      if (granted.size() == 1) orders.push_back(granted);
-      else begin
-        int perm[$];
-        perm = granted;
-        perm.sort();
-        do begin
-          orders.push_back(perm);
-        end while (next_perm(perm));
-      end
-      best_wrong = 1 << 30;
-      foreach (orders[o]) begin
-        drr_ref trial;
-        int misses;
-        string note;
-        trial = model[rule].copy();
-        misses = 0;
-        note = "";
-        foreach (orders[o][i]) begin
-          int g;
-          int want;
-          g = orders[o][i];
-          want = trial.pick(view);
-          if (want != g && misses++ == 0)
-            note = $sformatf("%0d: grant to queue %0d, expected queue %0d (registered flags %08b, flags now %08b, %s)",
-                             cycle, g, want, view, requests, trial.state());
-          trial.take(g);
+                 view, requests, granted, prior);
+      foreach (granted[i]) begin
+        if (grant_check_on) begin
+          grants++;
+          if (i > 0 || granted[i] != allowed) begin
+            wrong++;
+            if (first_wrong.size() < 8) begin
+              string note;
+              note = $sformatf("%0d: grant to queue %0d, expected %s (registered flags %08b, flags now %08b, %s)",
+                               cycle, granted[i],
+                               i > 0 ? "one grant a cycle" :
+                               (allowed < 0 ? "no grant" : $sformatf("queue %0d", allowed)),
+                               view, requests, prior);
+              first_wrong.push_back(note);
+              $display("grant order: %s", note);
+            end
+          end
         end
-        if (misses < best_wrong) begin
-          best = trial;
-          best_wrong = misses;
-          best_note = note;
-        end
+        model.take(granted[i]);
       end
-      model[rule] = best;
-      if (!grant_check_on) return;
-      grants[rule] += granted.size();
-      wrong[rule] += best_wrong;
-      if (best_wrong != 0) note_wrong(rule, best_note);
-    endfunction
-
-    function automatic void note_wrong(int rule, string note);
-      if (first_wrong[rule].size() >= 8) return;
-      first_wrong[rule].push_back(note);
-      $display("grant order, rule %0d: %s", rule, note);
-    endfunction
-
-    static function automatic bit next_perm(ref int a[$]);
-      int i;
-      int j;
-      i = a.size() - 2;
-      while (i >= 0 && a[i] >= a[i + 1]) i--;
-      if (i < 0) return 0;
-      j = a.size() - 1;
-      while (a[j] <= a[i]) j--;
-      begin
-        int t;
-        t = a[i];
-        a[i] = a[j];
-        a[j] = t;
-      end
-      for (int lo = i + 1, hi = a.size() - 1; lo < hi; lo++, hi--) begin
-        int t;
-        t = a[lo];
-        a[lo] = a[hi];
-        a[hi] = t;
-      end
-      return 1;
     endfunction
 
     function automatic void report(string what);
-      string names[NUM_RULES] = '{"decodes, locator runs and mailbox applies",
-                                  "decodes and locator runs", "decodes alone"};
       $display("%s: %0d hard decode grants, %0d locator runs, %0d mailbox applies", what,
                by_kind[0], by_kind[1], by_kind[2]);
-      for (int r = 0; r < NUM_RULES; r++) begin
-        $display("%s: deficit round-robin over %s: %0d grants, %0d out of order", what, names[r],
-                 grants[r], wrong[r]);
-        foreach (first_wrong[r][i]) $display("  %s", first_wrong[r][i]);
-      end
+      $display("%s: deficit round-robin on registered flags: %0d grants, %0d out of order", what,
+               grants, wrong);
+      foreach (first_wrong[i]) $display("  %s", first_wrong[i]);
     endfunction
   endclass
 
@@ -266,9 +196,7 @@ module ilc_tb_grant_probe
         app_granted.push_back(int'(slot_ctx[apply_slot].queue));
         if (grant_check_on) order.by_kind[2]++;
       end
-      order.step(RULE_DECODE, decodes, dec_granted);
-      order.step(RULE_LOCATOR, decodes | locators, {dec_granted, loc_granted});
-      order.step(RULE_APPLY, decodes | locators | applies, {dec_granted, loc_granted, app_granted});
+      order.step(decodes | locators | applies, {dec_granted, loc_granted, app_granted});
     end
   end
 endmodule

@@ -1129,10 +1129,10 @@ package ilc_tb_dec_pkg;
       // Order of every grant against the reference, from the pool's ports
       if ($test$plusargs("grant_check")) begin
         order.report("grant order");
-        if (order.wrong[RULE_APPLY] != 0)
+        if (order.wrong != 0)
           tb_error($sformatf("%0d decoder grants out of weighted round-robin order",
-                             order.wrong[RULE_APPLY]));
-        if (order.grants[RULE_APPLY] == 0) tb_error("the grant probe saw no grant");
+                             order.wrong));
+        if (order.grants == 0) tb_error("the grant probe saw no grant");
       end
       verdict = (span >= warmup + 4096 * windows && worst <= 5.0 && saturated) ? "MET" : "MISSED";
       note = saturated ? "" : ", not every queue saturated";

@@ -789,10 +789,10 @@ package ilc_tb_mbx_rand_pkg;
       if (grant_check_on) begin
         grant_check_on = 0;
         order.report("grant order");
-        if (order.wrong[RULE_APPLY] != 0)
+        if (order.wrong != 0)
           tb_error($sformatf("%0d foreground grants out of weighted round-robin order",
-                             order.wrong[RULE_APPLY]));
-        if (order.grants[RULE_APPLY] == 0) tb_error("the grant probe saw no grant");
+                             order.wrong));
+        if (order.grants == 0) tb_error("the grant probe saw no grant");
       end
       check_generations();
       check_cut_sectors();
