@@ -228,6 +228,10 @@ package ilc_tb_cover_pkg;
     longint unsigned rcv_cap_cycle[$];
     int rcv_cap_value[$];
 
+    // Sampled values by group, printed at the end with +cover_list, for a simulator that
+    // writes no coverage data
+    int listed[string];
+
     // First W beat of every host write burst, by 4 KiB page.
     longint unsigned write_lo[int unsigned][$];
     longint unsigned write_hi[int unsigned][$];
@@ -251,11 +255,22 @@ package ilc_tb_cover_pkg;
     // JOBS AND SECTORS
     function void job_done(int mode, int status, bit ran);
       cg_status.sample(status);
-      if (ran) cg_read.sample(mode_kind(mode), mode & 1, mode_t_value(mode));
+      note($sformatf("cg_status status %0d", status));
+      if (ran) begin
+        cg_read.sample(mode_kind(mode), mode & 1, mode_t_value(mode));
+        note($sformatf("cg_read kind %0d sect_1k %0d t %0d", mode_kind(mode), mode & 1,
+                       mode_t_value(mode)));
+      end
     endfunction
 
     function void sector_end(int step);
       cg_end.sample(step);
+      note($sformatf("cg_end step %0d", step));
+    endfunction
+
+    function void note(string key);
+      if (listed.exists(key)) listed[key]++;
+      else listed[key] = 1;
     endfunction
 
     function void soft_series(int reads, bit fill, int chan, longint unsigned first,
@@ -316,10 +331,12 @@ package ilc_tb_cover_pkg;
     // OTHER EVENTS
     function void cut(bit by_reset, int state);
       cg_cut.sample(by_reset, state);
+      note($sformatf("cg_cut by_reset %0d state %0d", by_reset, state));
     endfunction
 
     function void mbx_outcome(int outcome);
       cg_mbx.sample(outcome);
+      note($sformatf("cg_mbx outcome %0d", outcome));
     endfunction
 
     function void axi_error(int kind);
@@ -327,7 +344,10 @@ package ilc_tb_cover_pkg;
     endfunction
 
     function void queues_busy(int queues);
-      if (queues > 0) cg_wdrr.sample(queues);
+      if (queues > 0) begin
+        cg_wdrr.sample(queues);
+        note($sformatf("cg_wdrr queues %0d", queues));
+      end
     endfunction
 
     // END OF TEST
@@ -369,7 +389,10 @@ package ilc_tb_cover_pkg;
       $display("cover: data slots held, at least %0d on one channel, %0d beyond the reserved ones",
                chan_peak, shared_peak);
       if (chan_peak >= DATA_RESERVED) cg_slots.sample(SLOT_DATA_RESERVED);
-      if (shared_peak >= DATA_SHARED) cg_slots.sample(SLOT_DATA_SHARED);
+      if (shared_peak >= DATA_SHARED) begin
+        cg_slots.sample(SLOT_DATA_SHARED);
+        note("cg_slots which 1");
+      end
       slot_peaks(soft_events, SOFT_RESERVED, chan_peak, shared_peak);
       $display("cover: soft slots held, at least %0d on one channel, %0d beyond the reserved ones",
                chan_peak, shared_peak);
@@ -394,6 +417,8 @@ package ilc_tb_cover_pkg;
         end
       end
       $display("cover: DIE_RCV_CAP reached %0d times", cap_hits);
+      if ($test$plusargs("cover_list"))
+        foreach (listed[key]) $display("cover hit: %s, %0d times", key, listed[key]);
     endfunction
 
   endclass
