@@ -732,7 +732,8 @@ package ilc_tb_dec_pkg;
       end
       wait_done();
       foreach (mine[i]) begin
-        if (!mine[i].done) tb_error($sformatf("metadata only: tag %0h never completed", mine[i].tag));
+        if (!mine[i].done)
+          tb_error($sformatf("metadata only: tag %0h never completed", mine[i].tag));
         else if (mine[i].status_seen != ST_OK || mine[i].fail_seen != 0)
           tb_error($sformatf("metadata only: tag %0h status %0d FAIL %08h, expected OK and none",
                              mine[i].tag, mine[i].status_seen, mine[i].fail_seen));
@@ -944,10 +945,10 @@ package ilc_tb_dec_pkg;
     // DECODER GRANTS UNDER WEIGHTS
     // Each queue reads from its own dies of every channel and holds shared buffer slots in
     // proportion to its weight, and queue 0 reads whole pages, so that every queue brings more
-    // sectors than its share of the decoder. A queue without dies feeds nothing. Grants come from a probe on
-    // u_top.u_pool.o_dec_grant and o_dec_grant_q. The order check reads the pool's request and
-    // grant ports through ilc_tb_grant_probe, because no port of the top shows a grant. These
-    // are the only internal signals this test reads.
+    // sectors than its share of the decoder. A queue without dies feeds nothing. Grants come
+    // from a probe on u_top.u_pool.o_dec_grant and o_dec_grant_q. The order check reads the
+    // pool's request and grant ports through ilc_tb_grant_probe, because no port of the top
+    // shows a grant. These are the only internal signals this test reads.
     task automatic grant_feeder(int q, int die_base, int dies, ref bit stop);
       tb_job j;
       int k;

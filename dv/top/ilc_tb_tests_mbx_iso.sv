@@ -494,12 +494,13 @@ package ilc_tb_mbx_iso_pkg;
       reg_write(mb_reg(m, MBO_ERR), 'h7);
       reg_write(mb_reg(m, MBO_CMD), gen | (5 << 8));
       reg_read(mb_reg(m, MBO_ERR), v);
-      if (v != 0) tb_error($sformatf("no-op: slot %0d MB_ERR %0h after a command with neither bit", m, v));
+      if (v != 0)
+        tb_error($sformatf("no-op: slot %0d MB_ERR %0h after a command with neither bit", m, v));
       tick(2000);
       slot_state(m, state, seen);
       if (state != SLOT_READY || seen != gen)
-        tb_error($sformatf("no-op: slot %0d state %0d GEN %0d, expected READY GEN %0d", m, state, seen,
-                           gen));
+        tb_error($sformatf("no-op: slot %0d state %0d GEN %0d, expected READY GEN %0d", m, state,
+                           seen, gen));
       if (victim.done) tb_error($sformatf("no-op: tag %0h ended with status %0d", victim.tag,
                                           victim.status_seen));
       $display("%0d: no-op command on slot %0d GEN %0d, the slot stays READY", cycle, m, gen);
