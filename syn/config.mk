@@ -29,7 +29,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # SIZE
 export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
@@ -37,6 +37,14 @@ export PLACE_DENSITY    ?= 0.60
 # pins take every track unless the caller asks for wider spacing.
 export ILC_PIN_TRACKS ?= 1
 export PLACE_PINS_ARGS = -min_distance $(ILC_PIN_TRACKS) -min_distance_in_tracks
+
+# Blocks with more ports than M4 and M5 hold along their edge also put pins
+# on M6 and M7, which doubles the pins an edge takes.
+ILC_PIN_LAYERS ?= 2
+ifeq ($(ILC_PIN_LAYERS),4)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
 
 # RESET TIMING
 # The reset is a false path until placement has built its buffer tree. Each
