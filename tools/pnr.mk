@@ -47,6 +47,13 @@ PNR_UTIL_ilc_chase      ?= 5
 PNR_PINS_DEFAULT  ?= 1
 PNR_PINS_ilc_chase ?= 2
 
+# Pin layers, 4 to add M6 and M7 to M4 and M5, and the core's height over
+# its width
+PNR_LAYERS_DEFAULT ?= 2
+PNR_ASPECT_DEFAULT ?= 1
+
+pnr_layers = $(or $(PNR_LAYERS_$(1)),$(PNR_LAYERS_DEFAULT))
+pnr_aspect = $(or $(PNR_ASPECT_$(1)),$(PNR_ASPECT_DEFAULT))
 pnr_util = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL_DEFAULT))
 pnr_pins = $(or $(PNR_PINS_$(1)),$(PNR_PINS_DEFAULT))
 pnr_results = $(PNR_OUT)/$(1)/results/asap7/$(1)/base
@@ -93,6 +100,8 @@ pnr-%:
 	  DESIGN_NAME=$* ILC_NETLIST=$(abspath $(call pnr_results,$*))/1_2_yosys.v \
 	  CORE_UTILIZATION=$(call pnr_util,$*) \
 	  ILC_PIN_TRACKS=$(call pnr_pins,$*) \
+	  ILC_PIN_LAYERS=$(call pnr_layers,$*) \
+	  CORE_ASPECT_RATIO=$(call pnr_aspect,$*) \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
 	  > $(PNR_OUT)/$*/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$*/flow.log; exit 1; }
 	python3 syn/pnr_report.py --build $(PNR_OUT) $*
