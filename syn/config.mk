@@ -19,7 +19,7 @@ ILC_MACROS ?= fakeram_256x128 fakeram7_64x256 fakeram7_256x256 \
 export ADDITIONAL_LEFS = $(foreach macro,$(ILC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ILC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # CORNERS
 export CORNER       = WC
