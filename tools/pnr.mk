@@ -52,6 +52,10 @@ PNR_PINS_ilc_chase ?= 2
 PNR_LAYERS_DEFAULT ?= 2
 PNR_ASPECT_DEFAULT ?= 1
 
+# Macro halo in um, wider where the router needs room at the macro pins
+PNR_HALO_DEFAULT ?= 2 2
+
+pnr_halo = $(or $(PNR_HALO_$(1)),$(PNR_HALO_DEFAULT))
 pnr_layers = $(or $(PNR_LAYERS_$(1)),$(PNR_LAYERS_DEFAULT))
 pnr_aspect = $(or $(PNR_ASPECT_$(1)),$(PNR_ASPECT_DEFAULT))
 pnr_util = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL_DEFAULT))
@@ -102,6 +106,7 @@ pnr-%:
 	  ILC_PIN_TRACKS=$(call pnr_pins,$*) \
 	  ILC_PIN_LAYERS=$(call pnr_layers,$*) \
 	  CORE_ASPECT_RATIO=$(call pnr_aspect,$*) \
+	  MACRO_PLACE_HALO="$(call pnr_halo,$*)" \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
 	  > $(PNR_OUT)/$*/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$*/flow.log; exit 1; }
 	python3 syn/pnr_report.py --build $(PNR_OUT) $*
