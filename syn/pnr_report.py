@@ -53,7 +53,14 @@ def block_row(build, block):
     logs = os.path.join(base, "logs", "asap7", block, "base")
     summary = read_summary(os.path.join(reports, "6_ilc_summary.rpt"))
     drc = read_drc(os.path.join(logs, "5_2_route.json"))
-    row = dict(block=block, drc=drc, **summary)
+    size_path = os.path.join(base, "size.txt")
+    if not os.path.isfile(size_path):
+        raise ReportError(f"missing {size_path}")
+    with open(size_path) as size_file:
+        size = size_file.read().strip()
+    if not size:
+        raise ReportError(f"{size_path} is empty")
+    row = dict(block=block, size=size, drc=drc, **summary)
     row["utilization"] = 100.0 * summary["area"] / summary["core_area"]
     row["met"] = (drc == 0 and summary["unrouted"] == 0
                   and all(summary[f"{check}_{corner}"] >= 0
@@ -62,14 +69,14 @@ def block_row(build, block):
 
 
 def rst_table(rows):
-    header = ["Block", "Cells", "Area (um2)", "Utilization"]
+    header = ["Block", "Size", "Cells", "Area (um2)", "Utilization"]
     for corner in CORNERS:
         header += [f"Setup {corner} (ps)", f"Hold {corner} (ps)"]
     header += ["DRC", "Unrouted", "Met"]
     lines = [".. list-table::", "   :header-rows: 1", ""]
     body = [header]
     for row in rows:
-        cells = [f"``{row['block']}``", f"{int(row['cells']):,}", f"{row['area']:,.0f}",
+        cells = [f"``{row['block']}``", row["size"], f"{int(row['cells']):,}", f"{row['area']:,.0f}",
                  f"{row['utilization']:.0f}%"]
         for corner in CORNERS:
             cells += [f"{row[f'setup_{corner}']:.1f}", f"{row[f'hold_{corner}']:.1f}"]
