@@ -52,6 +52,10 @@ PNR_PINS_ilc_chase ?= 2
 PNR_LAYERS_DEFAULT ?= 2
 PNR_ASPECT_DEFAULT ?= 1
 
+# Size parameters of a block laid out at a reduced size, as NAME=VALUE words.
+# Synthesis and the equivalence reference take the same values.
+pnr_params = $(PNR_PARAMS_$(1))
+
 # Macro halo in um, wider where the router needs room at the macro pins
 PNR_HALO_DEFAULT ?= 2 2
 
@@ -90,7 +94,8 @@ pnr-report:
 # results, and -o keeps the flow from running its own synthesis over them.
 pnr-%:
 	rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/eq/in $(call pnr_results,$*)
-	SYN_STAGES=$(abspath $(PNR_OUT)/$*/eq/in/stages) \
+	echo "$(or $(call pnr_params,$*),full)" > $(PNR_OUT)/$*/size.txt
+	SYN_STAGES=$(abspath $(PNR_OUT)/$*/eq/in/stages) SYN_PARAMS='$(call pnr_params,$*)' \
 	  $(MAKE) --no-print-directory synth SYN_TOP=$* SYN_OUT=$(PNR_OUT)/$*/synth
 	@cells=$$(awk '$$1 == "cells" { print $$2 }' $(PNR_OUT)/$*/synth/summary.txt); \
 	  [ -n "$$cells" ] || { echo "$*: no cell count in the synthesis summary"; exit 1; }; \
@@ -118,6 +123,7 @@ PNR_EQ_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
 pnr-eq-%:
 	cd $(PNR_OUT)/$*/eq && rm -f in/ref.v in/ref.v.boxes in/net.v
 	$(SYN_CMD) ref --top $* $(foreach lib,$(PNR_EQ_LIBS),--lib $(lib)) \
+	  $(foreach param,$(call pnr_params,$*),-G $(param)) \
 	  --ignore-assertions -f $(SYN_FILES) -o $(PNR_OUT)/$*/eq/in/ref.v \
 	  --findings $(PNR_OUT)/$*/eq/findings.txt > $(PNR_OUT)/$*/eq/ref.log 2>&1
 	cp $(call pnr_results,$*)/6_final.v $(PNR_OUT)/$*/eq/in/net.v
