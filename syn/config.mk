@@ -20,7 +20,6 @@ export ADDITIONAL_LEFS = $(foreach macro,$(ILC_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(ILC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO ?= 2 2
-export POST_MACRO_PLACE_TCL = $(ILC_SYN_DIR)macro_tracks.tcl
 
 # CORNERS
 export CORNER       = WC
