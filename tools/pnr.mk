@@ -9,9 +9,14 @@ PNR_LIMIT  ?= 3600
 PNR_MAX_CELLS ?= 40000
 
 # BLOCKS
-# Blocks of up to 40,000 cells are laid out whole, larger units by their
-# sub-units. The Berlekamp-Massey engine (71,227 cells) and the Chien search
-# (85,701) have no size parameter and no sub-units, so they are left out.
+# Units of up to 40,000 cells after synthesis are laid out whole: the
+# syndrome unit, one sequencer channel, the writer, the register block and
+# Chase. The job manager (63,920 cells), the soft lanes (48,212), the mailbox
+# (49,795), the recovery controller (109,907), the buffer (123,198) and the
+# pool (373,108) have no size parameter that brings them below that, so they
+# are laid out as their sub-units. The data slot allocator (52,701), the
+# Berlekamp-Massey engine (71,227) and the Chien search (85,701) are refused
+# until their size parameters come.
 PNR_BLOCKS ?= ilc_synd ilc_seq ilc_wr ilc_csr \
               ilc_chien_fix ilc_chien_rc \
               ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
@@ -36,28 +41,31 @@ PNR_UTIL_ilc_jobq_tab   ?= 30
 PNR_UTIL_ilc_jobq_evt   ?= 30
 PNR_UTIL_ilc_jobq_cpl   ?= 30
 
-# Pin-bound blocks, sized for every port on its own track
+# Pin-bound blocks, sized for every port on its own track. Chase has 10,477
+# pins, which at 20% fit its edge only with M6 and M7 added.
 PNR_UTIL_ilc_mbx_share  ?= 20
 PNR_UTIL_ilc_rcv_rr     ?= 5
-PNR_UTIL_ilc_chase      ?= 5
+PNR_UTIL_ilc_chase      ?= 20
 
-# Pin spacing in tracks. With pins on every track, Chase left spacing faults
-# on M4 along its pin edge. It does not close in the router yet, and this is
-# the setting of its fewest faults.
+# Pin spacing in tracks
 PNR_PINS_DEFAULT  ?= 1
-PNR_PINS_ilc_chase ?= 2
 
 # Pin layers, 4 to add M6 and M7 to M4 and M5, and the core's height over
 # its width
 PNR_LAYERS_DEFAULT ?= 2
+PNR_LAYERS_ilc_chase ?= 4
 PNR_ASPECT_DEFAULT ?= 1
 
 # Size parameters of a block laid out at a reduced size, as NAME=VALUE words.
 # Synthesis and the equivalence reference take the same values.
 pnr_params = $(PNR_PARAMS_$(1))
 
-# Macro halo in um, wider where the router needs room at the macro pins
+# Macro halo in um. The register-file macros of the mailbox registers left
+# over 2,000 spacing faults at their pins with 2 um, and 411 with 10 um
+# beside their pin edges.
 PNR_HALO_DEFAULT ?= 2 2
+PNR_HALO_ilc_mbx_regs ?= 10 2
+PNR_HALO_ilc_chase ?= 10 2
 
 pnr_halo = $(or $(PNR_HALO_$(1)),$(PNR_HALO_DEFAULT))
 pnr_layers = $(or $(PNR_LAYERS_$(1)),$(PNR_LAYERS_DEFAULT))
