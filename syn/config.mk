@@ -21,9 +21,6 @@ export ADDITIONAL_LIBS = $(foreach macro,$(ILC_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO ?= 2 2
 
-# A block's own macro placement, where the macro placer's does not route
-export POST_MACRO_PLACE_TCL = $(wildcard $(ILC_SYN_DIR)macros_$(DESIGN_NAME).tcl)
-
 # CORNERS
 export CORNER       = WC
 export CORNERS      = WC BC
