@@ -9,9 +9,14 @@ PNR_LIMIT  ?= 3600
 PNR_MAX_CELLS ?= 40000
 
 # BLOCKS
-# Blocks of up to 40,000 cells are laid out whole, larger units by their
-# sub-units. The Berlekamp-Massey engine (71,227 cells) and the Chien search
-# (85,701) have no size parameter and no sub-units, so they are left out.
+# Units of up to 40,000 cells after synthesis are laid out whole: the
+# syndrome unit, one sequencer channel, the writer, the register block and
+# Chase. The job manager (63,920 cells), the soft lanes (48,212), the mailbox
+# (49,795), the recovery controller (109,907), the buffer (123,198) and the
+# pool (373,108) have no size parameter that brings them below that, so they
+# are laid out as their sub-units. The data slot allocator (52,701), the
+# Berlekamp-Massey engine (71,227) and the Chien search (85,701) are refused
+# until their size parameters come.
 PNR_BLOCKS ?= ilc_synd ilc_seq ilc_wr ilc_csr \
               ilc_chien_fix ilc_chien_rc \
               ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
@@ -36,17 +41,35 @@ PNR_UTIL_ilc_jobq_tab   ?= 30
 PNR_UTIL_ilc_jobq_evt   ?= 30
 PNR_UTIL_ilc_jobq_cpl   ?= 30
 
-# Pin-bound blocks, sized for every port on its own track
+# Pin-bound blocks, sized for every port on its own track. Chase has 10,477
+# pins, which at 20% fit its edge only with M6 and M7 added.
 PNR_UTIL_ilc_mbx_share  ?= 20
 PNR_UTIL_ilc_rcv_rr     ?= 5
-PNR_UTIL_ilc_chase      ?= 5
+PNR_UTIL_ilc_chase      ?= 20
 
-# Pin spacing in tracks. With pins on every track, Chase left spacing faults
-# on M4 along its pin edge. It does not close in the router yet, and this is
-# the setting of its fewest faults.
+# Pin spacing in tracks
 PNR_PINS_DEFAULT  ?= 1
-PNR_PINS_ilc_chase ?= 2
 
+# Pin layers, 4 to add M6 and M7 to M4 and M5, and the core's height over
+# its width
+PNR_LAYERS_DEFAULT ?= 2
+PNR_LAYERS_ilc_chase ?= 4
+PNR_ASPECT_DEFAULT ?= 1
+
+# Size parameters of a block laid out at a reduced size, as NAME=VALUE words.
+# Synthesis and the equivalence reference take the same values.
+pnr_params = $(PNR_PARAMS_$(1))
+
+# Macro halo in um. The register-file macros of the mailbox registers left
+# over 2,000 spacing faults at their pins with 2 um, and 411 with 10 um
+# beside their pin edges.
+PNR_HALO_DEFAULT ?= 2 2
+PNR_HALO_ilc_mbx_regs ?= 10 2
+PNR_HALO_ilc_chase ?= 10 2
+
+pnr_halo = $(or $(PNR_HALO_$(1)),$(PNR_HALO_DEFAULT))
+pnr_layers = $(or $(PNR_LAYERS_$(1)),$(PNR_LAYERS_DEFAULT))
+pnr_aspect = $(or $(PNR_ASPECT_$(1)),$(PNR_ASPECT_DEFAULT))
 pnr_util = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL_DEFAULT))
 pnr_pins = $(or $(PNR_PINS_$(1)),$(PNR_PINS_DEFAULT))
 pnr_results = $(PNR_OUT)/$(1)/results/asap7/$(1)/base
@@ -79,7 +102,8 @@ pnr-report:
 # results, and -o keeps the flow from running its own synthesis over them.
 pnr-%:
 	rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/eq/in $(call pnr_results,$*)
-	SYN_STAGES=$(abspath $(PNR_OUT)/$*/eq/in/stages) \
+	echo "$(or $(call pnr_params,$*),full)" > $(PNR_OUT)/$*/size.txt
+	SYN_STAGES=$(abspath $(PNR_OUT)/$*/eq/in/stages) SYN_PARAMS='$(call pnr_params,$*)' \
 	  $(MAKE) --no-print-directory synth SYN_TOP=$* SYN_OUT=$(PNR_OUT)/$*/synth
 	@cells=$$(awk '$$1 == "cells" { print $$2 }' $(PNR_OUT)/$*/synth/summary.txt); \
 	  [ -n "$$cells" ] || { echo "$*: no cell count in the synthesis summary"; exit 1; }; \
@@ -93,6 +117,9 @@ pnr-%:
 	  DESIGN_NAME=$* ILC_NETLIST=$(abspath $(call pnr_results,$*))/1_2_yosys.v \
 	  CORE_UTILIZATION=$(call pnr_util,$*) \
 	  ILC_PIN_TRACKS=$(call pnr_pins,$*) \
+	  ILC_PIN_LAYERS=$(call pnr_layers,$*) \
+	  CORE_ASPECT_RATIO=$(call pnr_aspect,$*) \
+	  MACRO_PLACE_HALO="$(call pnr_halo,$*)" \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
 	  > $(PNR_OUT)/$*/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$*/flow.log; exit 1; }
 	python3 syn/pnr_report.py --build $(PNR_OUT) $*
@@ -104,6 +131,7 @@ PNR_EQ_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
 pnr-eq-%:
 	cd $(PNR_OUT)/$*/eq && rm -f in/ref.v in/ref.v.boxes in/net.v
 	$(SYN_CMD) ref --top $* $(foreach lib,$(PNR_EQ_LIBS),--lib $(lib)) \
+	  $(foreach param,$(call pnr_params,$*),-G $(param)) \
 	  --ignore-assertions -f $(SYN_FILES) -o $(PNR_OUT)/$*/eq/in/ref.v \
 	  --findings $(PNR_OUT)/$*/eq/findings.txt > $(PNR_OUT)/$*/eq/ref.log 2>&1
 	cp $(call pnr_results,$*)/6_final.v $(PNR_OUT)/$*/eq/in/net.v
