@@ -315,6 +315,10 @@ module ilc_chase_dist
   logic  [ TAG_W-1:0] best_tag_r;
   logic  [DIST_W-1:0] best_dist_r;
   logic  [DIST_W-1:0] head_dist;
+  logic               fin_valid_r;  // final result, compared next cycle
+  logic               fin_ok_r;
+  logic  [ TAG_W-1:0] fin_tag_r;
+  logic  [DIST_W-1:0] fin_dist_r;
   logic               better;
 
   assign res_in.tag = i_res_tag;
@@ -348,28 +352,46 @@ module ilc_chase_dist
     for (int k = 0; k < CHASE_PATTERNS; k++) begin
       if (res_head.tag == TAG_W'(k)) head_dist = sum_r[k];
     end
-    better = !best_valid_r || (head_dist < best_dist_r) ||
-             ((head_dist == best_dist_r) && (res_head.tag < best_tag_r));
   end
+
+  // WINNER
+  // A final result and its distance are registered before the compare,
+  // which keeps the result FIFO and the sum select off the winner flops.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) fin_valid_r <= 1'b0;
+    else fin_valid_r <= res_ready;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (res_ready) begin
+      fin_ok_r   <= res_head.ok;
+      fin_tag_r  <= res_head.tag;
+      fin_dist_r <= head_dist;
+    end
+  end
+
+  assign better = !best_valid_r || (fin_dist_r < best_dist_r) ||
+                  ((fin_dist_r == best_dist_r) && (fin_tag_r < best_tag_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       best_valid_r <= 1'b0;
-    end else if (res_ready && res_head.ok && better) begin
+    end else if (fin_valid_r && fin_ok_r && better) begin
       best_valid_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (res_ready && res_head.ok && better) begin
-      best_tag_r  <= res_head.tag;
-      best_dist_r <= head_dist;
+    if (fin_valid_r && fin_ok_r && better) begin
+      best_tag_r  <= fin_tag_r;
+      best_dist_r <= fin_dist_r;
     end
   end
 
   assign o_best_valid = best_valid_r;
   assign o_best_tag = best_tag_r;
-  assign o_idle = res_empty && (&q_empty) && !m_valid_r && !j_valid_r && !w_valid_r &&
+  assign o_idle = res_empty && !fin_valid_r && (&q_empty) && !m_valid_r &&
+                  !j_valid_r && !w_valid_r &&
                   !d1_valid_r && !d2_valid_r && !a_valid_r;
 
   // ASSERTIONS
