@@ -660,6 +660,27 @@ module ilc_chase
   )))
   else $error("ilc_chase: done changed before it was taken");
 
+  // The pool charges an apply t + L + 1 cycles of share credit, which holds
+  // only while the list is at most t + L long and a position is offered in
+  // every cycle from the handshake to the last one.
+  a_apply_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_apply_valid && i_apply_ready)
+      |-> (list_cnt_r != '0 && 32'(list_cnt_r) <= 32'(t_r) + 32'(len_r)))
+  else $error("ilc_chase: apply of %0d positions at t = %0d and L = %0d", list_cnt_r, t_r, len_r);
+  a_apply_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_apply_valid && i_apply_ready) |=> o_apply_pos_valid)
+  else $error("ilc_chase: no position in the cycle after the apply handshake");
+  a_apply_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_apply_pos_valid && !(i_apply_pos_ready && o_apply_pos_last)) |=> o_apply_pos_valid)
+  else $error("ilc_chase: gap in the apply positions");
+  a_apply_one_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_apply_pos_valid && i_apply_pos_ready && o_apply_pos_last) |=> !o_apply_pos_valid)
+  else $error("ilc_chase: position offered after the last one");
+
   // Indexes of the six-entry arrays and of the position list
   a_k_bit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
