@@ -85,11 +85,7 @@ module ilc_rcv
   output logic [SLOT_W-1:0]                       o_rcvmark_slot
 );
 
-  localparam int RES_DEPTH = 4;
-  localparam int SEND_DEPTH = 4;
-  localparam int RES_W = $bits(synd_res_t);
   localparam int SEND_W = $bits(sect_end_t);
-  localparam int SEND_CNT_W = $clog2(SEND_DEPTH + 1);
   localparam int MWQ_DEPTH = 2;
 
   typedef struct packed {
@@ -97,26 +93,17 @@ module ilc_rcv
     logic              ok;
   } mgrant_t;
 
-  // SLOT STATE
+  // SLOT TABLE
   rstate_e              state_r [NUM_SLOTS];
-  rstate_e              state_nxt [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] discard_r;
-  logic [NUM_SLOTS-1:0] discard_nxt;
   logic [NUM_SLOTS-1:0] dbl_r;
   logic [7:0]           rec_bits_r [NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] rec_rcv_r;                      // delivered after more than hard decode
+  logic [NUM_SLOTS-1:0] rec_rcv_r;
   step_e                step_r [NUM_SLOTS];
-  logic [ROWSEL_W-1:0]  row_r [NUM_SLOTS];               // retry row of the last read
-  logic [NUM_SLOTS-1:0] soft_r;                         // holds a soft slot
+  logic [ROWSEL_W-1:0]  row_r [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] soft_r;
   logic [SOFT_W-1:0]    soft_slot_r [NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] mbx_r;                          // holds a mailbox slot, fill not yet handed over
-
-  // ARRIVALS
-  logic [NUM_CHAN-1:0]  arr_pass;
-  logic [NUM_CHAN-1:0]  res_push;
-  logic [NUM_CHAN-1:0]  res_empty;
-  logic [NUM_CHAN-1:0]  res_pop;
-  synd_res_t            res_head [NUM_CHAN];
+  logic [NUM_SLOTS-1:0] mbx_r;
 
   // LISTS
   logic [NUM_LISTS-1:0] list_pop;
@@ -141,6 +128,9 @@ module ilc_rcv
   logic [NUM_SLOTS-1:0] drop_onehot;
   logic [NUM_SLOTS-1:0] mw_onehot;
 
+  logic [NUM_SLOTS-1:0] wait_onehot;
+  logic [NUM_SLOTS-1:0] rec_onehot;
+
   // SOFT REQUEST CHANNELS
   logic [CHAN_W-1:0]    ss_chan_r [NUM_QUEUES];
   logic [CHAN_W-1:0]    ss_chan_nxt [NUM_QUEUES];
@@ -154,34 +144,11 @@ module ilc_rcv
   logic                 mwq_pop;
 
   // PICK STAGE
-  logic                 send_room;
-  logic                 avail;
-  logic                 pick_soft;
-  logic                 pick_dec;
-  logic                 pick_chase;
   logic                 pick_mgr;
-  logic                 pick_mdn;
-  logic [NUM_CHAN-1:0]  rrd_ok;
-  logic                 pick_rrd;
-  logic [CHAN_W-1:0]    rrd_c;
-  logic [NUM_LISTS-1:0] drop_ok;
-  logic [NUM_LISTS-1:0] drop_next;
-  logic                 drop_next_any;
-  logic [LIST_W-1:0]    drop_next_l;
-  logic [NUM_LISTS-1:0] drop_first;                     // registered candidate
-  logic                 drop_any;
+  logic [NUM_LISTS-1:0] drop_first;
   logic                 drop_cancel;
   logic                 drop_pop;
-  logic                 pick_drop;
   logic [LIST_W-1:0]    drop_l;
-  logic [NUM_CHAN-1:0]  res_ok;
-  logic                 pick_res;
-  logic [CHAN_W-1:0]    res_c;
-  logic                 pick;
-  event_e               pick_kind;
-  logic [SLOT_W-1:0]    pick_slot;
-  logic                 pick_ok;
-  logic [7:0]           pick_bits;
 
   // DECIDE STAGE
   logic                 p2_valid_r;
@@ -238,48 +205,11 @@ module ilc_rcv
   mev_e                 p3_mev_kind_nxt;
   logic                 p3_mbx_we_nxt;
   logic                 p3_mbx_nxt;
-
-  logic [$clog2(RES_DEPTH+1)-1:0] res_count [NUM_CHAN];
   logic                 send_empty;
   logic                 send_full;
   logic [SEND_CNT_W-1:0] send_count;
   logic [SEND_W-1:0]    send_data;
 
-  function automatic logic hazard(logic [SLOT_W-1:0] slot, logic v2, logic [SLOT_W-1:0] s2,
-                                  logic v3, logic [SLOT_W-1:0] s3);
-    return (v2 && s2 == slot) || (v3 && s3 == slot);
-  endfunction
-
-  // ARRIVAL SORTING
-  // A clean first read of a normal sector already sits in the writer's pass
-  // FIFO, so the writer owns it from this cycle and the event skips the
-  // pipeline.
-  always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      arr_pass[c] = i_res_valid[c] && i_res[c].zero && (i_res[c].rkind == RK_NORMAL)
-                    && (i_slot_ctx[i_res[c].slot].mode.kind != KIND_SCRUB);
-      res_push[c] = i_res_valid[c] && !arr_pass[c];
-    end
-  end
-
-  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_res
-    ilc_fifo #(
-      .WIDTH (RES_W),
-      .DEPTH (RES_DEPTH)
-    ) u_res_fifo (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_push  (res_push[c]),
-      .i_data  (i_res[c]),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_full  (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .i_pop   (res_pop[c]),
-      .o_data  (res_head[c]),
-      .o_empty (res_empty[c]),
-      .o_count (res_count[c])
-    );
-  end
 
   // HEAD FLAGS
   always_comb begin
@@ -299,159 +229,57 @@ module ilc_rcv
   end
 
   // PICK
-  // A soft grant always enters, because it never ends a sector. Every other
-  // event needs room in the sector-end FIFO, reserved for every event in
-  // flight.
-  assign send_room = (32'(send_count) + 32'(p2_valid_r) + 32'(p3_valid_r)) < SEND_DEPTH;
+  ilc_rcv_pick u_pick (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_slot_ctx         (i_slot_ctx),
+    .i_res_valid        (i_res_valid),
+    .i_res              (i_res),
+    .i_head_disc        (head_disc),
+    .i_list_head        (list_head),
+    .i_list_pop         (list_pop),
+    .i_grant_pop        (grant_pop),
+    .i_ss_grant         (i_ss_grant),
+    .i_ss_grant_q       (i_ss_grant_q),
+    .i_ss_grant_slot    (i_ss_grant_slot),
+    .i_dec_res_valid    (i_dec_res_valid),
+    .o_dec_res_ready    (o_dec_res_ready),
+    .i_dec_res          (i_dec_res),
+    .i_chase_done_valid (i_chase_done_valid),
+    .o_chase_done_ready (o_chase_done_ready),
+    .i_chase_done       (i_chase_done),
+    .i_mwq_valid        (!mwq_empty),
+    .o_mwq_pop          (pick_mgr),
+    .i_mwq_slot         (mwq_head.slot),
+    .i_mwq_ok           (mwq_head.ok),
+    .i_mdone_valid      (i_mdone_valid),
+    .o_mdone_ready      (o_mdone_ready),
+    .i_mdone            (i_mdone),
+    .i_rr_drop_valid    (i_rr_drop_valid),
+    .o_rr_drop_ready    (o_rr_drop_ready),
+    .i_rr_drop_slot     (i_rr_drop_slot),
+    .i_rr_drop_status   (i_rr_drop_status),
+    .i_send_count       (send_count),
+    .i_p3_valid         (p3_valid_r),
+    .i_p3_slot          (p3_slot_r),
+    .o_drop_pop         (drop_pop),
+    .o_drop_first       (drop_first),
+    .o_drop_cancel      (drop_cancel),
+    .o_drop_l           (drop_l),
+    .o_p2_valid         (p2_valid_r),
+    .o_p2_kind          (p2_kind_r),
+    .o_p2_slot          (p2_slot_r),
+    .o_p2_zero          (p2_zero_r),
+    .o_p2_rkind         (p2_rkind_r),
+    .o_p2_ok            (p2_ok_r),
+    .o_p2_bits          (p2_bits_r),
+    .o_p2_status        (p2_status_r),
+    .o_p2_soft          (p2_soft_r),
+    .o_p2_mdn           (p2_mdn_r)
+  );
 
-  // Drops of discarded heads come right after soft grants. The candidate is
-  // chosen a cycle ahead from flops, and it stands unless its list popped
-  // meanwhile, because a listed slot never loses its discard flag. A listed
-  // slot has no event in flight, so drops need no hazard check.
-  always_comb begin
-    drop_ok = head_disc;
-    drop_ok[LIST_WR] = 1'b0;
-    drop_next_any = 1'b0;
-    drop_next = '0;
-    drop_next_l = '0;
-    for (int l = 0; l < NUM_LISTS; l++) begin
-      if (drop_ok[l] && !drop_next_any) begin
-        drop_next_any = 1'b1;
-        drop_next[l] = 1'b1;
-        drop_next_l = LIST_W'(l);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drop_any <= 1'b0;
-    end else begin
-      drop_any <= drop_next_any && ((drop_next & list_pop) == '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    drop_first <= drop_next;
-    drop_l <= drop_next_l;
-  end
-
-  always_comb begin
-    pick_soft = i_ss_grant;
-    avail = !pick_soft && send_room;
-
-    // A grant that pops the drop's head in this cycle cancels the drop event.
-    drop_pop = drop_any && avail;
-    drop_cancel = (drop_first & grant_pop) != '0;
-    pick_drop = drop_pop && !drop_cancel;
-
-    pick_dec = avail && !drop_any && i_dec_res_valid
-               && !hazard(i_dec_res.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
-    pick_chase = avail && !drop_any && !pick_dec && i_chase_done_valid
-                 && !hazard(i_chase_done.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
-    pick_mgr = avail && !drop_any && !pick_dec && !pick_chase && !mwq_empty
-               && !hazard(mwq_head.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
-    pick_mdn = avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && i_mdone_valid
-               && !hazard(i_mdone.slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
-
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      rrd_ok[c] = i_rr_drop_valid[c]
-                  && !hazard(i_rr_drop_slot[c], p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
-    end
-    pick_rrd = 1'b0;
-    rrd_c = '0;
-    for (int c = NUM_CHAN - 1; c >= 0; c--) begin
-      if (rrd_ok[c]) begin
-        pick_rrd = 1'b1;
-        rrd_c = CHAN_W'(c);
-      end
-    end
-    pick_rrd = pick_rrd && avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && !pick_mdn;
-
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      res_ok[c] = !res_empty[c]
-                  && !hazard(res_head[c].slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r);
-    end
-    pick_res = 1'b0;
-    res_c = '0;
-    for (int c = NUM_CHAN - 1; c >= 0; c--) begin
-      if (res_ok[c]) begin
-        pick_res = 1'b1;
-        res_c = CHAN_W'(c);
-      end
-    end
-    pick_res = pick_res && avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && !pick_mdn
-               && !pick_rrd;
-
-    pick = i_rst_n && (pick_soft || pick_drop || pick_dec || pick_chase || pick_mgr || pick_mdn
-                       || pick_rrd || pick_res);
-    pick_ok = i_dec_res.ok;
-    pick_bits = i_dec_res.bits;
-    if (pick_soft) begin
-      pick_kind = EV_SOFT;
-      pick_slot = list_head[LIST_W'(LIST_SS) + LIST_W'(i_ss_grant_q)];
-    end else if (drop_any) begin
-      pick_kind = EV_DROP;
-      pick_slot = list_head[drop_l];
-    end else if (pick_dec) begin
-      pick_kind = EV_DEC;
-      pick_slot = i_dec_res.slot;
-    end else if (pick_chase) begin
-      pick_kind = EV_CHASE;
-      pick_slot = i_chase_done.slot;
-      pick_ok = i_chase_done.ok;
-      pick_bits = i_chase_done.bits;
-    end else if (pick_mgr) begin
-      pick_kind = EV_MGRANT;
-      pick_slot = mwq_head.slot;
-      pick_ok = mwq_head.ok;
-    end else if (pick_mdn) begin
-      pick_kind = EV_MDONE;
-      pick_slot = i_mdone.slot;
-      pick_bits = i_mdone.bits;
-    end else if (pick_rrd) begin
-      pick_kind = EV_RRDROP;
-      pick_slot = i_rr_drop_slot[rrd_c];
-    end else begin
-      pick_kind = EV_RES;
-      pick_slot = res_head[res_c].slot;
-    end
-
-    res_pop = '0;
-    if (pick_res) res_pop[res_c] = 1'b1;
-  end
-
-  assign o_dec_res_ready = pick_dec && i_rst_n;
-  assign o_chase_done_ready = pick_chase && i_rst_n;
-  assign o_mdone_ready = pick_mdn && i_rst_n;
   assign mwq_pop = pick_mgr;
 
-  always_comb begin
-    o_rr_drop_ready = '0;
-    if (pick_rrd && i_rst_n) o_rr_drop_ready[rrd_c] = 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p2_valid_r <= 1'b0;
-    end else begin
-      p2_valid_r <= pick;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pick) begin
-      p2_kind_r <= pick_kind;
-      p2_slot_r <= pick_slot;
-      p2_zero_r <= res_head[res_c].zero;
-      p2_rkind_r <= res_head[res_c].rkind;
-      p2_ok_r <= pick_ok;
-      p2_bits_r <= pick_bits;
-      p2_status_r <= pick_mdn ? i_mdone.status : i_rr_drop_status[rrd_c];
-      p2_soft_r <= i_ss_grant_slot;
-      p2_mdn_r <= i_mdone.kind;
-    end
-  end
 
   // DECIDE
   assign p2_ctx = i_slot_ctx[p2_slot_r];
@@ -536,35 +364,6 @@ module ilc_rcv
       p3_chan_r <= p2_ctx.chan;
       p3_mev_kind_r <= p3_mev_kind_nxt;
       p3_mbx_r <= p3_mbx_nxt;
-    end
-  end
-
-  // SLOT RECORDS
-  always_ff @(posedge i_clk) begin
-    if (p3_step_we_r) step_r[p3_slot_r] <= p3_step_r;
-    if (p3_row_we_r) row_r[p3_slot_r] <= p3_row_r;
-    if (p3_soft_set_r) soft_slot_r[p3_slot_r] <= p3_soft_slot_r;
-    if (p3_push_r && p3_list_r == LIST_W'(LIST_WR)) begin
-      rec_bits_r[p3_slot_r] <= p3_bits_r;
-      rec_rcv_r[p3_slot_r] <= p3_rec_rcv_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      soft_r <= '0;
-    end else if (p3_soft_set_r) begin
-      soft_r[p3_slot_r] <= 1'b1;
-    end else if (p3_release_r) begin
-      soft_r[p3_slot_r] <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mbx_r <= '0;
-    end else if (p3_mbx_we_r) begin
-      mbx_r[p3_slot_r] <= p3_mbx_r;
     end
   end
 
@@ -783,54 +582,52 @@ module ilc_rcv
     end
   end
 
-  // A grant overrides a cancelled drop of the same head. Only ends and
-  // writer frees make a slot free, so the discard flags do not wait for the
-  // pops. An arrival reads its own slot's mode rather than arr_pass, which
-  // keeps the slot-table mux off the state flops.
-  always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      logic arrive;
-      logic freed;
-      logic cond;
-      arrive = 1'b0;
-      state_nxt[s] = state_r[s];
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        if (i_res_valid[c] && i_res[c].slot == SLOT_W'(s)) begin
-          arrive = 1'b1;
-          state_nxt[s] = (i_res[c].zero && (i_res[c].rkind == RK_NORMAL)
-                          && (i_slot_ctx[s].mode.kind != KIND_SCRUB)) ? RS_WRITER : RS_WAIT;
-        end
-      end
-      if (drop_onehot[s] || ss_onehot[s] || mw_onehot[s]) state_nxt[s] = RS_WAIT;
-      if (dec_onehot[s]) state_nxt[s] = RS_DECODE;
-      if (chase_onehot[s]) state_nxt[s] = RS_CHASE;
-      if (take_onehot[s]) state_nxt[s] = RS_SEQ;
-      if (rec_pop && list_head_onehot[LIST_WR][s]) state_nxt[s] = RS_WRITER;
-      if (p3_valid_r && p3_slot_r == SLOT_W'(s)) state_nxt[s] = p3_state_r;
-      if (i_wr_free_valid && i_wr_free_slot == SLOT_W'(s)) state_nxt[s] = RS_FREE;
+  assign wait_onehot = drop_onehot | ss_onehot | mw_onehot;
+  assign rec_onehot = rec_pop ? list_head_onehot[LIST_WR] : '0;
 
-      freed = (p3_end_r && p3_slot_r == SLOT_W'(s))
-              || (i_wr_free_valid && i_wr_free_slot == SLOT_W'(s));
-      cond = i_q_aborting[i_slot_ctx[s].queue] || i_chan_rst[i_slot_ctx[s].chan];
-      discard_nxt[s] = (discard_r[s] || ((state_r[s] != RS_FREE || arrive) && cond)) && !freed;
-    end
-  end
+  ilc_rcv_slot u_slot (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_q_aborting   (i_q_aborting),
+    .i_chan_rst     (i_chan_rst),
+    .i_slot_ctx     (i_slot_ctx),
+    .i_res_valid    (i_res_valid),
+    .i_res          (i_res),
+    .i_wr_free_valid(i_wr_free_valid),
+    .i_wr_free_slot (i_wr_free_slot),
+    .i_to_wait      (wait_onehot),
+    .i_to_decode    (dec_onehot),
+    .i_to_chase     (chase_onehot),
+    .i_to_seq       (take_onehot),
+    .i_to_writer    (rec_onehot),
+    .i_p3_valid     (p3_valid_r),
+    .i_p3_slot      (p3_slot_r),
+    .i_p3_state     (p3_state_r),
+    .i_p3_end       (p3_end_r),
+    .i_p3_step_we   (p3_step_we_r),
+    .i_p3_step      (p3_step_r),
+    .i_p3_row_we    (p3_row_we_r),
+    .i_p3_row       (p3_row_r),
+    .i_p3_soft_set  (p3_soft_set_r),
+    .i_p3_soft_slot (p3_soft_slot_r),
+    .i_p3_release   (p3_release_r),
+    .i_p3_rec_we    (p3_push_r && p3_list_r == LIST_W'(LIST_WR)),
+    .i_p3_bits      (p3_bits_r),
+    .i_p3_rec_rcv   (p3_rec_rcv_r),
+    .i_p3_mbx_we    (p3_mbx_we_r),
+    .i_p3_mbx       (p3_mbx_r),
+    .o_state        (state_r),
+    .o_discard      (discard_r),
+    .o_dbl          (dbl_r),
+    .o_step         (step_r),
+    .o_row          (row_r),
+    .o_soft         (soft_r),
+    .o_soft_slot    (soft_slot_r),
+    .o_mbx          (mbx_r),
+    .o_rec_bits     (rec_bits_r),
+    .o_rec_rcv      (rec_rcv_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      discard_r <= '0;
-      for (int s = 0; s < NUM_SLOTS; s++) state_r[s] <= RS_FREE;
-    end else begin
-      discard_r <= discard_nxt;
-      state_r <= state_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      if (i_res_valid[c]) dbl_r[i_res[c].slot] <= i_res[c].meta_dbl;
-    end
-  end
 
   assign o_discard = discard_r;
 
@@ -883,39 +680,9 @@ module ilc_rcv
   end
 
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk_res
-    // The drop of the previous cycle, kept in flops because some tools
-    // mis-sample $stable on an element of an unpacked port.
-    logic              drop_wait_r;
-    logic [SLOT_W-1:0] drop_slot_r;
-    status_e           drop_status_r;
-
-    always_ff @(posedge i_clk) begin
-      drop_wait_r <= i_rst_n && i_rr_drop_valid[c] && !o_rr_drop_ready[c];
-      drop_slot_r <= i_rr_drop_slot[c];
-      drop_status_r <= i_rr_drop_status[c];
-    end
-
-    a_res_normal_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_res_valid[c] && i_res[c].rkind == RK_NORMAL) |-> (state_r[i_res[c].slot] == RS_FREE))
-      else $error("ilc_rcv: first result for slot %0d that is not free", i_res[c].slot);
-    a_res_reread: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_res_valid[c] && i_res[c].rkind != RK_NORMAL)
-      |-> (state_r[i_res[c].slot] == RS_SEQ && i_res[c].rkind != RK_SOFT
-           && soft_r[i_res[c].slot] == (i_res[c].rkind == RK_CENTRE)))
-      else $error("ilc_rcv: re-read result for slot %0d that the sequencer does not hold", i_res[c].slot);
-    a_res_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      res_push[c] |-> (32'(res_count[c]) < RES_DEPTH))
-      else $error("ilc_rcv: result FIFO of channel %0d overflows", c);
     a_rr_drop_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_rr_drop_valid[c] && o_rr_drop_ready[c]) |-> (state_r[i_rr_drop_slot[c]] == RS_SEQ))
       else $error("ilc_rcv: re-read drop of slot %0d that the sequencer does not hold", i_rr_drop_slot[c]);
-    a_rr_drop_status: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rr_drop_valid[c] |-> (i_rr_drop_status[c] inside {ST_CHANNEL_RESET, ST_ABORTED, ST_NAND_TIMEOUT}))
-      else $error("ilc_rcv: re-read drop with status %0d", i_rr_drop_status[c]);
-    a_rr_drop_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drop_wait_r |-> (i_rr_drop_valid[c] && i_rr_drop_slot[c] == drop_slot_r
-                       && i_rr_drop_status[c] == drop_status_r))
-      else $error("ilc_rcv: re-read drop of channel %0d changed while waiting", c);
     a_take_not_dropped: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rr_take[c] |-> !(drop_pop && drop_l == die_list(CHAN_W'(c), rr_die[c])))
       else $error("ilc_rcv: re-read take and drop of one head");
@@ -938,9 +705,6 @@ module ilc_rcv
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_chk_slot
-    a_discard_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      discard_r[s] |-> (state_r[s] != RS_FREE))
-      else $error("ilc_rcv: discard flag on free slot %0d", s);
     a_one_place: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r[s] == RS_LIST) == chk_listed_r[s])
       else $error("ilc_rcv: slot %0d is in state %0d and listed %0b", s, state_r[s], chk_listed_r[s]);
@@ -950,12 +714,6 @@ module ilc_rcv
                 rec_pop && list_head_onehot[LIST_WR][s], p3_valid_r && p3_slot_r == SLOT_W'(s),
                 i_wr_free_valid && i_wr_free_slot == SLOT_W'(s)}))
       else $error("ilc_rcv: slot %0d moved twice in one cycle", s);
-    a_soft_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r[s] == RS_FREE || state_r[s] == RS_WRITER) |-> !soft_r[s])
-      else $error("ilc_rcv: slot %0d holds a soft slot after it left recovery", s);
-    a_mbx_flag_place: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mbx_r[s] |-> (state_r[s] inside {RS_LIST, RS_WAIT, RS_SEQ}))
-      else $error("ilc_rcv: mailbox flag on slot %0d in state %0d", s, state_r[s]);
     a_mbx_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r[s] == RS_MBX) |-> (!mbx_r[s] && !chk_listed_r[s] && chk_marked_r[s]))
       else $error("ilc_rcv: slot %0d with the mailbox is also flagged, listed or unmarked", s);
@@ -983,9 +741,6 @@ module ilc_rcv
   a_mdone_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_mdone_valid && o_mdone_ready) |-> (state_r[i_mdone.slot] == RS_MBX))
     else $error("ilc_rcv: mailbox answer for slot %0d that the mailbox does not hold", i_mdone.slot);
-  a_mdone_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_mdone_valid && !o_mdone_ready) |=> (i_mdone_valid && $stable(i_mdone)))
-    else $error("ilc_rcv: mailbox answer changed while waiting");
   a_mev_release: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mev_valid && o_mev.kind == MEV_RELEASE)
     |-> (p3_end_r || (p3_push_r && p3_list_r == LIST_W'(LIST_WR))))
@@ -993,9 +748,6 @@ module ilc_rcv
   a_ss_grant_unheld: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ss_grant |-> !chk_ss_held_r[i_ss_grant_slot])
     else $error("ilc_rcv: soft slot %0d granted while held", i_ss_grant_slot);
-  a_ss_grant_free_path: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ss_grant |-> !hazard(pick_slot, p2_valid_r, p2_slot_r, p3_valid_r, p3_slot_r))
-    else $error("ilc_rcv: soft grant of slot %0d with an event in flight", pick_slot);
   a_ss_release_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p3_release_r |-> (chk_ss_held_r[p3_release_slot_r]
                       && chk_ss_owner_r[p3_release_slot_r] == p3_slot_r && soft_r[p3_slot_r]))
@@ -1013,15 +765,6 @@ module ilc_rcv
   a_chase_done_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_chase_done_valid && o_chase_done_ready) |-> (state_r[i_chase_done.slot] == RS_CHASE))
     else $error("ilc_rcv: Chase result for slot %0d that Chase does not hold", i_chase_done.slot);
-  a_dec_res_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_dec_res_valid && !o_dec_res_ready) |=> (i_dec_res_valid && $stable(i_dec_res)))
-    else $error("ilc_rcv: decoder result changed while waiting");
-  a_chase_done_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_chase_done_valid && !o_chase_done_ready) |=> (i_chase_done_valid && $stable(i_chase_done)))
-    else $error("ilc_rcv: Chase result changed while waiting");
-  a_wr_free_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_free_valid |-> (state_r[i_wr_free_slot] == RS_WRITER))
-    else $error("ilc_rcv: writer freed slot %0d that it does not own", i_wr_free_slot);
   a_send_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p3_end_r |-> !send_full)
     else $error("ilc_rcv: sector-end FIFO overflows");
@@ -1033,17 +776,6 @@ module ilc_rcv
     else $error("ilc_rcv: sector end changed while offered");
 
   // Indexes of the slot and list arrays
-  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk_res_slot
-    a_res_slot_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_valid[c] |-> (int'(i_res[c].slot) < NUM_SLOTS))
-      else $error("ilc_rcv: syndrome result of channel %0d for slot %0d", c, i_res[c].slot);
-  end
-  a_drop_list_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    drop_any |-> (int'(drop_l) < NUM_LISTS))
-    else $error("ilc_rcv: drop from list %0d", drop_l);
-  a_p2_slot_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p2_valid_r |-> (int'(p2_slot_r) < NUM_SLOTS))
-    else $error("ilc_rcv: event for slot %0d", p2_slot_r);
   a_rec_slot_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     list_nonempty[LIST_WR] |-> (int'(list_head[LIST_WR]) < NUM_SLOTS))
     else $error("ilc_rcv: writer list head %0d", list_head[LIST_WR]);

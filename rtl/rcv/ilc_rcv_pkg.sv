@@ -16,6 +16,10 @@ package ilc_rcv_pkg;
   localparam int NUM_LISTS = LIST_MB + NUM_QUEUES;
   localparam int LIST_W = $clog2(NUM_LISTS);
 
+  // SECTOR-END FIFO
+  localparam int SEND_DEPTH = 4;
+  localparam int SEND_CNT_W = $clog2(SEND_DEPTH + 1);
+
   // Owner of a slot as seen by the recovery controller.
   typedef enum logic [2:0] {
     RS_FREE   = 3'd0,
@@ -49,6 +53,12 @@ package ilc_rcv_pkg;
   // Re-read list of a die.
   function automatic logic [LIST_W-1:0] die_list(logic [CHAN_W-1:0] chan, logic [DIE_W-1:0] die);
     return LIST_W'(LIST_RR) + LIST_W'({chan, die});
+  endfunction
+
+  // Event in flight for a slot in the decide or list stage.
+  function automatic logic hazard(logic [SLOT_W-1:0] slot, logic v2, logic [SLOT_W-1:0] s2,
+                                  logic v3, logic [SLOT_W-1:0] s3);
+    return (v2 && s2 == slot) || (v3 && s3 == slot);
   endfunction
 
 endpackage
