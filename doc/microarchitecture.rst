@@ -221,6 +221,18 @@ candidates to the pool's background port with a 6-bit tag, and applies the
 winner through the pool's apply port. Its end comes back to ``ilc_rcv`` as
 a ``chase_res_t`` on a valid/ready port.
 
+An apply sends its positions one a cycle from the cycle after its
+handshake to the last one, and a list holds at most t + L positions, which
+the pool's share charge relies on. A final candidate result waits one cycle
+in a register before it is compared with the best so far.
+
+The parameter ``TMAX`` (default ``T_MAX``) sets the largest t that
+``ilc_chase`` handles, and with it the width of the syndrome ports
+(``TMAX`` x 14 bits), the candidate register and the position list. Only the
+default is built into the chip. A smaller ``TMAX`` serves the layout of
+Chase as a block, and a sector with a larger t must not reach such a build
+(an assertion checks it).
+
 Background decodes and apply (``ilc_pool``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

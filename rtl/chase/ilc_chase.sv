@@ -2,7 +2,10 @@
 module ilc_chase
   import ilc_pkg::*;
   import ilc_chase_pkg::*;
-(
+#(
+    parameter int TMAX = ilc_pkg::T_MAX,  // largest t, reduced only for layout
+    localparam int SYND_W = TMAX * GF_M
+) (
     input logic                      i_clk,
     input logic                      i_rst_n,
     input sect_ctx_t                 i_slot_ctx[NUM_SLOTS],
@@ -26,7 +29,7 @@ module ilc_chase
     input  logic                 i_sread_ready,
     output logic [   SLOT_W-1:0] o_sread_slot,
     input  logic                 i_sread_rvalid,
-    input  logic [SYND_BITS-1:0] i_sread_data,
+    input  logic [   SYND_W-1:0] i_sread_data,
 
     // SOFT STORE READS
     output logic                           o_cr_valid,
@@ -38,7 +41,7 @@ module ilc_chase
     // POOL BACKGROUND PORT
     output logic                 o_bg_req,
     input  logic                 i_bg_grant,
-    output logic [SYND_BITS-1:0] o_bg_synd,
+    output logic [   SYND_W-1:0] o_bg_synd,
     output logic [   SLOT_W-1:0] o_bg_slot,
     output logic [    TAG_W-1:0] o_bg_tag,
     input  logic [          1:0] i_bg_root_valid,
@@ -60,6 +63,9 @@ module ilc_chase
     output logic                  o_apply_res_ready,
     input  dec_res_t              i_apply_res
 );
+
+  localparam int LIST_DEPTH = TMAX + L_MAX;  // roots of one decode and the test flips
+  localparam int LIST_W = $clog2(LIST_DEPTH + 1);
 
   typedef enum logic [3:0] {
     CS_IDLE  = 4'd0,
@@ -231,7 +237,7 @@ module ilc_chase
   // COLUMN ADDER
   // Adds h(p_b) to the candidate: element i is alpha^((2i+1)p_b), one
   // multiply a cycle, t cycles.
-  logic [SYND_BITS-1:0] cand_r;
+  logic [   SYND_W-1:0] cand_r;
   logic                 col_busy_r;
   logic [          2:0] col_b_r;
   logic [          6:0] col_i_r;
@@ -276,7 +282,7 @@ module ilc_chase
     if (state_r == CS_SYND && i_sread_rvalid) begin
       cand_r <= i_sread_data;
     end else if (col_busy_r) begin
-      for (int i = 0; i < NUM_SYND; i++) begin
+      for (int i = 0; i < TMAX; i++) begin
         if (col_i_r == 7'(i)) cand_r[GF_M*i+:GF_M] <= cand_r[GF_M*i+:GF_M] ^ col_e_r;
       end
     end
@@ -680,6 +686,10 @@ module ilc_chase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_apply_pos_valid && i_apply_pos_ready && o_apply_pos_last) |=> !o_apply_pos_valid)
   else $error("ilc_chase: position offered after the last one");
+
+  a_t_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == CS_POW) |-> (int'(t_r) <= TMAX))
+  else $error("ilc_chase: sector with t = %0d in a build for t up to %0d", t_r, TMAX);
 
   // Indexes of the six-entry arrays and of the position list
   a_k_bit_range :

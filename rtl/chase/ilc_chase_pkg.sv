@@ -3,8 +3,6 @@ package ilc_chase_pkg;
   import ilc_pkg::*;
 
   // SIZES
-  localparam int LIST_DEPTH = T_MAX + L_MAX;  // roots of one decode and the test flips
-  localparam int LIST_W = $clog2(LIST_DEPTH + 1);
   localparam int DIST_W = 10;
   localparam int MAX_OUT = 4;  // candidates granted and not answered
   localparam int OUT_W = $clog2(MAX_OUT + 1);
