@@ -178,8 +178,11 @@ parked job asks for no slot, and a job streaming on the die parks at its next
 sector boundary. ``o_rr_open[c][d]``, from flops, is high while die d can
 start a re-read. ``ilc_rcv`` offers the head of one open die's list on
 ``rr_valid`` and ``rr`` (registered, round-robin over open dies) and may
-change the offer in any cycle. ``o_rr_take`` is high in the cycle the offer is
-taken, and ``ilc_rcv`` pops it then. A die runs one re-read at a time.
+change the offer in any cycle. The die pick reads the open bits of the
+previous cycle, so the first offer for a die comes three cycles after its
+open bit rises. An offer is withdrawn in the cycle its die closes.
+``o_rr_take`` is high in the cycle the offer is taken, and ``ilc_rcv`` pops
+it then. A die runs one re-read at a time.
 
 Each read of a re-read is the set-offset program when the die's offset record
 differs from the row, the array read for ``ctx.row`` at the column of
@@ -202,7 +205,10 @@ Soft slots and the soft store
 
 ``ilc_rcv`` raises ``ss_req[q]`` while queue q's soft-wait list has a head
 and gives the head's channel. ``ilc_buf`` grants one soft slot a cycle with
-a pulse, and ``ilc_rcv`` pops the head in that cycle. Releases come back
+a pulse. ``ilc_rcv`` registers the grant and pops the head one cycle later,
+and ``ss_req[q]`` is low in that cycle, so the same head is never granted
+twice. The sector then enters the event pipeline of ``ilc_rcv`` one cycle
+after its grant. Releases come back
 from ``ilc_rcv`` as pulses. The soft store has one port per soft lane and a
 read port for Chase, both answering reads two cycles after the request is
 taken. Word w of a soft slot holds codeword bytes 10w to 10w + 9, position
@@ -215,7 +221,10 @@ Chase
 ~~~~~
 
 ``ilc_rcv`` raises ``chase_req[q]`` with the head's slot and soft slot, and
-``ilc_chase`` takes one sector at a time with a grant pulse. It reads the
+``ilc_chase`` takes one sector at a time with a grant pulse, reading the
+slot and soft slot in that cycle. As with the soft-slot grant, ``ilc_rcv``
+registers the grant, pops the head one cycle later and holds
+``chase_req[q]`` low in that cycle. ``ilc_chase`` reads the
 centre syndromes through a second read port of the syndrome store, sends its
 candidates to the pool's background port with a 6-bit tag, and applies the
 winner through the pool's apply port. Its end comes back to ``ilc_rcv`` as
@@ -268,7 +277,7 @@ Mailbox
 ~~~~~~~
 
 ``ilc_rcv`` keeps a mailbox-wait list per queue and raises ``mw_req[q]``
-with the head's slot, under the protocol of the soft-slot grant.
+with the head's slot.
 ``ilc_mbx`` pulses ``mw_grant`` with the queue, and ``ilc_rcv`` pops the
 head in that cycle. ``ilc_mbx`` picks the queue a cycle before the grant
 pulse, from caps and free slots registered a cycle before that, and grants

@@ -143,6 +143,13 @@ module ilc_rcv
   logic                 mwq_full;
   logic                 mwq_pop;
 
+  // SOFT AND CHASE GRANTS
+  logic                 ss_grant_r;
+  logic [QUEUE_W-1:0]   ss_grant_q_r;
+  logic [SOFT_W-1:0]    ss_grant_slot_r;
+  logic                 chase_grant_r;
+  logic [QUEUE_W-1:0]   chase_grant_q_r;
+
   // PICK STAGE
   logic                 pick_mgr;
   logic [NUM_LISTS-1:0] drop_first;
@@ -218,13 +225,34 @@ module ilc_rcv
     end
   end
 
+  // SOFT AND CHASE GRANTS
+  // A soft or Chase grant is registered and pops its head in the next cycle,
+  // which keeps the soft-slot allocator and Chase's queue pick off the list
+  // heads. The queue's request is held low in that cycle, so the same head
+  // is never granted twice.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ss_grant_r <= 1'b0;
+      chase_grant_r <= 1'b0;
+    end else begin
+      ss_grant_r <= i_ss_grant;
+      chase_grant_r <= i_chase_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ss_grant_q_r <= i_ss_grant_q;
+    ss_grant_slot_r <= i_ss_grant_slot;
+    chase_grant_q_r <= i_chase_grant_q;
+  end
+
   // Lists popped by a grant this cycle. Re-read takes never meet a drop,
   // because only heads that are not discarded are offered.
   always_comb begin
     grant_pop = '0;
     if (i_dec_grant) grant_pop[LIST_W'(LIST_DEC) + LIST_W'(i_dec_grant_q)] = 1'b1;
-    if (i_ss_grant) grant_pop[LIST_W'(LIST_SS) + LIST_W'(i_ss_grant_q)] = 1'b1;
-    if (i_chase_grant) grant_pop[LIST_W'(LIST_CH) + LIST_W'(i_chase_grant_q)] = 1'b1;
+    if (ss_grant_r) grant_pop[LIST_W'(LIST_SS) + LIST_W'(ss_grant_q_r)] = 1'b1;
+    if (chase_grant_r) grant_pop[LIST_W'(LIST_CH) + LIST_W'(chase_grant_q_r)] = 1'b1;
     if (i_mw_grant) grant_pop[LIST_W'(LIST_MB) + LIST_W'(i_mw_grant_q)] = 1'b1;
   end
 
@@ -239,9 +267,9 @@ module ilc_rcv
     .i_list_head        (list_head),
     .i_list_pop         (list_pop),
     .i_grant_pop        (grant_pop),
-    .i_ss_grant         (i_ss_grant),
-    .i_ss_grant_q       (i_ss_grant_q),
-    .i_ss_grant_slot    (i_ss_grant_slot),
+    .i_ss_grant         (ss_grant_r),
+    .i_ss_grant_q       (ss_grant_q_r),
+    .i_ss_grant_slot    (ss_grant_slot_r),
     .i_dec_res_valid    (i_dec_res_valid),
     .o_dec_res_ready    (o_dec_res_ready),
     .i_dec_res          (i_dec_res),
@@ -408,9 +436,11 @@ module ilc_rcv
   // A discarded head is not shown, because the pick stage drops it.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      o_ss_req[q] = list_nonempty[LIST_SS+q] && !head_disc[LIST_SS+q] && i_rst_n;
+      o_ss_req[q] = list_nonempty[LIST_SS+q] && !head_disc[LIST_SS+q]
+                    && !(ss_grant_r && ss_grant_q_r == QUEUE_W'(q)) && i_rst_n;
       o_ss_chan[q] = ss_chan_r[q];
-      o_chase_req[q] = list_nonempty[LIST_CH+q] && !head_disc[LIST_CH+q] && i_rst_n;
+      o_chase_req[q] = list_nonempty[LIST_CH+q] && !head_disc[LIST_CH+q]
+                       && !(chase_grant_r && chase_grant_q_r == QUEUE_W'(q)) && i_rst_n;
       o_chase_slot[q] = list_head[LIST_CH+q];
       o_chase_soft[q] = '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -564,10 +594,10 @@ module ilc_rcv
       if (i_dec_grant && i_dec_grant_q == QUEUE_W'(q)) begin
         dec_onehot = dec_onehot | list_head_onehot[LIST_DEC+q];
       end
-      if (i_ss_grant && i_ss_grant_q == QUEUE_W'(q)) begin
+      if (ss_grant_r && ss_grant_q_r == QUEUE_W'(q)) begin
         ss_onehot = ss_onehot | list_head_onehot[LIST_SS+q];
       end
-      if (i_chase_grant && i_chase_grant_q == QUEUE_W'(q)) begin
+      if (chase_grant_r && chase_grant_q_r == QUEUE_W'(q)) begin
         chase_onehot = chase_onehot | list_head_onehot[LIST_CH+q];
       end
       if (i_mw_grant && i_mw_grant_q == QUEUE_W'(q)) begin
@@ -732,9 +762,18 @@ module ilc_rcv
   a_ss_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ss_grant |-> list_nonempty[LIST_SS+int'(i_ss_grant_q)])
     else $error("ilc_rcv: soft grant of queue %0d with an empty list", i_ss_grant_q);
+  a_ss_grant_asked: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ss_grant |-> o_ss_req[i_ss_grant_q])
+    else $error("ilc_rcv: soft grant of queue %0d without a request", i_ss_grant_q);
   a_chase_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_chase_grant |-> list_nonempty[LIST_CH+int'(i_chase_grant_q)])
     else $error("ilc_rcv: Chase grant of queue %0d with an empty list", i_chase_grant_q);
+  a_chase_grant_asked: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chase_grant |-> o_chase_req[i_chase_grant_q])
+    else $error("ilc_rcv: Chase grant of queue %0d without a request", i_chase_grant_q);
+  a_chase_pop_listed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chase_grant_r |-> list_nonempty[LIST_CH+int'(chase_grant_q_r)])
+    else $error("ilc_rcv: Chase grant of queue %0d pops an empty list", chase_grant_q_r);
   a_mw_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mw_grant |-> o_mw_req[i_mw_grant_q])
     else $error("ilc_rcv: mailbox grant of queue %0d without a request", i_mw_grant_q);
@@ -748,6 +787,9 @@ module ilc_rcv
   a_ss_grant_unheld: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ss_grant |-> !chk_ss_held_r[i_ss_grant_slot])
     else $error("ilc_rcv: soft slot %0d granted while held", i_ss_grant_slot);
+  a_ss_pop_listed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ss_grant_r |-> list_nonempty[LIST_SS+int'(ss_grant_q_r)])
+    else $error("ilc_rcv: soft grant of queue %0d pops an empty list", ss_grant_q_r);
   a_ss_release_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p3_release_r |-> (chk_ss_held_r[p3_release_slot_r]
                       && chk_ss_owner_r[p3_release_slot_r] == p3_slot_r && soft_r[p3_slot_r]))

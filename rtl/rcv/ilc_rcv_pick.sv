@@ -289,18 +289,18 @@ module ilc_rcv_pick
     end
   end
 
+  // The event fields load in every cycle and count only under p2_valid_r,
+  // which keeps the grants and the drop cancel off their enables.
   always_ff @(posedge i_clk) begin
-    if (pick) begin
-      p2_kind_r <= pick_kind;
-      p2_slot_r <= pick_slot;
-      p2_zero_r <= res_head[res_c].zero;
-      p2_rkind_r <= res_head[res_c].rkind;
-      p2_ok_r <= pick_ok;
-      p2_bits_r <= pick_bits;
-      p2_status_r <= pick_mdn ? i_mdone.status : i_rr_drop_status[rrd_c];
-      p2_soft_r <= i_ss_grant_slot;
-      p2_mdn_r <= i_mdone.kind;
-    end
+    p2_kind_r <= pick_kind;
+    p2_slot_r <= pick_slot;
+    p2_zero_r <= res_head[res_c].zero;
+    p2_rkind_r <= res_head[res_c].rkind;
+    p2_ok_r <= pick_ok;
+    p2_bits_r <= pick_bits;
+    p2_status_r <= pick_mdn ? i_mdone.status : i_rr_drop_status[rrd_c];
+    p2_soft_r <= i_ss_grant_slot;
+    p2_mdn_r <= i_mdone.kind;
   end
 
   assign o_drop_pop = drop_pop;

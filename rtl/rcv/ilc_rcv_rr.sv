@@ -28,6 +28,7 @@ module ilc_rcv_rr
 );
 
   logic      [        DIE_W-1:0] ptr_r;
+  logic      [DIES_PER_CHAN-1:0] open_r;
   logic      [DIES_PER_CHAN-1:0] want;
   logic                          found;
   logic      [        DIE_W-1:0] die;
@@ -47,8 +48,9 @@ module ilc_rcv_rr
 
   // DIE PICK
   // The first open die at or after the pointer with a waiting head becomes
-  // the candidate.
-  assign want = i_pend & i_open;
+  // the candidate. The pick reads the open bits of the last cycle, which
+  // keeps the sequencers off the search, and the offer checks them again.
+  assign want = i_pend & open_r;
 
   always_comb begin
     found = 1'b0;
@@ -97,7 +99,9 @@ module ilc_rcv_rr
       cand_r  <= 1'b0;
       offer_r <= 1'b0;
       ptr_r   <= '0;
+      open_r  <= '0;
     end else begin
+      open_r  <= i_open;
       cand_r  <= found && !i_pop[die];
       offer_r <= cand_r && !i_pop[cand_die_r];
       if (i_take) ptr_r <= die_r + DIE_W'(1);
