@@ -66,41 +66,48 @@ module ilc_rcv_list
 
   // LINK WRITE
   // The link address is the pushed list's tail, picked before the pops are
-  // known, so a late grant only reaches the write enable.
-  always_comb begin
-    logic pushed_last;
-    link_slot = tail_r[i_push_list];
-    pushed_last = (head_r[i_push_list] == tail_r[i_push_list]);
-    link_we = i_push_valid && nonempty_r[i_push_list] && !(i_pop[i_push_list] && pushed_last);
-  end
+  // known, and the pops do not reach the write. A push onto a list whose
+  // only entry pops in the same cycle writes the link of the popped entry,
+  // which is never read, because a link is read only while its entry has
+  // one behind it, and that push writes it again.
+  assign link_slot = tail_r[i_push_list];
+  assign link_we = i_push_valid && nonempty_r[i_push_list];
 
   // HEAD AND TAIL UPDATE
-  // A push onto a list whose only entry pops in the same cycle becomes the
-  // new head, and the stale link of the popped entry is never written.
+  // The new heads with and without a pop are set up first, and the pop only
+  // selects between them. A push onto a list whose only entry pops in the
+  // same cycle becomes the new head.
   always_comb begin
-    head_nxt = head_r;
-    head_onehot_nxt = head_onehot_r;
-    tail_nxt = tail_r;
-    nonempty_nxt = nonempty_r;
     for (int l = 0; l < NUM_LISTS; l++) begin
-      logic empty_after_pop;
-      empty_after_pop = i_pop[l] ? (head_r[l] == tail_r[l]) : !nonempty_r[l];
-      if (i_pop[l]) begin
-        if (head_r[l] == tail_r[l]) begin
-          nonempty_nxt[l] = 1'b0;
-        end else begin
-          head_nxt[l] = head_next[l];
-          head_onehot_nxt[l] = head_next_onehot[l];
-        end
+      logic                 push_here;
+      logic                 last;
+      logic [SLOT_W-1:0]    hold_head;
+      logic [NUM_SLOTS-1:0] hold_onehot;
+      logic [SLOT_W-1:0]    pop_head;
+      logic [NUM_SLOTS-1:0] pop_onehot;
+      push_here = i_push_valid && i_push_list == LIST_W'(l);
+      last = (head_r[l] == tail_r[l]);
+      if (push_here && !nonempty_r[l]) begin
+        hold_head = i_push_slot;
+        hold_onehot = push_onehot;
+      end else begin
+        hold_head = head_r[l];
+        hold_onehot = head_onehot_r[l];
       end
-      if (i_push_valid && i_push_list == LIST_W'(l)) begin
-        if (empty_after_pop) begin
-          head_nxt[l] = i_push_slot;
-          head_onehot_nxt[l] = push_onehot;
-        end
-        tail_nxt[l] = i_push_slot;
-        nonempty_nxt[l] = 1'b1;
+      if (!last) begin
+        pop_head = head_next[l];
+        pop_onehot = head_next_onehot[l];
+      end else if (push_here) begin
+        pop_head = i_push_slot;
+        pop_onehot = push_onehot;
+      end else begin
+        pop_head = head_r[l];
+        pop_onehot = head_onehot_r[l];
       end
+      head_nxt[l] = i_pop[l] ? pop_head : hold_head;
+      head_onehot_nxt[l] = i_pop[l] ? pop_onehot : hold_onehot;
+      tail_nxt[l] = push_here ? i_push_slot : tail_r[l];
+      nonempty_nxt[l] = push_here || (nonempty_r[l] && !(i_pop[l] && last));
     end
   end
 
