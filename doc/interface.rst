@@ -956,6 +956,33 @@ Sharing rules
   ``DIE_RCV_CAP`` for its die and queue. Mailbox locator runs are
   foreground decodes of the sector's queue.
 
+Decoder pool
+~~~~~~~~~~~~
+
+The pool grants foreground work (hard decodes, mailbox locator runs and
+mailbox applies) one at a time, by weighted deficit round-robin over the
+queues with one unit per grant. A queue's request flag is high while its
+decode list has a head, while a locator run of the queue waits, or while a
+mailbox apply of the queue waits and the apply stage will be free.
+
+* Each grant is decided from the request flags registered in the cycle
+  before.
+* A turn gives its queue ``WEIGHT`` grants (0 acts as 1).
+* The turn ends when it has no grant left, or in any cycle of the turn in
+  which the queue's flag is down in the registered view, with or without a
+  grant in that cycle. The rest of the turn's grants are dropped, as in plain
+  DRR.
+* The next turn goes to the first queue after the one whose turn ended, in
+  rising queue order and wrapping round, whose registered flag is high. The
+  queue that ended comes last. The cycle in which the turn passes has no
+  grant. After reset the turn has just ended at queue 0.
+* A turn whose queue is flagged but cannot be granted, because no
+  Berlekamp-Massey engine is free or a syndrome read is under way, waits
+  and keeps its grants.
+
+Under four saturating queues weighted 4:2:1:1, the grants stay within 5% of
+the weights in every window of 4,096 grants.
+
 PHY port
 --------
 

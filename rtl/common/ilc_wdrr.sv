@@ -3,6 +3,7 @@ module ilc_wdrr #(
   parameter int N = 8,
   parameter int COST_W = 6,
   parameter int QSHIFT = 0,
+  parameter bit HOLD_IDLE = 1'b1,            // pointer keeps its deficit while nobody requests
   localparam int IDX_W = $clog2(N),
   localparam int DEF_W = 8 + QSHIFT + COST_W + 1
 ) (
@@ -86,8 +87,10 @@ module ilc_wdrr #(
   end
 
   // DEFICITS
-  // A requester that goes idle loses its deficit, as in plain DRR. The
-  // pointer keeps its deficit while nobody requests.
+  // A requester that goes idle loses its deficit, as in plain DRR. With
+  // HOLD_IDLE the pointer keeps its deficit while nobody requests. Without
+  // it the pointer's turn ends there too, and the next turn goes to the
+  // first requester after it.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       deficit_nxt[i] = deficit_r[i];
@@ -95,7 +98,7 @@ module ilc_wdrr #(
         deficit_nxt[i] = spent[i];
       end else if (!can_serve && next_hot[i]) begin
         deficit_nxt[i] = topped[i];
-      end else if (!i_req[i] && (!ptr_hot_r[i] || next_found)) begin
+      end else if (!i_req[i] && (!HOLD_IDLE || !ptr_hot_r[i] || next_found)) begin
         deficit_nxt[i] = '0;
       end
     end

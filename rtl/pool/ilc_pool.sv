@@ -379,8 +379,9 @@ module ilc_pool
   end
 
   ilc_wdrr #(
-    .N      (NUM_QUEUES),
-    .COST_W (1)
+    .N         (NUM_QUEUES),
+    .COST_W    (1),
+    .HOLD_IDLE (1'b0)
   ) u_arb (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),

@@ -168,6 +168,7 @@ module tb;
   bit          bg_on;
   bit [NUM_QUEUES-1:0] active_q;
   bit          rand_modes;
+  int          gap_pct;        // one-cycle drops of a decode request, and of all of them
   mode_t       fixed_mode;
 
   function automatic void fail_msg(string msg);
@@ -261,6 +262,7 @@ module tb;
   int                   produced;
   int                   grant_seq [$];
   int                   grants_per_q [NUM_QUEUES];
+  bit [NUM_QUEUES-1:0]  gap_mask;
 
   assign sread_rvalid = sread_p2_r;
   assign sread_data = synd_store[sread_s2_r];
@@ -345,8 +347,13 @@ module tb;
           end
         end
       end
+      gap_mask = '0;
+      if (gap_pct > 0) begin
+        if (chance(gap_pct)) gap_mask = '1;
+        for (int q = 0; q < NUM_QUEUES; q++) if (chance(gap_pct)) gap_mask[q] = 1'b1;
+      end
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        dec_req[q] <= (qlist[q].size() > 0);
+        dec_req[q] <= (qlist[q].size() > 0) && !gap_mask[q];
         dec_slot[q] <= (qlist[q].size() > 0) ? SLOT_W'(qlist[q][0]) : '0;
       end
 
@@ -919,7 +926,9 @@ module tb;
         q = loc_grant ? int'(loc_grant_q) : int'(dec_grant_q);
         kind = loc_grant ? 1 : 0;
         other = 1 - kind;
-        if (last_grant[q] >= 0 && wait_since[q][other] >= 0 && wait_since[q][other] < last_grant[q]) begin
+        // The other kind must also ask in the grant cycle, which only a request gap can break.
+        if (last_grant[q] >= 0 && wait_since[q][other] >= 0 && wait_since[q][other] < last_grant[q] &&
+            ((other == 0) ? dec_req[q] : (loc_req && int'(loc_q) == q))) begin
           turn_checks++;
           if (last_kind[q] == kind) fail_msg($sformatf("queue %0d: second grant in a row for the %0s", q,
                                                        (kind == 1) ? "locator" : "decode list"));
@@ -973,6 +982,71 @@ module tb;
         end
       end
       if (loc_grant || !loc_req) loc_wait_grants = 0;
+    end
+  end
+
+  // GRANT ORDER REFERENCE
+  // Written from the rule, not from the arbiter. Each cycle's grant is
+  // decided from the request flags of the cycle before. A turn ends when its
+  // queue's flag is down in that view or its grants are used up, and the next
+  // turn goes to the first flagged queue after it. The cycle in which the turn
+  // passes has no grant. After reset the turn has just ended at queue 0.
+  bit                  order_on;
+  bit [NUM_QUEUES-1:0] order_flags_r;
+  int                  order_turn;       // -1 between turns
+  int                  order_last;
+  int                  order_left;
+  int                  order_grants;
+  int                  order_turns;
+  int                  order_gap_ends;   // turns ended by a flag gap with grants left
+  int                  order_idle_ends;  // of those, with no queue flagged
+  int                  order_wrong;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_flags_r = '0;
+      order_turn = -1;
+      order_last = 0;
+      order_left = 0;
+    end else begin
+      bit [NUM_QUEUES-1:0] flags;
+      int granted_q;
+      granted_q = (dec_grant || loc_grant) ? int'(dec_grant_q) : -1;
+      if (order_turn >= 0 && (!order_flags_r[order_turn] || order_left == 0)) begin
+        if (order_left > 0) order_gap_ends++;
+        if (order_left > 0 && order_flags_r == '0) order_idle_ends++;
+        order_last = order_turn;
+        order_turn = -1;
+      end
+      if (order_turn < 0) begin
+        bit found;
+        found = 1'b0;
+        if (order_on && granted_q >= 0) begin
+          order_wrong++;
+          if (order_wrong <= 8) fail_msg($sformatf("grant order: queue %0d granted in the cycle the turn passes on from queue %0d (flags %08b)",
+                                                   granted_q, order_last, order_flags_r));
+        end
+        for (int k = 1; k <= NUM_QUEUES; k++) begin
+          int q;
+          q = (order_last + k) % NUM_QUEUES;
+          if (!found && order_flags_r[q]) begin
+            found = 1'b1;
+            order_turn = q;
+            order_left = (weights[q] == 0) ? 1 : int'(weights[q]);
+            order_turns++;
+          end
+        end
+      end else if (granted_q >= 0) begin
+        if (order_on && granted_q != order_turn) begin
+          order_wrong++;
+          if (order_wrong <= 8) fail_msg($sformatf("grant order: queue %0d granted in the turn of queue %0d with %0d left (flags %08b)",
+                                                   granted_q, order_turn, order_left, order_flags_r));
+        end
+        order_left--;
+        order_grants++;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) flags[q] = dec_req[q] || (loc_req && int'(loc_q) == q);
+      order_flags_r = flags;
     end
   end
 
@@ -1091,6 +1165,13 @@ module tb;
     ready_pct = 80;
     fail_pct = 20;
     discard_pct = 0;
+    gap_pct = 0;
+    order_on = 1'b0;
+    order_grants = 0;
+    order_turns = 0;
+    order_gap_ends = 0;
+    order_idle_ends = 0;
+    order_wrong = 0;
     depth = 4;
     run_sectors = 0;
     rand_modes = 1'b1;
@@ -1335,6 +1416,36 @@ module tb;
           if (loc_per_q[q] == 0) fail_msg($sformatf("no locator run granted for queue %0d", q));
         end
         if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
+      end
+      // Grant order cycle by cycle against the reference, saturating decode
+      // lists weighted 4:2:1:1 with one-cycle request gaps, with and without
+      // locator runs
+      "order", "orderloc": begin
+        weights[0] = 8'd4;
+        weights[1] = 8'd2;
+        active_q = 8'b0000_1111;
+        loc_queues = 8'b0000_1111;
+        loc_over_pct = 0;
+        fail_pct = 70;
+        ready_pct = 90;
+        depth = 8;
+        rand_modes = 1'b0;
+        fixed_mode.tsel = TSEL_8;
+        gap_pct = 2;
+        order_on = 1'b1;
+        produce = 1'b1;
+        loc_on = (test == "orderloc");
+        while (granted + loc_granted < 3000) @(posedge clk);
+        produce = 1'b0;
+        loc_on = 1'b0;
+        gap_pct = 0;
+        wait_drain(200_000);
+        order_on = 1'b0;
+        $display("grant order: %0d grants in %0d turns, %0d turns ended by a gap with grants left (%0d with no queue flagged), %0d out of order",
+                 order_grants, order_turns, order_gap_ends, order_idle_ends, order_wrong);
+        if (order_grants < 3000) fail_msg($sformatf("only %0d grants checked for order", order_grants));
+        if (order_gap_ends < 50 || (test == "order" && order_idle_ends < 10)) fail_msg("request gaps inside turns not covered");
+        if (test == "orderloc" && loc_granted < 200) fail_msg($sformatf("only %0d locator runs", loc_granted));
       end
       // Locator runs and saturating decode lists weighted 4:2:1:1
       "locfair": begin
