@@ -59,6 +59,12 @@ Shared helpers: ``ilc_fifo`` (flop FIFO), ``ilc_ram_1p`` and
 (odd syndromes of a W-bit-parallel stream) and ``ilc_wdrr`` (weighted deficit
 round-robin).
 
+Inside ``ilc_pool``, ``ilc_pool_grant`` holds the foreground arbiter and the
+syndrome fetch, ``ilc_pool_share`` the background grant and the share credit,
+``ilc_pool_apply`` the apply stage and ``ilc_pool_res`` the result queues. The
+engine records, the Chien assignment and the four engines stay in
+``ilc_pool`` itself.
+
 Unit interfaces
 ---------------
 
