@@ -983,6 +983,15 @@ mailbox apply of the queue waits and the apply stage will be free.
 Under four saturating queues weighted 4:2:1:1, the grants stay within 5% of
 the weights in every window of 4,096 grants.
 
+Chase and the mailbox share one apply stage, which holds one apply until its
+last position. A mailbox apply enters it on its grant. A Chase apply waits at
+its port until it can start on a Chien engine, with its share credit while
+foreground work waits, and enters the stage in the cycle it starts, from the
+second cycle of its request on. A mailbox apply therefore never waits behind
+a Chase apply that lacks credit. When a Chase apply that can start meets a
+waiting mailbox apply at a free stage, the two take turns, and on the
+mailbox's turn the Chase apply waits until the mailbox apply is granted.
+
 PHY port
 --------
 

@@ -244,16 +244,18 @@ most one a cycle.
 
 * A Chase apply is background work. While foreground work waits, it starts
   only with t + L + 1 cycles of share credit and is charged that much at the
-  start, like a candidate scan. A Chase apply never waits for the
-  foreground arbiter.
+  start, like a candidate scan. Its handshake is its start, so it never holds
+  the stage while it waits for credit, and it never waits for the foreground
+  arbiter.
 * A mailbox apply is foreground work of the sector's queue (from the slot
   context). Its handshake is a grant of the weighted round-robin arbiter,
   one unit of the queue's weight, and it needs no Berlekamp-Massey engine.
   Inside a queue the apply and the other two kinds (decode list and locator
   run) take turns. The apply starts on a Chien engine only after the hard
   decodes granted before it have started their searches or ended.
-* When both ports ask while the stage is free and the mailbox apply has its
-  grant, they take turns. Otherwise a Chase apply is taken at once.
+* When a Chase apply that can start and a waiting mailbox apply meet at a
+  free stage, they take turns. On the mailbox's turn the Chase apply waits
+  until the mailbox apply has its grant.
 
 Results come back on the port that sent the apply, through a two-entry
 queue for each port.

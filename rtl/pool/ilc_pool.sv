@@ -143,19 +143,28 @@ module ilc_pool
   // Apply stage
   logic                    apl2_ask;
   logic                    apl2_open;
-  logic [CREDIT_W-1:0]     apl_cost_r;
+  logic                    apl2_seen;
+  logic [CREDIT_W-1:0]     apl_chase_cost;
+  logic                    apl_chase_start;
   logic                    apl_charge;      // Chase apply starts against the credit
   logic [NUM_BM-1:0]       fg_pending;
-  logic                    apl_port_r;
   logic                    apl_pos_valid;
   logic [POS_W-1:0]        apl_pos;
   logic                    apl_pos_last;
   logic                    apl_run_r;       // started on a Chien engine
   logic                    apl_ch_r;
-  logic [SLOT_W-1:0]       apl_slot_r;
-  mode_t                   apl_mode_r;
+  logic                    apl_start_port;
+  logic [SLOT_W-1:0]       apl_start_slot;
+  mode_t                   apl_start_mode;
   logic                    apl_start;
   logic                    apl_ch;
+
+  // Stage state read only by the unit testbench's probes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    apl_chase_asks;
+  logic                    apl_port_r;
+  logic [SLOT_W-1:0]       apl_slot_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Chien engines
   logic [NUM_CH-1:0]       ch_ready_raw;
@@ -239,9 +248,9 @@ module ilc_pool
     .i_scan_start   (bg_scan_start),
     .i_scan_cost    (bg_scan_cost),
     .i_scan_pass    (bg_scan_pass),
-    .i_apply_start  (apl_start && !apl_port_r),
+    .i_apply_start  (apl_chase_start),
     .i_apply_charge (apl_charge),
-    .i_apply_cost   (apl_cost_r),
+    .i_apply_cost   (apl_chase_cost),
     .o_share        (share_r),
     .o_credit       (credit_r)
   );
@@ -270,6 +279,7 @@ module ilc_pool
     .o_pick_loc     (pick_loc),
     .o_bm_slot      (bm_slot),
     .o_apply2_take  (o_apply2_ready),
+    .o_apply2_seen  (apl2_seen),
     .o_dec_grant    (o_dec_grant),
     .o_dec_grant_q  (o_dec_grant_q),
     .o_loc_grant    (o_loc_grant),
@@ -423,6 +433,7 @@ module ilc_pool
     .i_apply_pos_last   (i_apply_pos_last),
     .i_apply2_valid     (i_apply2_valid),
     .i_apply2_take      (o_apply2_ready),
+    .i_apply2_seen      (apl2_seen),
     .i_apply2_slot      (i_apply2_slot),
     .i_apply2_pos_valid (i_apply2_pos_valid),
     .o_apply2_pos_ready (o_apply2_pos_ready),
@@ -438,14 +449,18 @@ module ilc_pool
     .i_ch_ready         (ch_ready),
     .i_ch_pos_ready     (ch_pos_ready),
     .o_start            (apl_start),
+    .o_chase_start      (apl_chase_start),
+    .o_chase_asks       (apl_chase_asks),
     .o_charge           (apl_charge),
+    .o_chase_cost       (apl_chase_cost),
     .o_ch               (apl_ch),
     .o_ch_r             (apl_ch_r),
     .o_run              (apl_run_r),
     .o_port             (apl_port_r),
     .o_slot             (apl_slot_r),
-    .o_mode             (apl_mode_r),
-    .o_cost             (apl_cost_r),
+    .o_start_port       (apl_start_port),
+    .o_start_slot       (apl_start_slot),
+    .o_start_mode       (apl_start_mode),
     .o_pos_valid        (apl_pos_valid),
     .o_pos              (apl_pos),
     .o_pos_last         (apl_pos_last)
@@ -526,8 +541,8 @@ module ilc_pool
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign ch_ready[c] = ch_ready_raw[c] && !(&fl_valid_r[c]);
-    assign mode = ch_apply[c] ? apl_mode_r : eng_mode_r[ch_src[c]];
-    assign slot = ch_apply[c] ? apl_slot_r : eng_slot_r[ch_src[c]];
+    assign mode = ch_apply[c] ? apl_start_mode : eng_mode_r[ch_src[c]];
+    assign slot = ch_apply[c] ? apl_start_slot : eng_slot_r[ch_src[c]];
     assign tag = ch_apply[c] ? '0 : eng_tag_r[ch_src[c]];
     assign ch_op[c] = ch_apply[c] ? CH_APPLY :
                       eng_bg_r[ch_src[c]] ? CH_LIST :
@@ -613,7 +628,7 @@ module ilc_pool
         if (ch_start[c] && fl_alloc[k]) begin
           fl_slot_r[c][k] <= slot;
           fl_op_r[c][k] <= ch_op[c];
-          fl_port_r[c][k] <= ch_apply[c] && apl_port_r;
+          fl_port_r[c][k] <= ch_apply[c] && apl_start_port;
         end
       end
     end

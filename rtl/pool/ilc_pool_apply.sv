@@ -19,6 +19,7 @@ module ilc_pool_apply
   // MAILBOX PORT
   input  logic                          i_apply2_valid,
   input  logic                          i_apply2_take,     // granted by the foreground arbiter
+  input  logic                          i_apply2_seen,     // waiting since the cycle before
   input  logic [SLOT_W-1:0]             i_apply2_slot,
   input  logic                          i_apply2_pos_valid,
   output logic                          o_apply2_pos_ready,
@@ -38,21 +39,31 @@ module ilc_pool_apply
 
   // STAGE
   output logic                          o_start,
+  output logic                          o_chase_start,
+  output logic                          o_chase_asks,      // Chase apply waits with its credit
   output logic                          o_charge,          // Chase apply starts against the credit
+  output logic [CREDIT_W-1:0]           o_chase_cost,
   output logic                          o_ch,
   output logic                          o_ch_r,
   output logic                          o_run,
   output logic                          o_port,
   output logic [SLOT_W-1:0]             o_slot,
-  output mode_t                         o_mode,
-  output logic [CREDIT_W-1:0]           o_cost,
+  output logic                          o_start_port,
+  output logic [SLOT_W-1:0]             o_start_slot,
+  output mode_t                         o_start_mode,
   output logic                          o_pos_valid,
   output logic [POS_W-1:0]              o_pos,
   output logic                          o_pos_last
 );
 
   logic                    apl_turn_r;      // port that wins the next tie
-  logic                    apl_chase_ok;
+  logic                    chase_seen_r;
+  logic [SLOT_W-1:0]       chase_slot_r;
+  mode_t                   chase_mode_r;
+  logic [CREDIT_W-1:0]     chase_cost_r;
+  logic                    chase_ok;
+  logic                    chase_go;
+  logic                    mbx_start;
   logic                    apl_mbx_ok;
   logic [NUM_BM-1:0]       apl_ahead_r;     // decodes granted before the mailbox apply
   logic                    apl_port_r;
@@ -65,41 +76,64 @@ module ilc_pool_apply
   logic                    apl_ch_r;
   logic [SLOT_W-1:0]       apl_slot_r;
   mode_t                   apl_mode_r;
-  logic [CREDIT_W-1:0]     apl_cost_r;
   mode_t                   apl_mode;
+  mode_t                   chase_mode;
   logic                    apl_take;
   logic                    apl_start;
   logic                    apl_ch;
   logic                    apl_pos_end;
 
-  // Slot numbers stop at NUM_SLOTS - 1, so the lookup decodes them in full.
+  // Slot numbers stop at NUM_SLOTS - 1, so the lookups decode them in full.
   always_comb begin
     apl_mode = '0;
+    chase_mode = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (apl_in_slot == SLOT_W'(s)) apl_mode = i_slot_ctx[s].mode;
+      if (i_apply_slot == SLOT_W'(s)) chase_mode = i_slot_ctx[s].mode;
     end
   end
 
+  // CHASE INTAKE
+  // A Chase apply is background work and waits for credit like a scan. It
+  // waits at its port, not in the stage, and is taken only in a cycle in
+  // which it starts on a Chien engine, so it never holds the stage against
+  // a mailbox apply. Its slot and cost are registered first, so it is taken
+  // from its second cycle on.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chase_seen_r <= 1'b0;
+    else chase_seen_r <= i_apply_valid && !o_apply_ready;
+  end
+
+  always_ff @(posedge i_clk) begin
+    chase_slot_r <= i_apply_slot;
+    chase_mode_r <= chase_mode;
+    chase_cost_r <= apply_cost(chase_mode.tsel);
+  end
+
+  assign chase_ok = !i_fg_waiting || i_share == '0 || i_credit >= chase_cost_r;
+  assign o_chase_asks = chase_seen_r && chase_ok;
+  assign chase_go = o_chase_asks && !apl_busy_r && (|i_ch_ready) && !(apl_turn_r && i_apply2_seen);
+  assign o_charge = chase_go && i_fg_waiting && i_share != '0;
+
   // APPLY INTAKE
   // One apply at a time, taken into a register with its mode and port. It
-  // holds its Chien front end from the start to its last position. A Chase
-  // apply is taken whenever the stage is free and the mailbox apply is not
-  // granted in that cycle. The two alternate when both can go.
-  assign o_apply_ready = !apl_busy_r && !i_apply2_take && i_rst_n;
+  // holds its Chien front end from the start to its last position. A
+  // mailbox apply is taken on its grant and starts once the decodes granted
+  // before it have reached a Chien engine, or ended without one. The two
+  // ports alternate when both can go. On the mailbox's turn a Chase apply
+  // waits for as long as the mailbox apply does, so the Chase take never
+  // depends on the foreground arbiter in the same cycle.
+  assign o_apply_ready = chase_go && i_rst_n;
   assign apl_take2 = i_apply2_take;
-  assign apl_take = (i_apply_valid && o_apply_ready) || apl_take2;
-  assign apl_in_slot = apl_take2 ? i_apply2_slot : i_apply_slot;
+  assign apl_take = chase_go || apl_take2;
+  assign apl_in_slot = apl_take2 ? i_apply2_slot : chase_slot_r;
   assign apl_ch = !i_ch_ready[0];
   assign o_apply2_ask = i_apply2_valid && !apl_take && (!apl_busy_r || apl_pos_end);
-  assign o_apply2_open = !apl_busy_r && (!i_apply_valid || apl_turn_r);
+  assign o_apply2_open = !apl_busy_r && (!o_chase_asks || apl_turn_r);
 
-  // A Chase apply is background work and waits for credit like a scan. A
-  // mailbox apply waits for the decodes granted before it to reach a Chien
-  // engine, or to end without one.
-  assign apl_chase_ok = !i_fg_waiting || i_share == '0 || i_credit >= apl_cost_r;
   assign apl_mbx_ok = (apl_ahead_r & i_fg_pending) == '0;
-  assign apl_start = apl_busy_r && !apl_run_r && (|i_ch_ready) && (apl_port_r ? apl_mbx_ok : apl_chase_ok);
-  assign o_charge = apl_start && !apl_port_r && i_fg_waiting && i_share != '0;
+  assign mbx_start = apl_busy_r && !apl_run_r && apl_port_r && (|i_ch_ready) && apl_mbx_ok;
+  assign apl_start = chase_go || mbx_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) apl_ahead_r <= '0;
@@ -135,20 +169,22 @@ module ilc_pool_apply
   always_ff @(posedge i_clk) begin
     if (apl_take) begin
       apl_slot_r <= apl_in_slot;
-      apl_mode_r <= apl_mode;
-      apl_cost_r <= apply_cost(apl_mode.tsel);
+      apl_mode_r <= apl_take2 ? apl_mode : chase_mode_r;
     end
     if (apl_start) apl_ch_r <= apl_ch;
   end
 
   assign o_start = apl_start;
+  assign o_chase_start = chase_go;
+  assign o_chase_cost = chase_cost_r;
   assign o_ch = apl_ch;
   assign o_ch_r = apl_ch_r;
   assign o_run = apl_run_r;
   assign o_port = apl_port_r;
   assign o_slot = apl_slot_r;
-  assign o_mode = apl_mode_r;
-  assign o_cost = apl_cost_r;
+  assign o_start_port = !chase_go;
+  assign o_start_slot = chase_go ? chase_slot_r : apl_slot_r;
+  assign o_start_mode = chase_go ? chase_mode_r : apl_mode_r;
   assign o_pos_valid = apl_pos_valid;
   assign o_pos_last = apl_pos_last;
 
@@ -160,6 +196,12 @@ module ilc_pool_apply
   a_apply_one_take: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_apply_valid && o_apply_ready && i_apply2_valid && i_apply2_take))
     else $error("ilc_pool: both apply ports taken in one cycle");
+  a_chase_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chase_seen_r |-> (i_apply_valid && i_apply_slot == chase_slot_r))
+    else $error("ilc_pool: Chase apply dropped or changed before it was taken");
+  a_chase_not_waiting: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (apl_busy_r && !apl_run_r) |-> apl_port_r)
+    else $error("ilc_pool: Chase apply waits in the apply stage");
 `endif
 
 endmodule

@@ -29,6 +29,7 @@ module ilc_pool_grant
   output logic                          o_pick_loc,
   output logic [SLOT_W-1:0]             o_bm_slot,
   output logic                          o_apply2_take,
+  output logic                          o_apply2_seen,
 
   // GRANTS
   output logic                          o_dec_grant,
@@ -176,6 +177,7 @@ module ilc_pool_grant
   assign o_dec_grant_q = arb_idx;
   assign o_loc_grant = bm_take && pick_loc;
   assign o_apply2_take = fg_take && pick_apl;
+  assign o_apply2_seen = apl2_seen_r;
   assign o_fg_eng = fg_eng;
   assign o_bm_take = bm_take;
   assign o_pick_loc = pick_loc;

@@ -541,7 +541,7 @@ module tb;
       if (bg_scanning[0] && u_dut.g_ch[0].scan_busy) bg_busy_cycles = bg_busy_cycles + 1;
       if (bg_scanning[1] && u_dut.g_ch[1].scan_busy) bg_busy_cycles = bg_busy_cycles + 1;
       // A Chase-port apply holds its engine from the start cycle to its last position.
-      if (!u_dut.apl_port_r && (u_dut.apl_run_r || u_dut.apl_start)) begin
+      if ((!u_dut.apl_port_r && u_dut.apl_run_r) || u_dut.apl_chase_start) begin
         bg_busy_cycles = bg_busy_cycles + 1;
         bg_apply_cycles = bg_apply_cycles + 1;
       end
@@ -569,6 +569,9 @@ module tb;
   int                apl_gate;        // background results before the next Chase-like apply
   int                apl_queue;       // queue of the port 1 (mailbox) applies
   int                apl_take_cycle;  // acceptance of the current port 1 apply
+  int                apl_ask_cycle;   // first cycle of the current port 1 request
+  int                apl_wait_max;
+  int                apl_overtakes;   // mailbox applies taken while a Chase apply waited
   int                apl_grants;
   logic [AXI_DW-1:0] apl_image [2][SLOT_WORDS];
 
@@ -667,14 +670,18 @@ module tb;
       end
       for (int p = 0; p < 2; p++) begin
         if (apl_valid[p] && apl_ready[p]) begin
-          // A Chase apply may go again while the mailbox waits for its
-          // queue's turn, but the mailbox never goes twice over Chase.
+          // The mailbox never goes twice in a row over a Chase apply that
+          // has its credit, but it may over one that lacks it.
           if (apl_valid[1-p]) begin
             apl_ties++;
-            if (apl_last_port == p && p == 1) fail_msg("mailbox apply taken twice in a row over a waiting Chase apply");
+            if (apl_last_port == p && p == 1 && u_dut.apl_chase_asks) begin
+              fail_msg("mailbox apply taken twice in a row over a Chase apply with its credit");
+            end
+            if (p == 1) apl_overtakes++;
           end
           apl_last_port = p;
           if (p == 1) begin
+            if (cycles - apl_ask_cycle > apl_wait_max) apl_wait_max = cycles - apl_ask_cycle;
             apl_take_cycle = cycles;
             grant_seq.push_back(apl_queue);
             grants_per_q[apl_queue]++;
@@ -695,6 +702,7 @@ module tb;
                 (p != 0 || !apl_chase_like || apl_heavy || bg_results >= apl_gate)) begin
               apply_setup(p);
               if (p == 0) apl_gate = bg_results + 4;
+              if (p == 1) apl_ask_cycle = cycles + 1;
               apl_valid[p] <= 1'b1;
               apl_slot_out[p] <= SLOT_W'(apl_slot[p]);
               apl_state[p] = 1;
@@ -1155,6 +1163,9 @@ module tb;
     apl_gate = 0;
     apl_queue = 0;
     apl_take_cycle = 0;
+    apl_ask_cycle = 0;
+    apl_wait_max = 0;
+    apl_overtakes = 0;
     apl_grants = 0;
     order_checks = 0;
     loc_wait_max = 0;
@@ -1502,6 +1513,39 @@ module tb;
         if (loc_wait_max > 2 * int'(weights[apl_queue])) fail_msg("mailbox apply queue overtook a waiting locator run");
         if (apl_grants < window / 16) fail_msg($sformatf("only %0d mailbox applies", apl_grants));
         if (order_checks < apl_grants / 2) fail_msg($sformatf("only %0d order checks", order_checks));
+      end
+      // Mailbox applies while long Chase applies wait for share credit under
+      // foreground load. A mailbox apply waits for its queue's turn and for
+      // the apply running in the stage, never for a Chase apply's credit.
+      "aplwait": begin
+        int chase_start;
+        int bound;
+        active_q = 8'b0000_1111;
+        fail_pct = 0;
+        ready_pct = 100;
+        depth = 6;
+        rand_modes = 1'b0;
+        fixed_mode.sect_1k = 1'b0;
+        fixed_mode.tsel = TSEL_8;
+        apl_queue = 1;
+        apl_chase_like = 1'b1;
+        apl_heavy = 1'b1;
+        produce = 1'b1;
+        repeat (2000) @(posedge clk);
+        chase_start = apl_port_count[0];
+        apl_on = '{1, 1};
+        while (apl_port_count[1] < 60) @(posedge clk);
+        apl_on = '{0, 0};
+        produce = 1'b0;
+        wait_drain(200_000);
+        // Two applies in the stage ahead of it, each at most t + L + 1
+        // cycles at t = 72, and its queue's turn among four.
+        bound = 2 * (T_MAX + L_MAX + 1) + 100;
+        $display("mailbox applies beside waiting Chase applies: %0d mailbox, %0d Chase, %0d taken while a Chase apply waited, longest wait %0d cycles (bound %0d)",
+                 apl_port_count[1], apl_port_count[0] - chase_start, apl_overtakes, apl_wait_max, bound);
+        if (apl_wait_max > bound) fail_msg("mailbox apply waited behind a Chase apply without credit");
+        if (apl_overtakes < 10) fail_msg($sformatf("only %0d mailbox applies met a waiting Chase apply", apl_overtakes));
+        if (apl_port_count[0] - chase_start < 5) fail_msg("Chase applies starved");
       end
       // Both apply ports at once, alone and under foreground and background load
       "apply2": begin
