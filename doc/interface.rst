@@ -992,6 +992,11 @@ a Chase apply that lacks credit. When a Chase apply that can start meets a
 waiting mailbox apply at a free stage, the two take turns, and on the
 mailbox's turn the Chase apply waits until the mailbox apply is granted.
 
+The share credit of the background work is taken off one cycle after the
+start it pays for. A scan or Chase apply that needs credit therefore never
+starts in the cycle right after another background start, when the count
+does not yet show that start's charge.
+
 PHY port
 --------
 

@@ -131,6 +131,7 @@ module ilc_pool
   logic                    bg_take;
   logic                    bg_eng;
   logic [CREDIT_W-1:0]     credit_r;
+  logic                    credit_busy;
   logic                    bg_scan_start;
   logic [CREDIT_W-1:0]     bg_scan_cost;
   logic                    bg_scan_pass;
@@ -252,7 +253,8 @@ module ilc_pool
     .i_apply_charge (apl_charge),
     .i_apply_cost   (apl_chase_cost),
     .o_share        (share_r),
-    .o_credit       (credit_r)
+    .o_credit       (credit_r),
+    .o_credit_busy  (credit_busy)
   );
 
   // FOREGROUND GRANT AND SYNDROME FETCH
@@ -444,6 +446,7 @@ module ilc_pool
     .i_fg_waiting       (fg_waiting),
     .i_share            (share_r),
     .i_credit           (credit_r),
+    .i_credit_busy      (credit_busy),
     .i_fg_pending       (fg_pending),
     .i_eng_to_ch        (eng_to_ch),
     .i_ch_ready         (ch_ready),
@@ -469,14 +472,16 @@ module ilc_pool
   // CHIEN ASSIGNMENT
   // A background locator may take an engine while no foreground request waits,
   // when it came in under that rule, when its credit is there, or once Chase is off.
-  // Credit is not given to a scan in the cycle a Chase apply is charged.
+  // Credit is not given to a scan in the cycle a Chase apply is charged, nor
+  // in the cycle after any background start, whose charge is still on its way.
   always_comb begin
     logic [NUM_BM-1:0] elig;
     logic              pref;
     for (int e = 0; e < NUM_BM; e++) begin
       elig[e] = (eng_state_r[e] == EN_WAIT) && !eng_in_flight[e] &&
                 (eng_bg_r[e] ? (!fg_waiting || eng_pass_r[e] || share_r == '0 ||
-                                (!apl_charge && credit_r >= scan_cost(eng_mode_r[e].sect_1k, eng_mode_r[e].tsel))) :
+                                (!apl_charge && !credit_busy &&
+                                 credit_r >= scan_cost(eng_mode_r[e].sect_1k, eng_mode_r[e].tsel))) :
                                !eng_discard_r[e]);
     end
     pref = wait_first_r;

@@ -32,6 +32,7 @@ module ilc_pool_apply
   input  logic                          i_fg_waiting,
   input  logic [4:0]                    i_share,
   input  logic [CREDIT_W-1:0]           i_credit,
+  input  logic                          i_credit_busy,     // count still lacks a charge
   input  logic [NUM_BM-1:0]             i_fg_pending,      // hard decodes not yet on a Chien engine
   input  logic [NUM_BM-1:0]             i_eng_to_ch,
   input  logic [NUM_CH-1:0]             i_ch_ready,
@@ -110,7 +111,7 @@ module ilc_pool_apply
     chase_cost_r <= apply_cost(chase_mode.tsel);
   end
 
-  assign chase_ok = !i_fg_waiting || i_share == '0 || i_credit >= chase_cost_r;
+  assign chase_ok = !i_fg_waiting || i_share == '0 || (!i_credit_busy && i_credit >= chase_cost_r);
   assign o_chase_asks = chase_seen_r && chase_ok;
   assign chase_go = o_chase_asks && !apl_busy_r && (|i_ch_ready) && !(apl_turn_r && i_apply2_seen);
   assign o_charge = chase_go && i_fg_waiting && i_share != '0;

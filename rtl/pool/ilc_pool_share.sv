@@ -29,7 +29,8 @@ module ilc_pool_share
   input  logic                          i_apply_charge,    // that apply needs credit
   input  logic [CREDIT_W-1:0]           i_apply_cost,
   output logic [4:0]                    o_share,
-  output logic [CREDIT_W-1:0]           o_credit
+  output logic [CREDIT_W-1:0]           o_credit,
+  output logic                          o_credit_busy      // a charge is still to be taken
 );
 
   logic [4:0]              share;
@@ -42,6 +43,9 @@ module ilc_pool_share
   logic                    bg_take;
   logic [CREDIT_W-1:0]     credit_r;
   logic [CREDIT_W:0]       credit_sum;
+  logic                    charged_r;
+  logic [CREDIT_W-1:0]     scan_charge_r;
+  logic [CREDIT_W-1:0]     apply_charge_r;
 
   assign share = (i_chase_share > 5'(SHARE_ONE)) ? 5'(SHARE_ONE) : i_chase_share;
 
@@ -83,6 +87,22 @@ module ilc_pool_share
 
   // BACKGROUND CREDIT
   // Counted in sixteenths of a search cycle, refilled by the share of both engines each cycle.
+  // A start's charge is registered and taken from the count a cycle late, to
+  // keep the Chien assignment off the count's adders. While a charge is
+  // pending the count is one start too high, so no start that needs credit
+  // may read it then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charged_r <= 1'b0;
+      scan_charge_r <= '0;
+      apply_charge_r <= '0;
+    end else begin
+      charged_r <= i_scan_start || i_apply_start;
+      scan_charge_r <= i_scan_start ? i_scan_cost : '0;
+      apply_charge_r <= i_apply_start ? i_apply_cost : '0;
+    end
+  end
+
   assign credit_sum = {1'b0, credit_r} + (CREDIT_W + 1)'(NUM_CH * share_r);
 
   always_ff @(posedge i_clk) begin
@@ -91,26 +111,23 @@ module ilc_pool_share
     end else begin
       logic [CREDIT_W:0] left;
       left = credit_sum;
-      if (i_scan_start) begin
-        left = (left > (CREDIT_W + 1)'(i_scan_cost)) ? left - (CREDIT_W + 1)'(i_scan_cost) : '0;
-      end
-      if (i_apply_start) begin
-        left = (left > (CREDIT_W + 1)'(i_apply_cost)) ? left - (CREDIT_W + 1)'(i_apply_cost) : '0;
-      end
+      left = (left > (CREDIT_W + 1)'(scan_charge_r)) ? left - (CREDIT_W + 1)'(scan_charge_r) : '0;
+      left = (left > (CREDIT_W + 1)'(apply_charge_r)) ? left - (CREDIT_W + 1)'(apply_charge_r) : '0;
       credit_r <= (left > (CREDIT_W + 1)'(CREDIT_MAX)) ? CREDIT_MAX : left[CREDIT_W-1:0];
     end
   end
 
   assign o_share = share_r;
   assign o_credit = credit_r;
+  assign o_credit_busy = charged_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_credit_charge: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_scan_start && !i_scan_pass) |-> ({1'b0, i_scan_cost} <= credit_sum))
+      (i_scan_start && !i_scan_pass) |-> (!charged_r && i_scan_cost <= credit_r))
     else $error("ilc_pool: background scan would drive the credit negative");
   a_apply_charge: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apply_charge |-> ({1'b0, i_apply_cost} <= credit_sum && !(i_scan_start && !i_scan_pass)))
+      i_apply_charge |-> (!charged_r && i_apply_cost <= credit_r && !(i_scan_start && !i_scan_pass)))
     else $error("ilc_pool: Chase apply would drive the credit negative");
   a_credit_max: assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_MAX)
     else $error("ilc_pool: credit above its cap");
