@@ -77,7 +77,7 @@ module ilc_pool_apply
   logic                    apl_ch_r;
   logic [SLOT_W-1:0]       apl_slot_r;
   mode_t                   apl_mode_r;
-  mode_t                   apl_mode;
+  mode_t                   mbx_mode;
   mode_t                   chase_mode;
   logic                    apl_take;
   logic                    apl_start;
@@ -85,11 +85,13 @@ module ilc_pool_apply
   logic                    apl_pos_end;
 
   // Slot numbers stop at NUM_SLOTS - 1, so the lookups decode them in full.
+  // Both ports are looked up ahead of the take, to keep the lookup off the
+  // mailbox grant.
   always_comb begin
-    apl_mode = '0;
+    mbx_mode = '0;
     chase_mode = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (apl_in_slot == SLOT_W'(s)) apl_mode = i_slot_ctx[s].mode;
+      if (i_apply2_slot == SLOT_W'(s)) mbx_mode = i_slot_ctx[s].mode;
       if (i_apply_slot == SLOT_W'(s)) chase_mode = i_slot_ctx[s].mode;
     end
   end
@@ -170,7 +172,7 @@ module ilc_pool_apply
   always_ff @(posedge i_clk) begin
     if (apl_take) begin
       apl_slot_r <= apl_in_slot;
-      apl_mode_r <= apl_take2 ? apl_mode : chase_mode_r;
+      apl_mode_r <= apl_take2 ? mbx_mode : chase_mode_r;
     end
     if (apl_start) apl_ch_r <= apl_ch;
   end

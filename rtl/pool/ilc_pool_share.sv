@@ -46,6 +46,7 @@ module ilc_pool_share
   logic                    charged_r;
   logic [CREDIT_W-1:0]     scan_charge_r;
   logic [CREDIT_W-1:0]     apply_charge_r;
+  logic [CREDIT_W:0]       charge_sum;
 
   assign share = (i_chase_share > 5'(SHARE_ONE)) ? 5'(SHARE_ONE) : i_chase_share;
 
@@ -104,15 +105,14 @@ module ilc_pool_share
   end
 
   assign credit_sum = {1'b0, credit_r} + (CREDIT_W + 1)'(NUM_CH * share_r);
+  assign charge_sum = {1'b0, scan_charge_r} + {1'b0, apply_charge_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r <= '0;
     end else begin
       logic [CREDIT_W:0] left;
-      left = credit_sum;
-      left = (left > (CREDIT_W + 1)'(scan_charge_r)) ? left - (CREDIT_W + 1)'(scan_charge_r) : '0;
-      left = (left > (CREDIT_W + 1)'(apply_charge_r)) ? left - (CREDIT_W + 1)'(apply_charge_r) : '0;
+      left = (credit_sum > charge_sum) ? credit_sum - charge_sum : '0;
       credit_r <= (left > (CREDIT_W + 1)'(CREDIT_MAX)) ? CREDIT_MAX : left[CREDIT_W-1:0];
     end
   end
