@@ -2,7 +2,9 @@
 module ilc_pool
   import ilc_pkg::*;
   import ilc_pool_pkg::*;
-(
+#(
+  parameter int TMAX = ilc_pkg::T_MAX           // largest t the pool serves
+) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
   input  logic [NUM_QUEUES-1:0][7:0]    i_weights,
@@ -84,7 +86,9 @@ module ilc_pool
 );
 
   localparam int INFLIGHT = 4;            // jobs one Chien engine may hold
-  localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(MAX_SCAN * SHARE_ONE);
+  // The credit cap is the scan of the longest sector at TMAX.
+  localparam int TMAX_SCAN = (8192 + 14 * TMAX + LANES - 1) / LANES;
+  localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(TMAX_SCAN * SHARE_ONE);
 
   // ENGINE RECORDS
   eng_state_e              eng_state_r [NUM_BM];
@@ -692,6 +696,10 @@ module ilc_pool
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    if (TMAX < 1 || TMAX > T_MAX) $fatal(1, "ilc_pool: TMAX must be 1 to %0d", T_MAX);
+  end
+
   int unsigned                fg_open;
   logic [NUM_SLOTS-1:0]       slot_open;
 
