@@ -245,8 +245,7 @@ most one a cycle.
 * A Chase apply is background work. While foreground work waits, it starts
   only with t + L + 1 cycles of share credit and is charged that much at the
   start, like a candidate scan. Its handshake is its start, so it never holds
-  the stage while it waits for credit, and it never waits for the foreground
-  arbiter.
+  the stage while it waits for credit.
 * A mailbox apply is foreground work of the sector's queue (from the slot
   context). Its handshake is a grant of the weighted round-robin arbiter,
   one unit of the queue's weight, and it needs no Berlekamp-Massey engine.
