@@ -1538,9 +1538,10 @@ module tb;
         apl_on = '{0, 0};
         produce = 1'b0;
         wait_drain(200_000);
-        // Two applies in the stage ahead of it, each at most t + L + 1
-        // cycles at t = 72, and its queue's turn among four.
-        bound = 2 * (T_MAX + L_MAX + 1) + 100;
+        // Two applies ahead of it, each at most t + L + 1 cycles at t = 72,
+        // a Chien search that holds the front end they need, and its
+        // queue's turn among four.
+        bound = 2 * (T_MAX + L_MAX + 1) + scan_len(fixed_mode) + 100;
         $display("mailbox applies beside waiting Chase applies: %0d mailbox, %0d Chase, %0d taken while a Chase apply waited, longest wait %0d cycles (bound %0d)",
                  apl_port_count[1], apl_port_count[0] - chase_start, apl_overtakes, apl_wait_max, bound);
         if (apl_wait_max > bound) fail_msg("mailbox apply waited behind a Chase apply without credit");
