@@ -967,6 +967,47 @@ Sharing rules
   ``DIE_RCV_CAP`` for its die and queue. Mailbox locator runs are
   foreground decodes of the sector's queue.
 
+Decoder pool
+~~~~~~~~~~~~
+
+The pool grants foreground work (hard decodes, mailbox locator runs and
+mailbox applies) one at a time, by weighted deficit round-robin over the
+queues with one unit per grant. A queue's request flag is high while its
+decode list has a head, while a locator run of the queue waits, or while a
+mailbox apply of the queue waits and the apply stage will be free.
+
+* Each grant is decided from the request flags registered in the cycle
+  before.
+* A turn gives its queue ``WEIGHT`` grants (0 acts as 1).
+* The turn ends when it has no grant left, or in any cycle of the turn in
+  which the queue's flag is down in the registered view, with or without a
+  grant in that cycle. The rest of the turn's grants are dropped, as in plain
+  DRR.
+* The next turn goes to the first queue after the one whose turn ended, in
+  rising queue order and wrapping round, whose registered flag is high. The
+  queue that ended comes last. The cycle in which the turn passes has no
+  grant. After reset the turn has just ended at queue 0.
+* A turn whose queue is flagged but cannot be granted, because no
+  Berlekamp-Massey engine is free or a syndrome read is under way, waits
+  and keeps its grants.
+
+Under four saturating queues weighted 4:2:1:1, the grants stay within 5% of
+the weights in every window of 4,096 grants.
+
+Chase and the mailbox share one apply stage, which holds one apply until its
+last position. A mailbox apply enters it on its grant. A Chase apply waits at
+its port until it can start on a Chien engine, with its share credit while
+foreground work waits, and enters the stage in the cycle it starts, from the
+second cycle of its request on. A mailbox apply therefore never waits behind
+a Chase apply that lacks credit. When a Chase apply that can start meets a
+waiting mailbox apply at a free stage, the two take turns, and on the
+mailbox's turn the Chase apply waits until the mailbox apply is granted.
+
+The share credit of the background work is taken off one cycle after the
+start it pays for. A scan or Chase apply that needs credit therefore never
+starts in the cycle right after another background start, when the count
+does not yet show that start's charge.
+
 PHY port
 --------
 

@@ -168,6 +168,7 @@ module tb;
   bit          bg_on;
   bit [NUM_QUEUES-1:0] active_q;
   bit          rand_modes;
+  int          gap_pct;        // one-cycle drops of a decode request, and of all of them
   mode_t       fixed_mode;
 
   function automatic void fail_msg(string msg);
@@ -261,6 +262,7 @@ module tb;
   int                   produced;
   int                   grant_seq [$];
   int                   grants_per_q [NUM_QUEUES];
+  bit [NUM_QUEUES-1:0]  gap_mask;
 
   assign sread_rvalid = sread_p2_r;
   assign sread_data = synd_store[sread_s2_r];
@@ -345,8 +347,13 @@ module tb;
           end
         end
       end
+      gap_mask = '0;
+      if (gap_pct > 0) begin
+        if (chance(gap_pct)) gap_mask = '1;
+        for (int q = 0; q < NUM_QUEUES; q++) if (chance(gap_pct)) gap_mask[q] = 1'b1;
+      end
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        dec_req[q] <= (qlist[q].size() > 0);
+        dec_req[q] <= (qlist[q].size() > 0) && !gap_mask[q];
         dec_slot[q] <= (qlist[q].size() > 0) ? SLOT_W'(qlist[q][0]) : '0;
       end
 
@@ -534,7 +541,7 @@ module tb;
       if (bg_scanning[0] && u_dut.g_ch[0].scan_busy) bg_busy_cycles = bg_busy_cycles + 1;
       if (bg_scanning[1] && u_dut.g_ch[1].scan_busy) bg_busy_cycles = bg_busy_cycles + 1;
       // A Chase-port apply holds its engine from the start cycle to its last position.
-      if (!u_dut.apl_port_r && (u_dut.apl_run_r || u_dut.apl_start)) begin
+      if ((!u_dut.apl_port_r && u_dut.apl_run_r) || u_dut.apl_chase_start) begin
         bg_busy_cycles = bg_busy_cycles + 1;
         bg_apply_cycles = bg_apply_cycles + 1;
       end
@@ -562,6 +569,9 @@ module tb;
   int                apl_gate;        // background results before the next Chase-like apply
   int                apl_queue;       // queue of the port 1 (mailbox) applies
   int                apl_take_cycle;  // acceptance of the current port 1 apply
+  int                apl_ask_cycle;   // first cycle of the current port 1 request
+  int                apl_wait_max;
+  int                apl_overtakes;   // mailbox applies taken while a Chase apply waited
   int                apl_grants;
   logic [AXI_DW-1:0] apl_image [2][SLOT_WORDS];
 
@@ -660,14 +670,18 @@ module tb;
       end
       for (int p = 0; p < 2; p++) begin
         if (apl_valid[p] && apl_ready[p]) begin
-          // A Chase apply may go again while the mailbox waits for its
-          // queue's turn, but the mailbox never goes twice over Chase.
+          // The mailbox never goes twice in a row over a Chase apply that
+          // has its credit, but it may over one that lacks it.
           if (apl_valid[1-p]) begin
             apl_ties++;
-            if (apl_last_port == p && p == 1) fail_msg("mailbox apply taken twice in a row over a waiting Chase apply");
+            if (apl_last_port == p && p == 1 && u_dut.apl_chase_asks) begin
+              fail_msg("mailbox apply taken twice in a row over a Chase apply with its credit");
+            end
+            if (p == 1) apl_overtakes++;
           end
           apl_last_port = p;
           if (p == 1) begin
+            if (cycles - apl_ask_cycle > apl_wait_max) apl_wait_max = cycles - apl_ask_cycle;
             apl_take_cycle = cycles;
             grant_seq.push_back(apl_queue);
             grants_per_q[apl_queue]++;
@@ -688,6 +702,7 @@ module tb;
                 (p != 0 || !apl_chase_like || apl_heavy || bg_results >= apl_gate)) begin
               apply_setup(p);
               if (p == 0) apl_gate = bg_results + 4;
+              if (p == 1) apl_ask_cycle = cycles + 1;
               apl_valid[p] <= 1'b1;
               apl_slot_out[p] <= SLOT_W'(apl_slot[p]);
               apl_state[p] = 1;
@@ -919,7 +934,9 @@ module tb;
         q = loc_grant ? int'(loc_grant_q) : int'(dec_grant_q);
         kind = loc_grant ? 1 : 0;
         other = 1 - kind;
-        if (last_grant[q] >= 0 && wait_since[q][other] >= 0 && wait_since[q][other] < last_grant[q]) begin
+        // The other kind must also ask in the grant cycle, which only a request gap can break.
+        if (last_grant[q] >= 0 && wait_since[q][other] >= 0 && wait_since[q][other] < last_grant[q] &&
+            ((other == 0) ? dec_req[q] : (loc_req && int'(loc_q) == q))) begin
           turn_checks++;
           if (last_kind[q] == kind) fail_msg($sformatf("queue %0d: second grant in a row for the %0s", q,
                                                        (kind == 1) ? "locator" : "decode list"));
@@ -973,6 +990,71 @@ module tb;
         end
       end
       if (loc_grant || !loc_req) loc_wait_grants = 0;
+    end
+  end
+
+  // GRANT ORDER REFERENCE
+  // Written from the rule, not from the arbiter. Each cycle's grant is
+  // decided from the request flags of the cycle before. A turn ends when its
+  // queue's flag is down in that view or its grants are used up, and the next
+  // turn goes to the first flagged queue after it. The cycle in which the turn
+  // passes has no grant. After reset the turn has just ended at queue 0.
+  bit                  order_on;
+  bit [NUM_QUEUES-1:0] order_flags_r;
+  int                  order_turn;       // -1 between turns
+  int                  order_last;
+  int                  order_left;
+  int                  order_grants;
+  int                  order_turns;
+  int                  order_gap_ends;   // turns ended by a flag gap with grants left
+  int                  order_idle_ends;  // of those, with no queue flagged
+  int                  order_wrong;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_flags_r = '0;
+      order_turn = -1;
+      order_last = 0;
+      order_left = 0;
+    end else begin
+      bit [NUM_QUEUES-1:0] flags;
+      int granted_q;
+      granted_q = (dec_grant || loc_grant) ? int'(dec_grant_q) : -1;
+      if (order_turn >= 0 && (!order_flags_r[order_turn] || order_left == 0)) begin
+        if (order_left > 0) order_gap_ends++;
+        if (order_left > 0 && order_flags_r == '0) order_idle_ends++;
+        order_last = order_turn;
+        order_turn = -1;
+      end
+      if (order_turn < 0) begin
+        bit found;
+        found = 1'b0;
+        if (order_on && granted_q >= 0) begin
+          order_wrong++;
+          if (order_wrong <= 8) fail_msg($sformatf("grant order: queue %0d granted in the cycle the turn passes on from queue %0d (flags %08b)",
+                                                   granted_q, order_last, order_flags_r));
+        end
+        for (int k = 1; k <= NUM_QUEUES; k++) begin
+          int q;
+          q = (order_last + k) % NUM_QUEUES;
+          if (!found && order_flags_r[q]) begin
+            found = 1'b1;
+            order_turn = q;
+            order_left = (weights[q] == 0) ? 1 : int'(weights[q]);
+            order_turns++;
+          end
+        end
+      end else if (granted_q >= 0) begin
+        if (order_on && granted_q != order_turn) begin
+          order_wrong++;
+          if (order_wrong <= 8) fail_msg($sformatf("grant order: queue %0d granted in the turn of queue %0d with %0d left (flags %08b)",
+                                                   granted_q, order_turn, order_left, order_flags_r));
+        end
+        order_left--;
+        order_grants++;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) flags[q] = dec_req[q] || (loc_req && int'(loc_q) == q);
+      order_flags_r = flags;
     end
   end
 
@@ -1081,6 +1163,9 @@ module tb;
     apl_gate = 0;
     apl_queue = 0;
     apl_take_cycle = 0;
+    apl_ask_cycle = 0;
+    apl_wait_max = 0;
+    apl_overtakes = 0;
     apl_grants = 0;
     order_checks = 0;
     loc_wait_max = 0;
@@ -1091,6 +1176,13 @@ module tb;
     ready_pct = 80;
     fail_pct = 20;
     discard_pct = 0;
+    gap_pct = 0;
+    order_on = 1'b0;
+    order_grants = 0;
+    order_turns = 0;
+    order_gap_ends = 0;
+    order_idle_ends = 0;
+    order_wrong = 0;
     depth = 4;
     run_sectors = 0;
     rand_modes = 1'b1;
@@ -1336,6 +1428,36 @@ module tb;
         end
         if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
       end
+      // Grant order cycle by cycle against the reference, saturating decode
+      // lists weighted 4:2:1:1 with one-cycle request gaps, with and without
+      // locator runs
+      "order", "orderloc": begin
+        weights[0] = 8'd4;
+        weights[1] = 8'd2;
+        active_q = 8'b0000_1111;
+        loc_queues = 8'b0000_1111;
+        loc_over_pct = 0;
+        fail_pct = 70;
+        ready_pct = 90;
+        depth = 8;
+        rand_modes = 1'b0;
+        fixed_mode.tsel = TSEL_8;
+        gap_pct = 2;
+        order_on = 1'b1;
+        produce = 1'b1;
+        loc_on = (test == "orderloc");
+        while (granted + loc_granted < 3000) @(posedge clk);
+        produce = 1'b0;
+        loc_on = 1'b0;
+        gap_pct = 0;
+        wait_drain(200_000);
+        order_on = 1'b0;
+        $display("grant order: %0d grants in %0d turns, %0d turns ended by a gap with grants left (%0d with no queue flagged), %0d out of order",
+                 order_grants, order_turns, order_gap_ends, order_idle_ends, order_wrong);
+        if (order_grants < 3000) fail_msg($sformatf("only %0d grants checked for order", order_grants));
+        if (order_gap_ends < 50 || (test == "order" && order_idle_ends < 10)) fail_msg("request gaps inside turns not covered");
+        if (test == "orderloc" && loc_granted < 200) fail_msg($sformatf("only %0d locator runs", loc_granted));
+      end
       // Locator runs and saturating decode lists weighted 4:2:1:1
       "locfair": begin
         weights[0] = 8'd4;
@@ -1391,6 +1513,40 @@ module tb;
         if (loc_wait_max > 2 * int'(weights[apl_queue])) fail_msg("mailbox apply queue overtook a waiting locator run");
         if (apl_grants < window / 16) fail_msg($sformatf("only %0d mailbox applies", apl_grants));
         if (order_checks < apl_grants / 2) fail_msg($sformatf("only %0d order checks", order_checks));
+      end
+      // Mailbox applies while long Chase applies wait for share credit under
+      // foreground load. A mailbox apply waits for its queue's turn and for
+      // the apply running in the stage, never for a Chase apply's credit.
+      "aplwait": begin
+        int chase_start;
+        int bound;
+        active_q = 8'b0000_1111;
+        fail_pct = 0;
+        ready_pct = 100;
+        depth = 6;
+        rand_modes = 1'b0;
+        fixed_mode.sect_1k = 1'b0;
+        fixed_mode.tsel = TSEL_8;
+        apl_queue = 1;
+        apl_chase_like = 1'b1;
+        apl_heavy = 1'b1;
+        produce = 1'b1;
+        repeat (2000) @(posedge clk);
+        chase_start = apl_port_count[0];
+        apl_on = '{1, 1};
+        while (apl_port_count[1] < 60) @(posedge clk);
+        apl_on = '{0, 0};
+        produce = 1'b0;
+        wait_drain(200_000);
+        // Two applies ahead of it, each at most t + L + 1 cycles at t = 72,
+        // a Chien search that holds the front end they need, and its
+        // queue's turn among four.
+        bound = 2 * (T_MAX + L_MAX + 1) + scan_len(fixed_mode) + 100;
+        $display("mailbox applies beside waiting Chase applies: %0d mailbox, %0d Chase, %0d taken while a Chase apply waited, longest wait %0d cycles (bound %0d)",
+                 apl_port_count[1], apl_port_count[0] - chase_start, apl_overtakes, apl_wait_max, bound);
+        if (apl_wait_max > bound) fail_msg("mailbox apply waited behind a Chase apply without credit");
+        if (apl_overtakes < 10) fail_msg($sformatf("only %0d mailbox applies met a waiting Chase apply", apl_overtakes));
+        if (apl_port_count[0] - chase_start < 5) fail_msg("Chase applies starved");
       end
       // Both apply ports at once, alone and under foreground and background load
       "apply2": begin
