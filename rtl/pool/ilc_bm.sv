@@ -1,7 +1,9 @@
 // Inversionless Berlekamp-Massey engine for the binary BCH codes, one iteration per two cycles.
 module ilc_bm
   import ilc_pkg::*;
-(
+#(
+  parameter int TMAX = ilc_pkg::T_MAX  // largest t the engine serves
+) (
   input  logic                   i_clk,
   input  logic                   i_rst_n,
   input  logic                   i_start,
@@ -14,7 +16,9 @@ module ilc_bm
   output logic [6:0]             o_degree
 );
 
-  localparam int NCOEF = T_MAX + 1;
+  localparam int NCOEF = TMAX + 1;
+  localparam int NSYND = TMAX;
+  localparam int SYND_IDX_W = (NSYND > 1) ? $clog2(NSYND) : 1;
   localparam int PROD_W = 2 * GF_M - 1;
   localparam int ITER_W = 7;
   localparam int LEN_W = 8;
@@ -90,7 +94,7 @@ module ilc_bm
   logic                     done_r;
   logic                     fail_r;
 
-  gf_t                      synd_r [NUM_SYND];     // odd syndromes, S(2i+1) at i
+  gf_t                      synd_r [NSYND];         // odd syndromes, S(2i+1) at i
   gf_t                      window_r [NCOEF];      // S(2r+1-j) at j
   gf_t                      mul_b_r [NCOEF];       // Lambda bank operand: window in BM_DISC, gamma in BM_UPD
   gf_t                      lambda_r [NCOEF];
@@ -107,7 +111,7 @@ module ilc_bm
   logic [LEN_W-1:0]         len_nxt;
   logic                     last;
 
-  logic [ITER_W-2:0]        half_idx;
+  logic [SYND_IDX_W-1:0]    half_idx;
   logic [2:0]               half_pow;
   gf_t                      half_synd;
   gf_t                      even_synd;
@@ -154,14 +158,17 @@ module ilc_bm
       end
     end
     half_pow = zeros + 3'd1;
-    half_idx = (ITER_W - 1)'(v >> half_pow);
-    half_synd = synd_r[ITER_W'(half_idx)];
+    half_idx = SYND_IDX_W'(v >> half_pow);
+    half_synd = '0;
+    for (int i = 0; i < NSYND; i++) begin
+      if (half_idx == SYND_IDX_W'(i)) half_synd = synd_r[i];
+    end
     even_synd = '0;
     for (int p = 1; p < POW_STEPS; p++) begin
       if (half_pow == 3'(p)) even_synd = frob(half_synd, p);
     end
     odd_synd = '0;
-    for (int i = 1; i < NUM_SYND; i++) begin
+    for (int i = 1; i < NSYND; i++) begin
       if (v == ITER_W'(i)) odd_synd = synd_r[i];
     end
   end
@@ -202,7 +209,7 @@ module ilc_bm
   // DATAPATH
   always_ff @(posedge i_clk) begin
     if (state_r == BM_IDLE && i_start) begin
-      for (int i = 0; i < NUM_SYND; i++) begin
+      for (int i = 0; i < NSYND; i++) begin
         synd_r[i] <= i_synd[i*GF_M+:GF_M];
       end
       for (int j = 0; j < NCOEF; j++) begin
@@ -255,9 +262,10 @@ module ilc_bm
   assign o_idle = (state_r == BM_IDLE);
   assign o_done = done_r;
   assign o_fail = fail_r;
-  assign o_degree = (len_r > LEN_W'(T_MAX)) ? 7'h7f : len_r[6:0];
+  assign o_degree = (len_r > LEN_W'(TMAX)) ? 7'h7f : len_r[6:0];
 
   always_comb begin
+    o_lambda = '0;
     for (int j = 0; j < NCOEF; j++) begin
       o_lambda[j*GF_M+:GF_M] = lambda_r[j];
     end
@@ -265,13 +273,19 @@ module ilc_bm
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    if (TMAX < 1 || TMAX > T_MAX) $fatal(1, "ilc_bm: TMAX must be 1 to %0d", T_MAX);
+  end
+
+  a_tsel_size: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (t_of(i_tsel) <= TMAX))
+    else $error("ilc_bm: t above the engine's TMAX");
   a_start_when_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle)
     else $error("ilc_bm: start while busy");
   a_done_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_idle)
     else $error("ilc_bm: done outside idle");
   a_lambda0_nonzero: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (lambda_r[0] != '0))
     else $error("ilc_bm: Lambda_0 is zero");
-  a_iter_range: assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != BM_IDLE) |-> (iter_r < ITER_W'(T_MAX)))
+  a_iter_range: assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != BM_IDLE) |-> (iter_r < ITER_W'(TMAX)))
     else $error("ilc_bm: iteration count out of range");
 `endif
 

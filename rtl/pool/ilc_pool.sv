@@ -314,7 +314,9 @@ module ilc_pool
     assign bm_tsel[e] = from_bg ? bg_mode_r.tsel : fetch_mode.tsel;
     assign bm_synd[e] = from_bg ? i_bg_synd : i_sread_data;
 
-    ilc_bm u_bm (
+    ilc_bm #(
+      .TMAX(TMAX)
+    ) u_bm (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_start  (bm_start[e]),
