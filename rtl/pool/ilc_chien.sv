@@ -2,7 +2,9 @@
 module ilc_chien
   import ilc_pkg::*;
   import ilc_chien_pkg::*;
-(
+#(
+  parameter int TMAX = ilc_pkg::T_MAX  // largest t the engine serves
+) (
   input  logic                   i_clk,
   input  logic                   i_rst_n,
 
@@ -12,7 +14,10 @@ module ilc_chien
   input  logic [SLOT_W-1:0]      i_slot,
   input  logic [TAG_W-1:0]       i_tag,
   input  mode_t                  i_mode,
+  // A build below T_MAX reads only the coefficients up to TMAX.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [LAMBDA_BITS-1:0] i_lambda,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [6:0]             i_degree,
 
   input  logic                   i_pos_valid,
@@ -182,12 +187,14 @@ module ilc_chien
     end
   end
 
-  ilc_chien_search u_search (
+  ilc_chien_search #(
+    .TMAX(TMAX)
+  ) u_search (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_load      (start),
     .i_start     (start && (i_op != CH_APPLY)),
-    .i_lambda    (i_lambda),
+    .i_lambda    (i_lambda[GF_M*(TMAX+1)-1:0]),
     .i_last_block(last_block(i_mode)),
     .i_last_lanes(last_lanes(i_mode)),
     .i_stop      (search_end),
@@ -319,7 +326,9 @@ module ilc_chien
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  ilc_chien_rc u_rc (
+  ilc_chien_rc #(
+    .TMAX(TMAX)
+  ) u_rc (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_job_valid(!rc_empty),
@@ -401,6 +410,13 @@ module ilc_chien
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    if (TMAX < 1 || TMAX > T_MAX) $fatal(1, "ilc_chien: TMAX must be 1 to %0d", T_MAX);
+  end
+
+  a_tsel_size: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start && (i_op != CH_APPLY)) |-> (int'(t_value(i_mode.tsel)) <= TMAX))
+    else $error("ilc_chien: t above the engine's TMAX");
   a_store_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       store_used <= (STORE_W + 1)'(STORE_DEPTH))
     else $error("ilc_chien: root store overflow");
@@ -411,7 +427,7 @@ module ilc_chien
       sres_push |-> !sres_full)
     else $error("ilc_chien: result queue overflow");
   a_search_entries: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == FE_SEARCH) |-> (int'(entries_r) <= T_MAX))
+      (state_r == FE_SEARCH) |-> (int'(entries_r) <= TMAX))
     else $error("ilc_chien: more than t blocks of roots kept");
   a_res_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_res_valid && !i_res_ready) |=>

@@ -2,7 +2,9 @@
 module ilc_chien_rc
   import ilc_pkg::*;
   import ilc_chien_pkg::*;
-(
+#(
+  parameter int TMAX = ilc_pkg::T_MAX  // largest t the recompute checks
+) (
   input  logic              i_clk,
   input  logic              i_rst_n,
 
@@ -23,6 +25,7 @@ module ilc_chien_rc
 
   localparam int BEAT_W = AXI_DW / 2;
   localparam int BEAT_BYTES = BEAT_W / 8;
+  localparam logic [SYND_BITS-1:0] SIZE_MASK = SYND_BITS'({GF_M * TMAX{1'b1}});
 
   typedef enum logic [1:0] {
     RC_IDLE,
@@ -180,7 +183,8 @@ module ilc_chien_rc
     .o_synd (synd)
   );
 
-  assign synd_zero = ((synd & synd_mask(tsel_r)) == '0);
+  // Syndromes past TMAX are left out, so synthesis drops their logic.
+  assign synd_zero = ((synd & synd_mask(tsel_r) & SIZE_MASK) == '0);
 
   always_ff @(posedge i_clk) begin
     if (synd_done_r) res_ok_r <= synd_zero;

@@ -3,13 +3,14 @@ module ilc_chien_search
   import ilc_pkg::*;
   import ilc_chien_pkg::*;
 #(
-  parameter int GROUPS = 4
+  parameter int GROUPS = 4,
+  parameter int TMAX = ilc_pkg::T_MAX  // largest t the search serves
 ) (
   input  logic                   i_clk,
   input  logic                   i_rst_n,
   input  logic                   i_load,    // take the locator; the engine is idle
   input  logic                   i_start,   // and search it
-  input  logic [LAMBDA_BITS-1:0] i_lambda,
+  input  logic [GF_M*(TMAX+1)-1:0] i_lambda,
   input  logic [BLOCK_W-1:0]     i_last_block,
   input  logic [LANES-1:0]       i_last_lanes,
   input  logic                   i_stop,
@@ -21,7 +22,8 @@ module ilc_chien_search
   output logic [LANE_W:0]        o_count
 );
 
-  localparam int COEFS = T_MAX + 1;
+  localparam int COEFS = TMAX + 1;
+  localparam int COEF_BITS = GF_M * COEFS;
   localparam int GROUP_COEFS = (COEFS + GROUPS - 1) / GROUPS;
 
   // ISSUE
@@ -29,8 +31,8 @@ module ilc_chien_search
   logic [BLOCK_W-1:0]     block_r;
   logic [BLOCK_W-1:0]     last_block_r;
   logic [LANES-1:0]       last_lanes_r;
-  logic [LAMBDA_BITS-1:0] coef_r;
-  logic [LAMBDA_BITS-1:0] coef_nxt;
+  logic [COEF_BITS-1:0]   coef_r;
+  logic [COEF_BITS-1:0]   coef_nxt;
   logic                   issue_last;
 
   assign issue_last = (block_r == last_block_r);
@@ -90,11 +92,18 @@ module ilc_chien_search
     localparam logic [GF_M-1:0][LAMBDA_BITS-1:0] EVAL = eval_rows(k);
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       localparam int LO = GF_M * GROUP_COEFS * g;
-      localparam int HI = (GF_M * GROUP_COEFS * (g + 1) > LAMBDA_BITS) ?
-                          LAMBDA_BITS - 1 : GF_M * GROUP_COEFS * (g + 1) - 1;
-      for (genvar m = 0; m < GF_M; m++) begin : g_bit
+      localparam int HI = (GF_M * GROUP_COEFS * (g + 1) > COEF_BITS) ?
+                          COEF_BITS - 1 : GF_M * GROUP_COEFS * (g + 1) - 1;
+      // A small TMAX can leave the last groups without coefficients.
+      if (LO < COEF_BITS) begin : g_sum
+        for (genvar m = 0; m < GF_M; m++) begin : g_bit
+          always_ff @(posedge i_clk) begin
+            part_r[k][g][m] <= ^(coef_r[HI:LO] & EVAL[m][HI:LO]);
+          end
+        end
+      end else begin : g_empty
         always_ff @(posedge i_clk) begin
-          part_r[k][g][m] <= ^(coef_r[HI:LO] & EVAL[m][HI:LO]);
+          part_r[k][g] <= '0;
         end
       end
     end

@@ -559,7 +559,9 @@ module ilc_pool
                       eng_bg_r[ch_src[c]] ? CH_LIST :
                       (mode.kind == KIND_SCRUB) ? CH_COUNT : CH_CORRECT;
 
-    ilc_chien u_chien (
+    ilc_chien #(
+      .TMAX(TMAX)
+    ) u_chien (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (ch_start[c]),
