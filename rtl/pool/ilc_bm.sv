@@ -23,6 +23,8 @@ module ilc_bm
   localparam int ITER_W = 7;
   localparam int LEN_W = 8;
   localparam int POW_STEPS = 8;
+  localparam int DELTA_SPAN = 8;                                 // coefficients per copy of delta
+  localparam int DELTA_COPIES = (NCOEF + DELTA_SPAN - 1) / DELTA_SPAN;
 
   typedef logic [GF_M-1:0] gf_t;
   typedef logic [PROD_W-1:0] prod_t;
@@ -101,6 +103,7 @@ module ilc_bm
   gf_t                      bpoly_r [NCOEF];
   gf_t                      gamma_r;
   gf_t                      delta_r;
+  gf_t                      delta_copy_r [DELTA_COPIES];  // delta for the locator update
   gf_t                      next_odd_r;            // S(2r+3)
   gf_t                      next_even_r;           // S(2r+2)
 
@@ -131,10 +134,13 @@ module ilc_bm
   end
 
   // LOCATOR UPDATE
+  // Every coefficient takes delta, so each group of DELTA_SPAN reads its own
+  // copy of the register. One register would drive some 1,000 gates a bit,
+  // and its buffer tree made this the engine's worst path in the full design.
   always_comb begin
     lambda_nxt[0] = reduce(prod[0]);
     for (int j = 1; j < NCOEF; j++) begin
-      lambda_nxt[j] = reduce(prod[j] ^ clmul(delta_r, bpoly_r[j-1]));
+      lambda_nxt[j] = reduce(prod[j] ^ clmul(delta_copy_r[j/DELTA_SPAN], bpoly_r[j-1]));
     end
   end
 
@@ -226,6 +232,7 @@ module ilc_bm
 
     if (state_r == BM_DISC) begin
       delta_r <= reduce(prod_sum);
+      for (int i = 0; i < DELTA_COPIES; i++) delta_copy_r[i] <= reduce(prod_sum);
       next_odd_r <= odd_synd;
       next_even_r <= even_synd;
       for (int j = 0; j < NCOEF; j++) mul_b_r[j] <= gamma_r;
