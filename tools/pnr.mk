@@ -10,13 +10,14 @@ PNR_MAX_CELLS ?= 40000
 
 # BLOCKS
 # Units of up to 40,000 cells after synthesis are laid out whole: the
-# syndrome unit, one sequencer channel, the writer, the register block and
-# Chase. The job manager (63,920 cells), the soft lanes (48,212), the mailbox
+# syndrome unit, one sequencer channel, the writer and the register block.
+# The job manager (63,920 cells), the soft lanes (48,212), the mailbox
 # (49,795), the recovery controller (109,907), the buffer (123,198) and the
 # pool (373,108) have no size parameter that brings them below that, so they
-# are laid out as their sub-units. The data slot allocator (52,701), the
-# Berlekamp-Massey engine (71,227) and the Chien search (85,701) are refused
-# until their size parameters come.
+# are laid out as their sub-units. The Berlekamp-Massey engine (70,823 cells
+# at full size) and the Chien search (110,123) are laid out at t up to 16, and
+# Chase at t up to 8, whose ports fit its edge. The data slot allocator
+# (52,701) is still refused.
 PNR_BLOCKS ?= ilc_synd ilc_seq ilc_wr ilc_csr \
               ilc_chien_fix ilc_chien_rc \
               ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
@@ -25,7 +26,7 @@ PNR_BLOCKS ?= ilc_synd ilc_seq ilc_wr ilc_csr \
               ilc_rcv_list ilc_rcv_rr ilc_rcv_step \
               ilc_buf_alloc ilc_buf_fill ilc_buf_banks ilc_buf_stores \
               ilc_buf_soft_alloc ilc_buf_soft \
-              ilc_chase
+              ilc_chase ilc_bm ilc_chien
 PNR_BLOCK  ?=
 
 # Core utilization in percent, lower where macros take the core
@@ -40,6 +41,7 @@ PNR_UTIL_ilc_jobq_seg   ?= 30
 PNR_UTIL_ilc_jobq_tab   ?= 30
 PNR_UTIL_ilc_jobq_evt   ?= 30
 PNR_UTIL_ilc_jobq_cpl   ?= 30
+PNR_UTIL_ilc_chien      ?= 30
 
 # Pin-bound blocks, sized for every port on its own track. Chase has 10,477
 # pins, which at 20% fit its edge only with M6 and M7 added.
@@ -58,6 +60,9 @@ PNR_ASPECT_DEFAULT ?= 1
 
 # Size parameters of a block laid out at a reduced size, as NAME=VALUE words.
 # Synthesis and the equivalence reference take the same values.
+PNR_PARAMS_ilc_bm    ?= TMAX=16
+PNR_PARAMS_ilc_chien ?= TMAX=16
+PNR_PARAMS_ilc_chase ?= TMAX=8
 pnr_params = $(PNR_PARAMS_$(1))
 
 # Macro halo in um. The register-file macros of the mailbox registers left
