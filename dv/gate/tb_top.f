@@ -1,11 +1,13 @@
 dv/top/ilc_tb_dpi_pkg.sv
 dv/top/ilc_tb_env_pkg.sv
+dv/top/ilc_tb_cover_pkg.sv
 dv/top/ilc_tb_nand.sv
 dv/top/ilc_tb_sb.sv
 dv/top/ilc_tb_phy.sv
 dv/top/ilc_tb_axi_mem.sv
 dv/top/ilc_tb_if.sv
 dv/top/ilc_tb_axil.sv
+dv/top/ilc_tb_grant.sv
 dv/top/ilc_tb_fw.sv
 dv/top/ilc_tb_tests.sv
 dv/top/ilc_tb_tests_dec.sv
@@ -14,6 +16,8 @@ dv/top/ilc_tb_tests_rcv.sv
 dv/top/ilc_tb_tests_mbx.sv
 dv/top/ilc_tb_tests_mbx_iso.sv
 dv/top/ilc_tb_tests_mbx_rand.sv
+dv/top/ilc_tb_tests_fill.sv
+dv/top/ilc_tb_cover.sv
 dv/top/tb_top.sv
 dv/model/ilc_model.c
 dv/model/ilc_nand_model.c
