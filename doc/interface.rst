@@ -796,7 +796,7 @@ the sector takes a soft slot and is read N times (N = 3, or 5 with
 ``SOFT5``), at rows ``SOFT_BASE`` + i for i = 0 to N - 1, modulo 16. The last
 read is the centre read. For every codeword bit (data and parity, metadata
 excluded) the soft store counts the reads in which the bit was 1, after
-parity is inverted back. Count c gives the reliability r = |2c - N|, which is
+parity is inverted back. Count c gives the reliability r = ``|2c - N|``, which is
 odd. The centre read alone fills the slot, the syndrome store and the
 metadata, and goes through the fast path and hard decode. If that succeeds
 the sector is delivered.
