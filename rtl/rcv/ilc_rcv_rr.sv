@@ -27,12 +27,14 @@ module ilc_rcv_rr
     input  logic                    i_take
 );
 
-  logic      [        DIE_W-1:0] ptr_r;
+  logic      [DIES_PER_CHAN-1:0] after_r;    // dies after the last take
   logic      [DIES_PER_CHAN-1:0] open_r;
   logic      [DIES_PER_CHAN-1:0] want;
-  logic                          found;
+  logic      [DIES_PER_CHAN-1:0] hot;
   logic      [        DIE_W-1:0] die;
+  logic      [DIES_PER_CHAN-1:0] hot_after;
   logic      [    NUM_SLOTS-1:0] onehot;
+  logic      [       SLOT_W-1:0] head;
   sect_ctx_t                     ctx;
   logic                          is_soft;
   logic      [     ROWSEL_W-1:0] row;
@@ -41,34 +43,64 @@ module ilc_rcv_rr
 
   logic                          cand_r;
   logic      [        DIE_W-1:0] cand_die_r;
+  logic      [DIES_PER_CHAN-1:0] cand_hot_r;
+  logic      [DIES_PER_CHAN-1:0] cand_after_r;
   logic                          offer_r;
   logic      [        DIE_W-1:0] die_r;
+  logic      [DIES_PER_CHAN-1:0] die_hot_r;
+  logic      [DIES_PER_CHAN-1:0] die_after_r;
   logic      [    NUM_SLOTS-1:0] onehot_r;
   reread_t                       rr_r;
 
   // DIE PICK
-  // The first open die at or after the pointer with a waiting head becomes
-  // the candidate. The pick reads the open bits of the last cycle, which
-  // keeps the sequencers off the search, and the offer checks them again.
+  // The first open die after the last take with a waiting head becomes the
+  // candidate, else the first such die at all. The pick reads the open bits
+  // of the last cycle, which keeps the sequencers off the search, and the
+  // offer checks them again. The pointer is kept as the mask of the dies
+  // after the last take and the pick is one-hot, so no adder or index decode
+  // sits between the pointer and the candidate.
   assign want = i_pend & open_r;
 
   always_comb begin
-    found = 1'b0;
-    die   = '0;
-    for (int k = 0; k < DIES_PER_CHAN; k++) begin
-      logic [DIE_W-1:0] d;
-      d = ptr_r + DIE_W'(k);
-      if (!found && want[d]) begin
-        found = 1'b1;
-        die   = d;
-      end
+    logic [DIES_PER_CHAN-1:0] upper;
+    logic [DIES_PER_CHAN-1:0] hot_upper;
+    logic [DIES_PER_CHAN-1:0] hot_any;
+    logic                     seen_upper;
+    logic                     seen_any;
+    logic                     seen;
+    upper = want & after_r;
+    seen_upper = 1'b0;
+    seen_any = 1'b0;
+    for (int d = 0; d < DIES_PER_CHAN; d++) begin
+      hot_upper[d] = upper[d] && !seen_upper;
+      hot_any[d] = want[d] && !seen_any;
+      seen_upper = seen_upper || upper[d];
+      seen_any = seen_any || want[d];
+    end
+    hot = seen_upper ? hot_upper : hot_any;
+
+    die = '0;
+    seen = 1'b0;
+    for (int d = 0; d < DIES_PER_CHAN; d++) begin
+      if (hot[d]) die = die | DIE_W'(d);
+      hot_after[d] = seen;
+      seen = seen || hot[d];
     end
   end
 
   // CANDIDATE HEAD
   // Slot facts are read through the decoded head of the registered
   // candidate.
-  assign onehot = i_head_onehot[cand_die_r];
+  always_comb begin
+    onehot = '0;
+    head = '0;
+    for (int d = 0; d < DIES_PER_CHAN; d++) begin
+      if (cand_hot_r[d]) begin
+        onehot = onehot | i_head_onehot[d];
+        head = head | i_head[d];
+      end
+    end
+  end
 
   always_comb begin
     ctx = '0;
@@ -98,22 +130,26 @@ module ilc_rcv_rr
     if (!i_rst_n) begin
       cand_r  <= 1'b0;
       offer_r <= 1'b0;
-      ptr_r   <= '0;
+      after_r <= '1;
       open_r  <= '0;
     end else begin
       open_r  <= i_open;
-      cand_r  <= found && !i_pop[die];
-      offer_r <= cand_r && !i_pop[cand_die_r];
-      if (i_take) ptr_r <= die_r + DIE_W'(1);
+      cand_r  <= (hot & ~i_pop) != '0;
+      offer_r <= cand_r && ((cand_hot_r & i_pop) == '0);
+      if (i_take) after_r <= die_after_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     cand_die_r <= die;
+    cand_hot_r <= hot;
+    cand_after_r <= hot_after;
     die_r <= cand_die_r;
+    die_hot_r <= cand_hot_r;
+    die_after_r <= cand_after_r;
     onehot_r <= onehot;
     rr_r <= '{
-        i_head[cand_die_r],
+        head,
         offer_ctx,
         is_soft,
         is_soft ? ctx.mode.soft_base : row,
@@ -121,7 +157,7 @@ module ilc_rcv_rr
     };
   end
 
-  assign o_valid = offer_r && i_open[die_r] && ((i_discard & onehot_r) == '0) && i_rst_n;
+  assign o_valid = offer_r && ((die_hot_r & i_open) != '0) && ((i_discard & onehot_r) == '0) && i_rst_n;
   assign o_rr = rr_r;
   assign o_die = die_r;
   assign o_onehot = onehot_r;
@@ -138,6 +174,10 @@ module ilc_rcv_rr
   a_offer_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $onehot(o_onehot))
   else $error("ilc_rcv_rr: offered head is not one slot");
+  a_die_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    offer_r |-> (die_hot_r == (DIES_PER_CHAN'(1) << die_r)))
+  else $error("ilc_rcv_rr: decoded offer die disagrees");
 `endif
 
 endmodule
