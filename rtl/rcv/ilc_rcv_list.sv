@@ -66,10 +66,11 @@ module ilc_rcv_list
 
   // LINK WRITE
   // The link address is the pushed list's tail, picked before the pops are
-  // known, and the pops do not reach the write. A push onto a list whose
-  // only entry pops in the same cycle writes the link of the popped entry,
-  // which is never read, because a link is read only while its entry has
-  // one behind it, and that push writes it again.
+  // known, which keeps the late pops off the link enables. A push onto a
+  // list whose only entry pops in the same cycle therefore writes the link
+  // of the popped entry. That link is stale but never read, because a link
+  // is read only while its entry has another behind it, and the push of
+  // that entry writes it again. a_link_written checks this.
   assign link_slot = tail_r[i_push_list];
   assign link_we = i_push_valid && nonempty_r[i_push_list];
 
@@ -153,6 +154,24 @@ module ilc_rcv_list
   a_push_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_push_valid |-> (int'(i_push_slot) < NUM_SLOTS))
     else $error("ilc_rcv_list: push of slot %0d", i_push_slot);
+
+  // Links written since their slot was last pushed
+  logic [NUM_SLOTS-1:0] chk_linked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_linked_r <= '0;
+    end else begin
+      if (i_push_valid) chk_linked_r[i_push_slot] <= 1'b0;
+      if (link_we) chk_linked_r[link_slot] <= 1'b1;
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_chk_link
+    a_link_written: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_pop[l] && nonempty_r[l] && !o_last[l]) |-> chk_linked_r[head_r[l]])
+      else $error("ilc_rcv_list: list %0d pops to the stale link of slot %0d", l, $sampled(head_r[l]));
+  end
 
   for (genvar l = 0; l < NUM_LISTS; l++) begin : g_chk_range
     a_ends_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
