@@ -131,6 +131,10 @@ module ilc_rcv
   logic [NUM_SLOTS-1:0] wait_onehot;
   logic [NUM_SLOTS-1:0] rec_onehot;
 
+  // WRITER LIST HEAD
+  logic                 rec_recovered;
+  logic [7:0]           rec_bits;
+
   // SOFT REQUEST CHANNELS
   logic [CHAN_W-1:0]    ss_chan_r [NUM_QUEUES];
   logic [CHAN_W-1:0]    ss_chan_nxt [NUM_QUEUES];
@@ -169,6 +173,13 @@ module ilc_rcv
   logic [SOFT_W-1:0]    p2_soft_r;
   mdn_e                 p2_mdn_r;
   sect_ctx_t            p2_ctx;
+  logic                 p2_disc;
+  logic                 p2_holds;
+  step_e                p2_step;
+  logic [ROWSEL_W-1:0]  p2_row;
+  logic                 p2_dbl;
+  logic                 p2_mbx;
+  logic [SOFT_W-1:0]    p2_soft_slot;
 
   // LIST STAGE
   logic                 p3_valid_r;
@@ -310,7 +321,27 @@ module ilc_rcv
 
 
   // DECIDE
-  assign p2_ctx = i_slot_ctx[p2_slot_r];
+  // A slot number past the slot table reads zeros.
+  always_comb begin
+    p2_ctx = '0;
+    p2_disc = 1'b0;
+    p2_holds = 1'b0;
+    p2_step = STEP_HARD;
+    p2_row = '0;
+    p2_dbl = 1'b0;
+    p2_mbx = 1'b0;
+    p2_soft_slot = '0;
+    if (32'(p2_slot_r) < NUM_SLOTS) begin
+      p2_ctx = i_slot_ctx[p2_slot_r];
+      p2_disc = discard_r[p2_slot_r];
+      p2_holds = soft_r[p2_slot_r];
+      p2_step = step_r[p2_slot_r];
+      p2_row = row_r[p2_slot_r];
+      p2_dbl = dbl_r[p2_slot_r];
+      p2_mbx = mbx_r[p2_slot_r];
+      p2_soft_slot = soft_slot_r[p2_slot_r];
+    end
+  end
 
   ilc_rcv_step u_step (
     .i_clk         (i_clk),
@@ -325,12 +356,12 @@ module ilc_rcv
     .i_chase_share (i_chase_share),
     .i_mdn         (p2_mdn_r),
     .i_ctx         (p2_ctx),
-    .i_disc        (discard_r[p2_slot_r]),
-    .i_holds       (soft_r[p2_slot_r]),
-    .i_step        (step_r[p2_slot_r]),
-    .i_row         (row_r[p2_slot_r]),
-    .i_dbl         (dbl_r[p2_slot_r]),
-    .i_mbx         (mbx_r[p2_slot_r]),
+    .i_disc        (p2_disc),
+    .i_holds       (p2_holds),
+    .i_step        (p2_step),
+    .i_row         (p2_row),
+    .i_dbl         (p2_dbl),
+    .i_mbx         (p2_mbx),
     .o_push        (p3_push_nxt),
     .o_list        (p3_list_nxt),
     .o_end         (p3_end_nxt),
@@ -383,7 +414,7 @@ module ilc_rcv
       p3_list_r <= p3_list_nxt;
       p3_send_r <= p3_send_nxt;
       p3_state_r <= p3_state_nxt;
-      p3_release_slot_r <= soft_slot_r[p2_slot_r];
+      p3_release_slot_r <= p2_soft_slot;
       p3_step_r <= p3_step_nxt;
       p3_row_r <= p3_row_nxt;
       p3_soft_slot_r <= p2_soft_r;
@@ -552,9 +583,20 @@ module ilc_rcv
 
   // WRITER LIST
   assign o_rec_valid = list_nonempty[LIST_WR] && i_rst_n;
+  always_comb begin
+    rec_recovered = 1'b0;
+    rec_bits = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (list_head_onehot[LIST_WR][s]) begin
+        rec_recovered = rec_recovered | rec_rcv_r[s];
+        rec_bits = rec_bits | rec_bits_r[s];
+      end
+    end
+  end
+
   assign o_rec.slot = list_head[LIST_WR];
-  assign o_rec.recovered = rec_rcv_r[list_head[LIST_WR]];
-  assign o_rec.bits = rec_bits_r[list_head[LIST_WR]];
+  assign o_rec.recovered = rec_recovered;
+  assign o_rec.bits = rec_bits;
 
   // SECTOR ENDS
   ilc_fifo #(

@@ -71,8 +71,14 @@ module ilc_rcv_list
   // of the popped entry. That link is stale but never read, because a link
   // is read only while its entry has another behind it, and the push of
   // that entry writes it again. a_link_written checks this.
-  assign link_slot = tail_r[i_push_list];
-  assign link_we = i_push_valid && nonempty_r[i_push_list];
+  always_comb begin
+    link_slot = '0;
+    link_we = 1'b0;
+    if (32'(i_push_list) < NUM_LISTS) begin
+      link_slot = tail_r[i_push_list];
+      link_we = i_push_valid && nonempty_r[i_push_list];
+    end
+  end
 
   // HEAD AND TAIL UPDATE
   // The new heads with and without a pop are set up first, and the pop only

@@ -99,6 +99,8 @@ module ilc_rcv_pick
   logic                 pick_res;
   logic [CHAN_W-1:0]    res_c;
   logic                 pick;
+  logic [SLOT_W-1:0]    ss_head;
+  logic [SLOT_W-1:0]    drop_head;
   event_e               pick_kind;
   logic [SLOT_W-1:0]    pick_slot;
   logic                 pick_ok;
@@ -122,8 +124,11 @@ module ilc_rcv_pick
   // pipeline.
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      arr_pass[c] = i_res_valid[c] && i_res[c].zero && (i_res[c].rkind == RK_NORMAL)
-                    && (i_slot_ctx[i_res[c].slot].mode.kind != KIND_SCRUB);
+      arr_pass[c] = 1'b0;
+      if (32'(i_res[c].slot) < NUM_SLOTS) begin
+        arr_pass[c] = i_res_valid[c] && i_res[c].zero && (i_res[c].rkind == RK_NORMAL)
+                      && (i_slot_ctx[i_res[c].slot].mode.kind != KIND_SCRUB);
+      end
       res_push[c] = i_res_valid[c] && !arr_pass[c];
     end
   end
@@ -235,14 +240,20 @@ module ilc_rcv_pick
 
     pick = i_rst_n && (pick_soft || pick_drop || pick_dec || pick_chase || pick_mgr || pick_mdn
                        || pick_rrd || pick_res);
+    ss_head = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (i_ss_grant_q == QUEUE_W'(q)) ss_head = i_list_head[LIST_SS+q];
+    end
+    drop_head = '0;
+    if (32'(drop_l) < NUM_LISTS) drop_head = i_list_head[drop_l];
     pick_ok = i_dec_res.ok;
     pick_bits = i_dec_res.bits;
     if (pick_soft) begin
       pick_kind = EV_SOFT;
-      pick_slot = i_list_head[LIST_W'(LIST_SS) + LIST_W'(i_ss_grant_q)];
+      pick_slot = ss_head;
     end else if (drop_any) begin
       pick_kind = EV_DROP;
-      pick_slot = i_list_head[drop_l];
+      pick_slot = drop_head;
     end else if (pick_dec) begin
       pick_kind = EV_DEC;
       pick_slot = i_dec_res.slot;
