@@ -175,6 +175,18 @@ Chase wait per queue and mailbox wait per queue. A sector that fails hard decode
 buffer (``rcvmark``), which counts marked slots per die and queue until the
 slot is freed.
 
+A push writes the link of the list's tail without looking at the pops of the
+same cycle, which keeps the late grant and take signals off the link enables.
+When a list's only entry pops in the cycle of a push, the popped slot's link
+is therefore written as well. That link is never read, because a link is
+read only while another entry stands behind its slot, and the push of that
+entry writes it again. The assertion ``a_link_written`` in ``ilc_rcv_list``
+checks this in every simulation of the unit and top-level testbenches.
+
+Every read of the slot table, the slot contexts and the lists is either
+decoded through a one-hot head or made only for an index inside the array,
+so no read past the end of an array is left to synthesis.
+
 Re-reads (``ilc_rcv`` to ``ilc_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
