@@ -5,6 +5,7 @@ module ilc_mbx_props
 (
   input logic                  i_clk,
   input logic                  i_rst_n,
+  input logic [NUM_QUEUES-1:0][2:0] i_mbx_cap,
   input logic [NUM_QUEUES-1:0] i_mw_req,
   input logic [SLOT_W-1:0]     i_mw_slot [NUM_QUEUES],
   input logic [QUEUE_W-1:0]    o_mw_grant_q,
@@ -76,6 +77,7 @@ module ilc_mbx_props
   // taken, or until MEV_RELEASE when it ends before the hand-over.
   logic [NUM_MBX-1:0]              owned_r;
   logic [NUM_MBX-1:0][SLOT_W-1:0]  owned_slot_r;
+  logic [NUM_MBX-1:0][QUEUE_W-1:0] owned_q_r;
   logic [NUM_MBX-1:0]              handed_r;        // MEV_FILL taken
   logic [NUM_MBX-1:0]              copying_r;       // map copy asked for, not done
   logic [NUM_MBX-1:0]              timed_out_r;
@@ -125,7 +127,48 @@ module ilc_mbx_props
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_MBX; m++) begin
-      if (granted[m]) owned_slot_r[m] <= i_mw_slot[o_mw_grant_q];
+      if (granted[m]) begin
+        owned_slot_r[m] <= i_mw_slot[o_mw_grant_q];
+        owned_q_r[m] <= o_mw_grant_q;
+      end
+    end
+  end
+
+  // SLOTS HELD BY EACH QUEUE
+  // A grant is decided on the cap of two cycles earlier, so a cap written
+  // in the last two cycles applies only to the grants after. A lowered cap
+  // leaves held slots held, so a queue's count is checked against the
+  // highest cap it was granted under since it last held no slot.
+  logic [NUM_QUEUES-1:0][2:0] cap_prev_r;
+  logic [NUM_QUEUES-1:0][2:0] cap_used_r;           // cap two cycles ago
+  logic [NUM_QUEUES-1:0][2:0] cap_peak_r;
+  logic [NUM_QUEUES-1:0][2:0] held_q;
+  logic [NUM_QUEUES-1:0]      cap_grant_ok;
+  logic [NUM_QUEUES-1:0]      cap_held_ok;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      held_q[q] = '0;
+      for (int m = 0; m < NUM_MBX; m++) begin
+        if (owned_r[m] && owned_q_r[m] == QUEUE_W'(q)) held_q[q] = held_q[q] + 3'd1;
+      end
+      cap_grant_ok[q] = !(grant_ok && o_mw_grant_q == QUEUE_W'(q)) || held_q[q] < cap_used_r[q];
+      cap_held_ok[q] = held_q[q] <= cap_peak_r[q];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cap_prev_r <= i_mbx_cap;
+    cap_used_r <= cap_prev_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_peak_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (held_q[q] == '0 || cap_used_r[q] > cap_peak_r[q]) cap_peak_r[q] <= cap_used_r[q];
+      end
     end
   end
 
@@ -247,6 +290,12 @@ module ilc_mbx_props
     always_comb if (checking) a_timeout_ends: assert (timeout_ends[m]);
   end
 
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    always_comb if (checking) a_cap_grant: assert (cap_grant_ok[q]);
+    always_comb if (checking) a_cap_held: assert (cap_held_ok[q]);
+    always_comb if (checking) c_cap_full: cover (cap_used_r[q] >= 3'd2 && held_q[q] == cap_used_r[q] && i_mw_req[q]);
+  end
+
   always_comb if (checking) a_end_once: assert (end_once);
   always_comb if (checking) c_regrant: cover ((granted & handed_end_r) != '0);
   always_comb if (checking) a_end_status: assert (end_status_ok);
@@ -277,6 +326,16 @@ module ilc_mbx_props
       else $error("ilc_mbx_props: timeout of mailbox slot %0d did not end its sector", m);
   end
 
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    a_cap_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (grant_ok && o_mw_grant_q == QUEUE_W'(q)) |-> (held_q[q] < cap_used_r[q]))
+      else $error("ilc_mbx_props: queue %0d granted a mailbox slot while holding %0d under cap %0d", q,
+                  held_q[q], cap_used_r[q]);
+    a_cap_held: assert property (@(posedge i_clk) disable iff (!i_rst_n) held_q[q] <= cap_peak_r[q])
+      else $error("ilc_mbx_props: queue %0d holds %0d mailbox slots, above every cap since it held none", q,
+                  held_q[q]);
+  end
+
   a_end_once: assert property (@(posedge i_clk) disable iff (!i_rst_n) end_move |-> one_hot(end_taken))
     else $error("ilc_mbx_props: MDN_END for slot %0d belongs to no sector in the mailbox", o_mdone.slot);
   a_end_status: assert property (@(posedge i_clk) disable iff (!i_rst_n) end_move |-> end_status_ok)
@@ -288,6 +347,7 @@ endmodule
 bind ilc_mbx ilc_mbx_props u_props (
   .i_clk             (i_clk),
   .i_rst_n           (i_rst_n),
+  .i_mbx_cap         (i_mbx_cap),
   .i_mw_req          (i_mw_req),
   .i_mw_slot         (i_mw_slot),
   .o_mw_grant_q      (o_mw_grant_q),
