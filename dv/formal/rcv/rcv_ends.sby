@@ -21,10 +21,10 @@ one: abc bmc3
 reach: smtbmc yices
 
 [script]
-once: read_slang -D ILC_FORMAL_SMALL -D ILC_FORMAL_FEW_SLOTS -D FORMAL -D ILC_RCV_PROVE_ONCE -D ILC_RCV_K=2 -D ILC_RCV_BOUND=400 -D ILC_RCV_SEND_BOUND=64 ilc_pkg.sv ilc_fifo.sv ilc_rcv_pkg.sv ilc_rcv_list.sv ilc_rcv_rr.sv ilc_rcv_step.sv ilc_rcv_pick.sv ilc_rcv_slot.sv ilc_rcv.sv ilc_rcv_env.sv ilc_rcv_ends.sv ilc_rcv_reach.sv ilc_rcv_formal.sv --top ilc_rcv_formal
-reach: read_slang -D ILC_FORMAL_SMALL -D ILC_FORMAL_FEW_SLOTS -D FORMAL -D ILC_RCV_PROVE_ONCE -D ILC_RCV_K=2 -D ILC_RCV_BOUND=400 -D ILC_RCV_SEND_BOUND=64 ilc_pkg.sv ilc_fifo.sv ilc_rcv_pkg.sv ilc_rcv_list.sv ilc_rcv_rr.sv ilc_rcv_step.sv ilc_rcv_pick.sv ilc_rcv_slot.sv ilc_rcv.sv ilc_rcv_env.sv ilc_rcv_ends.sv ilc_rcv_reach.sv ilc_rcv_formal.sv --top ilc_rcv_formal
-queue: read_slang -D ILC_FORMAL_SMALL -D ILC_FORMAL_FEW_SLOTS -D FORMAL -D ILC_RCV_PROVE_QUEUE -D ILC_RCV_K=2 -D ILC_RCV_BOUND=400 -D ILC_RCV_SEND_BOUND=64 ilc_pkg.sv ilc_fifo.sv ilc_rcv_pkg.sv ilc_rcv_list.sv ilc_rcv_rr.sv ilc_rcv_step.sv ilc_rcv_pick.sv ilc_rcv_slot.sv ilc_rcv.sv ilc_rcv_env.sv ilc_rcv_ends.sv ilc_rcv_reach.sv ilc_rcv_formal.sv --top ilc_rcv_formal
-one: read_slang -D ILC_FORMAL_SMALL -D ILC_FORMAL_FEW_SLOTS -D FORMAL -D ILC_RCV_PROVE_ONCE -D ILC_RCV_PROVE_QUEUE -D ILC_RCV_ONE_SECTOR -D ILC_RCV_RETRIES=1 -D ILC_RCV_K=2 -D ILC_RCV_BOUND=400 -D ILC_RCV_SEND_BOUND=64 ilc_pkg.sv ilc_fifo.sv ilc_rcv_pkg.sv ilc_rcv_list.sv ilc_rcv_rr.sv ilc_rcv_step.sv ilc_rcv_pick.sv ilc_rcv_slot.sv ilc_rcv.sv ilc_rcv_env.sv ilc_rcv_ends.sv ilc_rcv_reach.sv ilc_rcv_formal.sv --top ilc_rcv_formal
+once: read_slang -D ILC_FORMAL_SMALL -D ILC_FORMAL_FEW_SLOTS -D FORMAL -D ILC_RCV_PROVE_ONCE -D ILC_RCV_K=2 -D ILC_RCV_BOUND=400 -D ILC_RCV_SEND_BOUND=64 -D ILC_RCV_STEP_BOUND=162 -D ILC_RCV_PLACE=9 ilc_pkg.sv ilc_fifo.sv ilc_rcv_pkg.sv ilc_rcv_list.sv ilc_rcv_rr.sv ilc_rcv_step.sv ilc_rcv_pick.sv ilc_rcv_slot.sv ilc_rcv.sv ilc_rcv_env.sv ilc_rcv_ends.sv ilc_rcv_reach.sv ilc_rcv_steps.sv ilc_rcv_inv.sv ilc_rcv_formal.sv --top ilc_rcv_formal
+reach: read_slang -D ILC_FORMAL_SMALL -D ILC_FORMAL_FEW_SLOTS -D FORMAL -D ILC_RCV_PROVE_ONCE -D ILC_RCV_K=2 -D ILC_RCV_BOUND=400 -D ILC_RCV_SEND_BOUND=64 -D ILC_RCV_STEP_BOUND=162 -D ILC_RCV_PLACE=9 ilc_pkg.sv ilc_fifo.sv ilc_rcv_pkg.sv ilc_rcv_list.sv ilc_rcv_rr.sv ilc_rcv_step.sv ilc_rcv_pick.sv ilc_rcv_slot.sv ilc_rcv.sv ilc_rcv_env.sv ilc_rcv_ends.sv ilc_rcv_reach.sv ilc_rcv_steps.sv ilc_rcv_inv.sv ilc_rcv_formal.sv --top ilc_rcv_formal
+queue: read_slang -D ILC_FORMAL_SMALL -D ILC_FORMAL_FEW_SLOTS -D FORMAL -D ILC_RCV_PROVE_QUEUE -D ILC_RCV_K=2 -D ILC_RCV_BOUND=400 -D ILC_RCV_SEND_BOUND=64 -D ILC_RCV_STEP_BOUND=162 -D ILC_RCV_PLACE=9 ilc_pkg.sv ilc_fifo.sv ilc_rcv_pkg.sv ilc_rcv_list.sv ilc_rcv_rr.sv ilc_rcv_step.sv ilc_rcv_pick.sv ilc_rcv_slot.sv ilc_rcv.sv ilc_rcv_env.sv ilc_rcv_ends.sv ilc_rcv_reach.sv ilc_rcv_steps.sv ilc_rcv_inv.sv ilc_rcv_formal.sv --top ilc_rcv_formal
+one: read_slang -D ILC_FORMAL_SMALL -D ILC_FORMAL_FEW_SLOTS -D FORMAL -D ILC_RCV_PROVE_ONCE -D ILC_RCV_PROVE_QUEUE -D ILC_RCV_ONE_SECTOR -D ILC_RCV_RETRIES=1 -D ILC_RCV_K=2 -D ILC_RCV_BOUND=400 -D ILC_RCV_SEND_BOUND=64 -D ILC_RCV_STEP_BOUND=162 -D ILC_RCV_PLACE=9 ilc_pkg.sv ilc_fifo.sv ilc_rcv_pkg.sv ilc_rcv_list.sv ilc_rcv_rr.sv ilc_rcv_step.sv ilc_rcv_pick.sv ilc_rcv_slot.sv ilc_rcv.sv ilc_rcv_env.sv ilc_rcv_ends.sv ilc_rcv_reach.sv ilc_rcv_steps.sv ilc_rcv_inv.sv ilc_rcv_formal.sv --top ilc_rcv_formal
 prep -top ilc_rcv_formal
 
 [files]
@@ -40,4 +40,6 @@ prep -top ilc_rcv_formal
 ilc_rcv_env.sv
 ilc_rcv_ends.sv
 ilc_rcv_reach.sv
+ilc_rcv_steps.sv
+ilc_rcv_inv.sv
 ilc_rcv_formal.sv
