@@ -89,6 +89,9 @@ def main():
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     ap.add_argument("--filter", default="")
     opts = ap.parse_args()
+    # sby runs in each proof's own folder, so a relative build path would
+    # land there.
+    opts.build = os.path.abspath(opts.build)
 
     proofs, missing = find_proofs(opts.filter)
     failed = 0
