@@ -775,6 +775,18 @@ through the table, soft reads, Chase, mailbox, uncorrectable. Scrub and
 metadata-only reads never enter recovery. A sector keeps its buffer slot
 from its first read until it is written or ends.
 
+Each step is taken at most once, and the retry rows in rising order, so the
+time a sector spends in recovery is bounded. Take a sector alone in
+recovery, and let every unit around the recovery controller answer it within
+K cycles of being asked (all N reads of a soft read set, and for the mailbox
+firmware's answer or ``MBX_TIMEOUT``). The sector passes at most 3 places in
+the fast path, 4 in hard decode, 9 in each retry row, 16 in the soft reads
+and Chase and 18 in the mailbox, a place being a waiting list, a responder
+or a stage of the controller, and it leaves each place within P = 2K + 7
+cycles. It therefore ends, or is queued for the writer, within (41 + 9R) P
+cycles of its first result, with R = ``RETRIES``. Sectors ahead of it in the
+same list, on Chase or in the mailbox add to this.
+
 Retry
 ~~~~~
 
