@@ -5,7 +5,7 @@ reach
 
 [options]
 rank: mode prove
-rank: depth 4
+rank: depth 12
 step: mode prove
 step: depth 11
 reach: mode cover
