@@ -545,6 +545,7 @@ module tb_seq;
 
   int spread_next;
   int jobs_on_die [NDIE];
+  int die_last [NDIE] = '{default: -1};  // job dispatched last to each die
 
   function automatic int free_job_id();
     int start;
@@ -598,6 +599,7 @@ module tb_seq;
       pend_valid = 0;
       jobs_made++;
       jobs_on_die[pend.die]++;
+      die_last[pend.die] = id;
     end
   endfunction
 
@@ -1239,15 +1241,18 @@ module tb_seq;
 
   // ABORT AND RESET EVENTS
   // White-box look at program starts: no array read or set-offset may start
-  // for a job whose queue has been aborting for a few cycles.
+  // for a job whose queue has been aborting for a few cycles. The start
+  // belongs to the job dispatched last to the die. An earlier job of the die
+  // can still be open here while its job end waits for jobend_ready, because
+  // the die is idle again once the end leaves it.
   function automatic void check_abort_start();
+    int j;
     if (u_dut.start && !(|u_dut.cand_resume) && (int'(u_dut.start_prog) == 0 || int'(u_dut.start_prog) == 2)) begin
-      for (int j = 0; j < NUM_JOBS; j++) begin
-        if (jobs[j].open && int'(jobs[j].d.die) == int'(u_dut.start_die) && !u_dut.rr_act[u_dut.start_die]
-            && q_aborting[jobs[j].d.queue]
-            && cycle > abort_rise[jobs[j].d.queue] + 2)
-          fail($sformatf("job %0d: array read started after its queue aborted", j));
-      end
+      j = die_last[u_dut.start_die];
+      if (j >= 0 && jobs[j].open && jobs[j].d.die == u_dut.start_die && !u_dut.rr_act[u_dut.start_die]
+          && q_aborting[jobs[j].d.queue]
+          && cycle > abort_rise[jobs[j].d.queue] + 2)
+        fail($sformatf("job %0d: array read started after its queue aborted", j));
     end
   endfunction
 
