@@ -102,7 +102,9 @@ module ilc_seq
 
   // NEW WORK
   logic                      disp_take;
+  logic       [    NDIE-1:0] disp_hot;
   logic                      rr_take;
+  logic       [    NDIE-1:0] rr_hot;
   logic                      jcol_valid;
   logic       [   DIE_W-1:0] jcol_die;
   logic       [   COL_W-1:0] jcol;
@@ -119,9 +121,11 @@ module ilc_seq
   logic       [    NDIE-1:0] early_read;
   logic                      start;
   logic       [   DIE_W-1:0] start_die;
+  logic       [    NDIE-1:0] start_hot;
   prog_e                     start_prog;
   logic       [ UADDR_W-1:0] start_pc;
   logic       [   DIE_W-1:0] run_die;
+  logic       [    NDIE-1:0] run_hot;
   prog_e                     run_prog;
   logic                      run_reread;
   logic                      run_started;
@@ -172,19 +176,14 @@ module ilc_seq
   logic       [  SECT_W-1:0] cut_rel       [NDIE];
 
   // SLOT RESERVATION
-  logic                      alloc_busy;
-  logic       [   DIE_W-1:0] alloc_die;
+  logic       [    NDIE-1:0] alloc_hot;
   logic                      alloc_ack;
 
   // ENDS AND FREES
-  logic                      jobend_load;
-  logic       [   DIE_W-1:0] jobend_die;
-  logic                      drop_load;
-  logic                      drop_busy;
-  logic       [   DIE_W-1:0] drop_busy_die;
-  logic       [   DIE_W-1:0] drop_die;
-  logic                      free_hold;
-  logic       [   DIE_W-1:0] free_die;
+  logic       [    NDIE-1:0] jobend_hot;
+  logic       [    NDIE-1:0] drop_hot;
+  logic       [    NDIE-1:0] drop_busy_hot;
+  logic       [    NDIE-1:0] free_hot;
 
   // PER-DIE STATE
   ilc_seq_die u_die (
@@ -196,9 +195,9 @@ module ilc_seq
       .i_q_aborting   (i_q_aborting),
       .i_rb_n         (i_rb_n),
       .i_rr_pend      (i_rr_pend),
-      .i_disp_take    (disp_take),
+      .i_disp_hot     (disp_hot),
       .i_disp         (i_disp),
-      .i_rr_take      (rr_take),
+      .i_rr_hot       (rr_hot),
       .i_rr           (i_rr),
       .i_jcol_valid   (jcol_valid),
       .i_jcol_die     (jcol_die),
@@ -208,8 +207,10 @@ module ilc_seq
       .i_rcol         (rcol),
       .i_start        (start),
       .i_start_die    (start_die),
+      .i_start_hot    (start_hot),
       .i_start_prog   (start_prog),
       .i_run_die      (run_die),
+      .i_run_hot      (run_hot),
       .i_run_prog     (run_prog),
       .i_run_started  (run_started),
       .i_run_loop     (run_loop),
@@ -223,19 +224,14 @@ module ilc_seq
       .i_dout_issue   (dout_issue),
       .i_stop_abort   (stop_abort),
       .i_stop_park    (stop_park),
-      .i_alloc_busy   (alloc_busy),
-      .i_alloc_die    (alloc_die),
+      .i_alloc_hot    (alloc_hot),
       .i_alloc_ack    (alloc_ack),
       .i_alloc_ok     (i_alloc_ok),
       .i_alloc_slot   (i_alloc_slot),
-      .i_free_hold    (free_hold),
-      .i_free_die     (free_die),
-      .i_jobend_load  (jobend_load),
-      .i_jobend_die   (jobend_die),
-      .i_drop_load    (drop_load),
-      .i_drop_busy    (drop_busy),
-      .i_drop_busy_die(drop_busy_die),
-      .i_drop_die     (drop_die),
+      .i_free_hot     (free_hot),
+      .i_jobend_hot   (jobend_hot),
+      .i_drop_hot     (drop_hot),
+      .i_drop_busy_hot(drop_busy_hot),
       .i_strm_job     (strm_job),
       .i_strm_rr      (strm_rr),
       .i_cut_rel      (cut_rel),
@@ -273,12 +269,21 @@ module ilc_seq
   );
 
   // DISPATCH AND RE-READ TAKE
+  // The per-die state takes each one-hot, formed from the die number and the
+  // die's own flag, so that no mux of the flags sits before its enables.
   assign o_die_idle = die_idle;
   assign o_disp_ready = i_rst_n && !i_chan_rst && die_idle[i_disp.die];
   assign disp_take = i_disp_valid && o_disp_ready;
   assign o_rr_open = open;
   assign o_rr_take = i_rst_n && !i_chan_rst && i_rr_valid && open[i_rr.ctx.die];
   assign rr_take = o_rr_take;
+
+  always_comb begin
+    for (int d = 0; d < NDIE; d++) begin
+      disp_hot[d] = i_rst_n && !i_chan_rst && i_disp_valid && int'(i_disp.die) == d && die_idle[d];
+      rr_hot[d]   = i_rst_n && !i_chan_rst && i_rr_valid && int'(i_rr.ctx.die) == d && open[d];
+    end
+  end
 
   // START COLUMNS
   ilc_seq_col u_jcol (
@@ -388,9 +393,11 @@ module ilc_seq
       .i_eng_dout_free(eng_dout_free),
       .o_start        (start),
       .o_start_die    (start_die),
+      .o_start_hot    (start_hot),
       .o_start_prog   (start_prog),
       .o_start_pc     (start_pc),
       .o_run_die      (run_die),
+      .o_run_hot      (run_hot),
       .o_run_prog     (run_prog),
       .o_run_reread   (run_reread),
       .o_run_started  (run_started),
@@ -433,12 +440,12 @@ module ilc_seq
       .i_run_job     (run_job),
       .i_run_prog    (run_prog),
       .i_run_die     (run_die),
+      .i_run_hot     (run_hot),
       .i_run_more    (run_more),
       .o_alloc_req   (o_alloc_req),
       .o_alloc_ctx   (o_alloc_ctx),
       .i_alloc_ack   (i_alloc_ack),
-      .o_busy        (alloc_busy),
-      .o_die         (alloc_die),
+      .o_hot         (alloc_hot),
       .o_ack         (alloc_ack)
   );
 
@@ -535,20 +542,16 @@ module ilc_seq
       .o_jobend_valid (o_jobend_valid),
       .i_jobend_ready (i_jobend_ready),
       .o_jobend       (o_jobend),
-      .o_jobend_load  (jobend_load),
-      .o_jobend_die   (jobend_die),
+      .o_jobend_hot   (jobend_hot),
       .o_drop_valid   (o_rr_drop_valid),
       .i_drop_ready   (i_rr_drop_ready),
       .o_drop_slot    (o_rr_drop_slot),
       .o_drop_status  (o_rr_drop_status),
-      .o_drop_load    (drop_load),
-      .o_drop_die     (drop_die),
-      .o_drop_busy    (drop_busy),
-      .o_drop_busy_die(drop_busy_die),
+      .o_drop_hot     (drop_hot),
+      .o_drop_busy_hot(drop_busy_hot),
       .o_free_valid   (o_free_valid),
       .o_free_slot    (o_free_slot),
-      .o_free_hold    (free_hold),
-      .o_free_die     (free_die)
+      .o_free_hot     (free_hot)
   );
 
   // STATUS

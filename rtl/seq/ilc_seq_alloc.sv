@@ -22,19 +22,19 @@ module ilc_seq_alloc
     input logic   [DIES_PER_CHAN-1:0] i_meta_job,
 
     // RUNNING PROGRAM
-    input logic              i_eng_run,
-    input logic              i_run_job,
-    input prog_e             i_run_prog,
-    input logic  [DIE_W-1:0] i_run_die,
-    input logic              i_run_more,
+    input logic                      i_eng_run,
+    input logic                      i_run_job,
+    input prog_e                     i_run_prog,
+    input logic  [        DIE_W-1:0] i_run_die,
+    input logic  [DIES_PER_CHAN-1:0] i_run_hot,
+    input logic                      i_run_more,
 
     // SLOTS
-    output logic                  o_alloc_req,
-    output sect_ctx_t             o_alloc_ctx,
-    input  logic                  i_alloc_ack,
-    output logic                  o_busy,
-    output logic      [DIE_W-1:0] o_die,
-    output logic                  o_ack
+    output logic                          o_alloc_req,
+    output sect_ctx_t                     o_alloc_ctx,
+    input  logic                          i_alloc_ack,
+    output logic      [DIES_PER_CHAN-1:0] o_hot,        // die of the request, zero while none
+    output logic                          o_ack
 );
 
   localparam int NDIE = DIES_PER_CHAN;
@@ -42,12 +42,15 @@ module ilc_seq_alloc
   logic                  busy_r;
   logic                  ask_r;
   logic      [DIE_W-1:0] die_r;
+  logic      [ NDIE-1:0] hot_r;
   sect_ctx_t             ctx_r;
   logic                  alloc_new;
   logic      [DIE_W-1:0] new_die;
+  logic      [ NDIE-1:0] new_hot;
   logic      [ NDIE-1:0] park_req;
   logic      [ NDIE-1:0] dout_req;
   logic      [ NDIE-1:0] wait_req;
+  logic                  run_asks;
 
   // CHOICE OF DIE
   // The running data-out asks for its next sector's slot while the current
@@ -60,14 +63,21 @@ module ilc_seq_alloc
       dout_req[d] = i_phase[d] == PH_DOUT && !i_rr_act[d] && i_meta_job[d] && !i_aborting[d]
                     && !i_hold_valid[d] && !i_refused[d] && !i_rr_pend[d];
     end
-    wait_req  = park_req | dout_req;
+    wait_req = park_req | dout_req;
+    run_asks = 1'b0;
+    for (int d = 0; d < NDIE; d++) begin
+      if (i_run_hot[d] && i_phase[d] == PH_RUN && !i_hold_valid[d] && !i_refused[d] && !i_aborting[d]
+          && !i_rr_pend[d]) begin
+        run_asks = 1'b1;
+      end
+    end
     alloc_new = 1'b0;
-    new_die   = pick(wait_req, '0);
+    new_hot   = pick_hot(wait_req, '0);
+    new_die   = die_index(new_hot);
     if (!busy_r && !i_chan_rst) begin
-      if (i_eng_run && i_run_job && i_run_prog == PG_DOUT && i_phase[i_run_die] == PH_RUN && i_run_more
-          && !i_hold_valid[i_run_die] && !i_refused[i_run_die] && !i_aborting[i_run_die]
-          && !i_rr_pend[i_run_die]) begin
+      if (i_eng_run && i_run_job && i_run_prog == PG_DOUT && i_run_more && run_asks) begin
         alloc_new = 1'b1;
+        new_hot   = i_run_hot;
         new_die   = i_run_die;
       end else if (|wait_req) begin
         alloc_new = 1'b1;
@@ -86,13 +96,16 @@ module ilc_seq_alloc
       busy_r <= 1'b0;
       ask_r  <= 1'b0;
       die_r  <= '0;
+      hot_r  <= '0;
     end else begin
       ask_r <= (busy_r && !ask_r) || (ask_r && !o_ack);
       if (alloc_new) begin
         busy_r <= 1'b1;
         die_r  <= new_die;
+        hot_r  <= new_hot;
       end else if (o_ack) begin
         busy_r <= 1'b0;
+        hot_r  <= '0;
       end
     end
   end
@@ -105,8 +118,7 @@ module ilc_seq_alloc
   // granted to a job that is gone is freed again.
   assign o_alloc_req = ask_r;
   assign o_alloc_ctx = ctx_r;
-  assign o_busy = busy_r;
-  assign o_die = die_r;
+  assign o_hot = hot_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -119,6 +131,9 @@ module ilc_seq_alloc
     ctx_q  <= o_alloc_ctx;
   end
 
+  a_alloc_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hot_r == (busy_r ? NDIE'(1) << die_r : '0))
+  else $error("ilc_seq_alloc: one-hot die out of step with the request");
   a_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r |-> o_alloc_req && o_alloc_ctx == ctx_q)
   else $error("ilc_seq_alloc: slot request changed before its answer");

@@ -13,22 +13,24 @@ module ilc_seq_die
     input logic       [DIES_PER_CHAN-1:0] i_rr_pend,
 
     // NEW WORK
-    input logic                i_disp_take,
-    input disp_t               i_disp,
-    input logic                i_rr_take,
-    input reread_t             i_rr,
-    input logic                i_jcol_valid,
-    input logic    [DIE_W-1:0] i_jcol_die,
-    input logic    [COL_W-1:0] i_jcol,
-    input logic                i_rcol_valid,
-    input logic    [DIE_W-1:0] i_rcol_die,
-    input logic    [COL_W-1:0] i_rcol,
+    input logic    [DIES_PER_CHAN-1:0] i_disp_hot,    // die taking a dispatch
+    input disp_t                       i_disp,
+    input logic    [DIES_PER_CHAN-1:0] i_rr_hot,      // die taking a re-read
+    input reread_t                     i_rr,
+    input logic                        i_jcol_valid,
+    input logic    [        DIE_W-1:0] i_jcol_die,
+    input logic    [        COL_W-1:0] i_jcol,
+    input logic                        i_rcol_valid,
+    input logic    [        DIE_W-1:0] i_rcol_die,
+    input logic    [        COL_W-1:0] i_rcol,
 
     // PROGRAMS
     input logic                      i_start,
     input logic  [        DIE_W-1:0] i_start_die,
+    input logic  [DIES_PER_CHAN-1:0] i_start_hot,
     input prog_e                     i_start_prog,
     input logic  [        DIE_W-1:0] i_run_die,
+    input logic  [DIES_PER_CHAN-1:0] i_run_hot,
     input prog_e                     i_run_prog,
     input logic                      i_run_started,  // first cycle after a start
     input logic                      i_run_loop,
@@ -44,21 +46,16 @@ module ilc_seq_die
     input logic                      i_stop_park,
 
     // SLOTS
-    input logic              i_alloc_busy,
-    input logic [ DIE_W-1:0] i_alloc_die,
-    input logic              i_alloc_ack,
-    input logic              i_alloc_ok,
-    input logic [SLOT_W-1:0] i_alloc_slot,
-    input logic              i_free_hold,
-    input logic [ DIE_W-1:0] i_free_die,
+    input logic [DIES_PER_CHAN-1:0] i_alloc_hot,   // die with a slot request out
+    input logic                     i_alloc_ack,
+    input logic                     i_alloc_ok,
+    input logic [       SLOT_W-1:0] i_alloc_slot,
+    input logic [DIES_PER_CHAN-1:0] i_free_hot,
 
     // ENDS
-    input logic             i_jobend_load,
-    input logic [DIE_W-1:0] i_jobend_die,
-    input logic             i_drop_load,
-    input logic             i_drop_busy,
-    input logic [DIE_W-1:0] i_drop_busy_die,
-    input logic [DIE_W-1:0] i_drop_die,
+    input logic [DIES_PER_CHAN-1:0] i_jobend_hot,
+    input logic [DIES_PER_CHAN-1:0] i_drop_hot,
+    input logic [DIES_PER_CHAN-1:0] i_drop_busy_hot,
 
     // SECTORS IN FLIGHT
     input  logic [DIES_PER_CHAN-1:0] i_strm_job,     // a job sector of the die is issued and not past eof
@@ -202,7 +199,7 @@ module ilc_seq_die
       rr_abort[d] = rr_abort_r[d];
       meta_job[d] = job_r[d].mode.kind == KIND_META;
       ready[d] = i_quiet[d] && rb_r[d];
-      alloc_here[d] = i_alloc_busy && int'(i_alloc_die) == d;
+      alloc_here[d] = i_alloc_hot[d];
       has_job[d] = under_r[d]
                    || (!rr_act_r[d] && (phase_r[d] inside {PH_LOAD, PH_READ, PH_DOUT, PH_PARK, PH_FIN}
                                         || (phase_r[d] inside {PH_RUN, PH_SUSP} && prog_r[d] != PG_RESET)));
@@ -213,13 +210,18 @@ module ilc_seq_die
       under_end[d] = under_r[d] && aborting[d] && !i_strm_job[d];
       under_stay[d] = under_r[d] && !under_end[d];
       o_hold_drop[d] = hold_valid_r[d] && !keeps_hold[d];
-      o_die_idle[d] = phase_r[d] == PH_IDLE && !rr_act_r[d] && !rr_pend_r[d] && !end_pend_r[d]
-                      && !hold_valid_r[d] && !alloc_here[d];
-      o_open[d] = rr_pend_r[d] && !rr_act_r[d] && !drop_pend_r[d] && !alloc_here[d]
-          && !(i_drop_busy && int'(i_drop_busy_die) == d)
-          && (phase_r[d] == PH_IDLE || (phase_r[d] == PH_PARK && !aborting[d]));
       o_need_ofs[d] = tgt_ofs_r[d] != ofs_r[d];
       o_backoff_done[d] = backoff_r[d] == '0;
+    end
+  end
+
+  // IDLE AND OPEN FLAGS
+  always_comb begin
+    for (int d = 0; d < NDIE; d++) begin
+      o_die_idle[d] = phase_r[d] == PH_IDLE && !rr_act_r[d] && !rr_pend_r[d] && !end_pend_r[d]
+                      && !hold_valid_r[d] && !alloc_here[d];
+      o_open[d] = rr_pend_r[d] && !rr_act_r[d] && !drop_pend_r[d] && !alloc_here[d] && !i_drop_busy_hot[d]
+                  && (phase_r[d] == PH_IDLE || (phase_r[d] == PH_PARK && !aborting[d]));
     end
   end
 
@@ -278,15 +280,17 @@ module ilc_seq_die
     end
 
     // Program start; the offset record follows a cycle later
-    if (i_start) begin
-      phase_nxt[i_start_die] = PH_RUN;
-      prog_nxt[i_start_die]  = i_start_prog;
+    for (int d = 0; d < NDIE; d++) begin
+      if (i_start_hot[d]) begin
+        phase_nxt[d] = PH_RUN;
+        prog_nxt[d]  = i_start_prog;
+      end
     end
 
-    // Running die. Each die tests its own number against the running die's,
+    // Running die. Each die tests its own bit of the one-hot running die,
     // so no field of the running die is looked up through a multiplexer.
     for (int d = 0; d < NDIE; d++) begin
-      if (int'(i_run_die) == d) begin
+      if (i_run_hot[d]) begin
         if (i_run_started && i_run_prog == PG_SETOFS) ofs_nxt[d] = tgt_ofs_r[d];
         if (i_run_started && i_run_prog == PG_RESET) ofs_nxt[d] = '0;
 
@@ -352,22 +356,24 @@ module ilc_seq_die
     end
 
     // Slot answers; a parked job whose die has a re-read waiting stays parked
-    if (i_alloc_ack) begin
-      if (i_alloc_ok) begin
-        hold_valid_nxt[i_alloc_die] = 1'b1;
-        // A parked metadata-only job still has its page in the page register
-        // unless a re-read ran on the die meanwhile.
-        if (phase_r[i_alloc_die] == PH_PARK && !rr_pend_r[i_alloc_die]) begin
-          phase_nxt[i_alloc_die] = (meta_job[i_alloc_die] && !reload_r[i_alloc_die]) ? PH_DOUT : PH_READ;
-          reload_nxt[i_alloc_die] = 1'b0;
+    for (int d = 0; d < NDIE; d++) begin
+      if (i_alloc_ack && i_alloc_hot[d]) begin
+        if (i_alloc_ok) begin
+          hold_valid_nxt[d] = 1'b1;
+          // A parked metadata-only job still has its page in the page register
+          // unless a re-read ran on the die meanwhile.
+          if (phase_r[d] == PH_PARK && !rr_pend_r[d]) begin
+            phase_nxt[d]  = (meta_job[d] && !reload_r[d]) ? PH_DOUT : PH_READ;
+            reload_nxt[d] = 1'b0;
+          end
+        end else if (phase_r[d] == PH_PARK) begin
+          backoff_nxt[d] = BACKOFF_W'(BACKOFF);
+        end else if (phase_r[d] inside {PH_RUN, PH_DOUT}) begin
+          refused_nxt[d] = 1'b1;
         end
-      end else if (phase_r[i_alloc_die] == PH_PARK) begin
-        backoff_nxt[i_alloc_die] = BACKOFF_W'(BACKOFF);
-      end else if (phase_r[i_alloc_die] inside {PH_RUN, PH_DOUT}) begin
-        refused_nxt[i_alloc_die] = 1'b1;
       end
+      if (i_free_hot[d]) hold_valid_nxt[d] = 1'b0;
     end
-    if (hold_valid_r[i_free_die] && i_free_hold) hold_valid_nxt[i_free_die] = 1'b0;
 
     // Waiting dies: back-off, abort, re-read priority, timeout, finish
     for (int d = 0; d < NDIE; d++) begin
@@ -437,24 +443,28 @@ module ilc_seq_die
       end
     end
 
-    if (i_jobend_load) end_pend_nxt[i_jobend_die] = 1'b0;
-    if (i_drop_load) drop_pend_nxt[i_drop_die] = 1'b0;
+    for (int d = 0; d < NDIE; d++) begin
+      if (i_jobend_hot[d]) end_pend_nxt[d] = 1'b0;
+      if (i_drop_hot[d]) drop_pend_nxt[d] = 1'b0;
+    end
 
     // Dispatch and re-read take. Both find the die idle or parked, where no
     // rule above applies, so they come last and the port timing stays short.
-    if (i_disp_take) begin
-      phase_nxt[i_disp.die] = PH_LOAD;
-      next_nxt[i_disp.die] = '0;
-      refused_nxt[i_disp.die] = 1'b0;
-      reload_nxt[i_disp.die] = 1'b0;
-    end
-    if (i_rr_take) begin
-      phase_nxt[i_rr.ctx.die]   = PH_LOAD;
-      rr_act_nxt[i_rr.ctx.die]  = 1'b1;
-      rr_idx_nxt[i_rr.ctx.die]  = '0;
-      rr_fail_nxt[i_rr.ctx.die] = 1'b0;
-      under_nxt[i_rr.ctx.die]   = phase_r[i_rr.ctx.die] == PH_PARK;
-      if (phase_r[i_rr.ctx.die] == PH_PARK) reload_nxt[i_rr.ctx.die] = 1'b1;
+    for (int d = 0; d < NDIE; d++) begin
+      if (i_disp_hot[d]) begin
+        phase_nxt[d] = PH_LOAD;
+        next_nxt[d] = '0;
+        refused_nxt[d] = 1'b0;
+        reload_nxt[d] = 1'b0;
+      end
+      if (i_rr_hot[d]) begin
+        phase_nxt[d]   = PH_LOAD;
+        rr_act_nxt[d]  = 1'b1;
+        rr_idx_nxt[d]  = '0;
+        rr_fail_nxt[d] = 1'b0;
+        under_nxt[d]   = phase_r[d] == PH_PARK;
+        if (phase_r[d] == PH_PARK) reload_nxt[d] = 1'b1;
+      end
     end
 
     // Channel reset ends every job and every re-read not yet complete; the
@@ -540,13 +550,17 @@ module ilc_seq_die
       col_r[d] <= col_nxt[d];
       pc_r[d]  <= pc_nxt[d];
     end
-    if (i_disp_take) begin
-      job_r[i_disp.die] <= i_disp;
-      len_r[i_disp.die] <= flash_bytes(i_disp.mode);
+    for (int d = 0; d < NDIE; d++) begin
+      if (i_disp_hot[d]) begin
+        job_r[d] <= i_disp;
+        len_r[d] <= flash_bytes(i_disp.mode);
+      end
+      if (i_rr_hot[d]) rr_r[d] <= i_rr;
     end
-    if (i_rr_take) rr_r[i_rr.ctx.die] <= i_rr;
     if (i_rcol_valid) rr_col_r[i_rcol_die] <= i_rcol;
-    if (i_alloc_ack && i_alloc_ok) hold_slot_r[i_alloc_die] <= i_alloc_slot;
+    for (int d = 0; d < NDIE; d++) begin
+      if (i_alloc_ack && i_alloc_ok && i_alloc_hot[d]) hold_slot_r[d] <= i_alloc_slot;
+    end
   end
 
   // OFFSET TARGETS
@@ -609,14 +623,13 @@ module ilc_seq_die
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_take_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rr_take |-> o_open[i_rr.ctx.die])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rr_hot & ~o_open) == '0)
   else $error("ilc_seq_die: re-read taken for a die that is not open");
   a_disp_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_take |-> o_die_idle[i_disp.die])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_disp_hot & ~o_die_idle) == '0)
   else $error("ilc_seq_die: dispatch into a busy die");
   a_take_disp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_rr_take && i_disp_take && i_rr.ctx.die == i_disp.die))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rr_hot & i_disp_hot) == '0)
   else $error("ilc_seq_die: dispatch and re-read into one die in one cycle");
   retry_row_t tgt_want;
   logic [2:0] run_reads;

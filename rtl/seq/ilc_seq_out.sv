@@ -27,60 +27,72 @@ module ilc_seq_out
     input logic [SLOT_W-1:0] i_tail_slot,
 
     // JOB END
-    output logic                o_jobend_valid,
-    input  logic                i_jobend_ready,
-    output jobend_t             o_jobend,
-    output logic                o_jobend_load,
-    output logic    [DIE_W-1:0] o_jobend_die,
+    output logic                        o_jobend_valid,
+    input  logic                        i_jobend_ready,
+    output jobend_t                     o_jobend,
+    output logic    [DIES_PER_CHAN-1:0] o_jobend_hot,    // die whose end loads the output register
 
     // RE-READ DROP
-    output logic                 o_drop_valid,
-    input  logic                 i_drop_ready,
-    output logic    [SLOT_W-1:0] o_drop_slot,
-    output status_e              o_drop_status,
-    output logic                 o_drop_load,
-    output logic    [ DIE_W-1:0] o_drop_die,
-    output logic                 o_drop_busy,     // a drop waits in the output register
-    output logic    [ DIE_W-1:0] o_drop_busy_die,
+    output logic o_drop_valid,
+    input logic i_drop_ready,
+    output logic [SLOT_W-1:0] o_drop_slot,
+    output status_e o_drop_status,
+    output logic [DIES_PER_CHAN-1:0] o_drop_hot,  // die whose drop loads the output register
+    output logic    [DIES_PER_CHAN-1:0] o_drop_busy_hot,  // die whose drop waits in the output register
 
     // FREES
-    output logic              o_free_valid,
-    output logic [SLOT_W-1:0] o_free_slot,
-    output logic              o_free_hold,
-    output logic [ DIE_W-1:0] o_free_die
+    output logic                     o_free_valid,
+    output logic [       SLOT_W-1:0] o_free_slot,
+    output logic [DIES_PER_CHAN-1:0] o_free_hot     // die whose held slot is freed
 );
+
+  localparam int NDIE = DIES_PER_CHAN;
 
   // JOB END
   logic                      jobend_valid_r;
   jobend_t                   jobend_r;
-  logic    [      DIE_W-1:0] jobend_rr_r;
-  logic    [MAX_SECTORS-1:0] unread         [DIES_PER_CHAN];
-  status_e                   end_status     [DIES_PER_CHAN];
+  logic    [       NDIE-1:0] jobend_after_r;  // dies after the last end loaded
+  logic                      jobend_load;
+  logic    [       NDIE-1:0] jobend_pick;
+  jobend_t                   jobend_nxt;
+  logic    [MAX_SECTORS-1:0] unread                                            [NDIE];
+  status_e                   end_status                                        [NDIE];
 
   // DROP
   logic                      drop_valid_r;
   logic    [     SLOT_W-1:0] drop_slot_r;
   status_e                   drop_status_r;
-  logic    [      DIE_W-1:0] drop_rr_r;
+  logic    [       NDIE-1:0] drop_after_r;  // dies after the last drop loaded
+  logic    [       NDIE-1:0] drop_hot_r;
+  logic                      drop_load;
+  logic    [       NDIE-1:0] drop_pick;
+  logic    [     SLOT_W-1:0] drop_slot_nxt;
+  status_e                   drop_status_nxt;
 
   // FREES
   logic    [            2:0] cut_valid_r;
-  logic    [     SLOT_W-1:0] cut_slot_r     [            3];
+  logic    [     SLOT_W-1:0] cut_slot_r                                        [   3];
   logic                      free_valid_r;
   logic    [     SLOT_W-1:0] free_slot_r;
+  logic    [     SLOT_W-1:0] hold_slot;
   logic    [            2:0] free_cut;
+  logic                      free_hold;
+  logic    [       NDIE-1:0] free_pick;
 
   // JOB END
-  assign o_jobend_load = (!jobend_valid_r || i_jobend_ready) && |i_end_pend;
-  assign o_jobend_die  = pick(i_end_pend, jobend_rr_r);
+  // The die is picked one-hot and steers AND-OR muxes, with the round-robin
+  // pointer kept as the mask of the dies after the last pick.
+  assign jobend_load  = (!jobend_valid_r || i_jobend_ready) && |i_end_pend;
+  assign jobend_pick  = pick_hot(i_end_pend, jobend_after_r);
+  assign o_jobend_hot = jobend_load ? jobend_pick : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       jobend_valid_r <= 1'b0;
-      jobend_rr_r <= '0;
-    end else if (o_jobend_load) begin
+      jobend_after_r <= '1;
+    end else if (jobend_load) begin
       jobend_valid_r <= 1'b1;
-      jobend_rr_r <= o_jobend_die + DIE_W'(1'b1);
+      jobend_after_r <= dies_after(jobend_pick);
     end else if (i_jobend_ready) begin
       jobend_valid_r <= 1'b0;
     end
@@ -88,49 +100,64 @@ module ilc_seq_out
 
   // Unread masks are formed for every die ahead of the choice of die.
   always_comb begin
-    for (int d = 0; d < DIES_PER_CHAN; d++) begin
+    jobend_nxt = '0;
+    for (int d = 0; d < NDIE; d++) begin
       unread[d] = low_mask(i_job[d].count) & ~low_mask(i_end_from[d]);
       end_status[d] = (unread[d] == '0) ? ST_OK : i_end_status[d];
+      if (jobend_pick[d]) begin
+        jobend_nxt.job = jobend_nxt.job | i_job[d].job;
+        jobend_nxt.unread = jobend_nxt.unread | unread[d];
+        jobend_nxt.status = status_e'(jobend_nxt.status | end_status[d]);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_jobend_load) begin
-      jobend_r.job <= i_job[o_jobend_die].job;
-      jobend_r.unread <= unread[o_jobend_die];
-      jobend_r.status <= end_status[o_jobend_die];
-    end
+    if (jobend_load) jobend_r <= jobend_nxt;
   end
 
   assign o_jobend_valid = jobend_valid_r;
   assign o_jobend = jobend_r;
 
   // RE-READ DROP
-  assign o_drop_load = (!drop_valid_r || i_drop_ready) && |i_drop_pend;
-  assign o_drop_die = pick(i_drop_pend, drop_rr_r);
+  assign drop_load = (!drop_valid_r || i_drop_ready) && |i_drop_pend;
+  assign drop_pick = pick_hot(i_drop_pend, drop_after_r);
+  assign o_drop_hot = drop_load ? drop_pick : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_valid_r <= 1'b0;
-      drop_rr_r <= '0;
-    end else if (o_drop_load) begin
+      drop_after_r <= '1;
+      drop_hot_r   <= '0;
+    end else if (drop_load) begin
       drop_valid_r <= 1'b1;
-      drop_rr_r <= o_drop_die + DIE_W'(1'b1);
+      drop_after_r <= dies_after(drop_pick);
+      drop_hot_r   <= drop_pick;
     end else if (i_drop_ready) begin
       drop_valid_r <= 1'b0;
+      drop_hot_r   <= '0;
+    end
+  end
+
+  always_comb begin
+    drop_slot_nxt   = '0;
+    drop_status_nxt = status_e'('0);
+    for (int d = 0; d < NDIE; d++) begin
+      if (drop_pick[d]) begin
+        drop_slot_nxt   = drop_slot_nxt | i_rr[d].slot;
+        drop_status_nxt = status_e'(drop_status_nxt | i_drop_status[d]);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_drop_load) begin
-      drop_slot_r   <= i_rr[o_drop_die].slot;
-      drop_status_r <= i_drop_status[o_drop_die];
+    if (drop_load) begin
+      drop_slot_r   <= drop_slot_nxt;
+      drop_status_r <= drop_status_nxt;
     end
   end
 
-  // The pointer has moved past the die whose drop is in the output register.
-  assign o_drop_busy = drop_valid_r;
-  assign o_drop_busy_die = drop_rr_r - DIE_W'(1'b1);
+  assign o_drop_busy_hot = drop_hot_r;
   assign o_drop_valid = drop_valid_r;
   assign o_drop_slot = drop_slot_r;
   assign o_drop_status = drop_status_r;
@@ -142,8 +169,16 @@ module ilc_seq_out
   assign free_cut[0] = cut_valid_r[0];
   assign free_cut[1] = !cut_valid_r[0] && cut_valid_r[1];
   assign free_cut[2] = cut_valid_r[2:0] == 3'b100;
-  assign o_free_hold = cut_valid_r == '0 && |i_hold_drop;
-  assign o_free_die = pick(i_hold_drop, '0);
+  assign free_hold = cut_valid_r == '0 && |i_hold_drop;
+  assign free_pick = pick_hot(i_hold_drop, '0);
+  assign o_free_hot = free_hold ? free_pick : '0;
+
+  always_comb begin
+    hold_slot = '0;
+    for (int d = 0; d < NDIE; d++) begin
+      if (free_pick[d]) hold_slot = hold_slot | i_hold_slot[d];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -156,7 +191,7 @@ module ilc_seq_out
       else if (free_cut[1]) cut_valid_r[1] <= 1'b0;
       if (i_chan_rst && i_tail_cut) cut_valid_r[2] <= 1'b1;
       else if (free_cut[2]) cut_valid_r[2] <= 1'b0;
-      free_valid_r <= |free_cut || o_free_hold;
+      free_valid_r <= |free_cut || free_hold;
     end
   end
 
@@ -167,7 +202,7 @@ module ilc_seq_out
     if (free_cut[0]) free_slot_r <= cut_slot_r[0];
     else if (free_cut[1]) free_slot_r <= cut_slot_r[1];
     else if (free_cut[2]) free_slot_r <= cut_slot_r[2];
-    else free_slot_r <= i_hold_slot[o_free_die];
+    else free_slot_r <= hold_slot;
   end
 
   assign o_free_valid = free_valid_r;

@@ -40,25 +40,27 @@ module ilc_seq_sched
     input logic i_eng_dout_free,
 
     // PROGRAM START
-    output logic                o_start,
-    output logic  [  DIE_W-1:0] o_start_die,
-    output prog_e               o_start_prog,
-    output logic  [UADDR_W-1:0] o_start_pc,
+    output logic                      o_start,
+    output logic  [        DIE_W-1:0] o_start_die,
+    output logic  [DIES_PER_CHAN-1:0] o_start_hot,   // as o_start, also in a channel reset
+    output prog_e                     o_start_prog,
+    output logic  [      UADDR_W-1:0] o_start_pc,
 
     // RUNNING PROGRAM
-    output logic       [   DIE_W-1:0] o_run_die,
-    output prog_e                     o_run_prog,
-    output logic                      o_run_reread,
-    output logic                      o_run_started,   // first cycle after a start
-    output logic       [   COL_W-1:0] o_run_col,
-    output logic       [   ROW_W-1:0] o_run_row,
-    output retry_row_t                o_run_ofs,
-    output logic       [SECLEN_W-1:0] o_run_dout_len,
-    output logic                      o_run_once,
-    output logic                      o_run_issued,
-    output logic                      o_run_loop,
-    output logic                      o_run_more,
-    output logic                      o_run_job,
+    output logic       [        DIE_W-1:0] o_run_die,
+    output logic       [DIES_PER_CHAN-1:0] o_run_hot,
+    output prog_e                          o_run_prog,
+    output logic                           o_run_reread,
+    output logic                           o_run_started,   // first cycle after a start
+    output logic       [        COL_W-1:0] o_run_col,
+    output logic       [        ROW_W-1:0] o_run_row,
+    output retry_row_t                     o_run_ofs,
+    output logic       [     SECLEN_W-1:0] o_run_dout_len,
+    output logic                           o_run_once,
+    output logic                           o_run_issued,
+    output logic                           o_run_loop,
+    output logic                           o_run_more,
+    output logic                           o_run_job,
 
     // DATA-OUT DECISIONS
     output logic [COL_W-1:0] o_col_step,
@@ -73,19 +75,22 @@ module ilc_seq_sched
   // CANDIDATES
   logic       [    NDIE-1:0] cand;
   pick_e                     cand_kind;
-  logic       [SECLEN_W-1:0] die_dout_len                              [NDIE];
-  logic       [   DIE_W-1:0] pick_die;
-  logic       [   DIE_W-1:0] rr_ptr_r;
+  logic       [SECLEN_W-1:0] die_dout_len                                [NDIE];
+  logic       [    NDIE-1:0] chosen;
+  logic       [    NDIE-1:0] after_r;  // dies after the last one started
 
   // PICK REGISTER
   logic                      pick_valid_r;
   logic       [   DIE_W-1:0] pick_die_r;
+  logic       [    NDIE-1:0] pick_hot_r;
   pick_e                     pick_kind_r;
+  logic       [    NDIE-1:0] live;
   logic                      pick_live;
   logic                      load_run;
 
   // RUNNING PROGRAM
   logic       [   DIE_W-1:0] run_die_r;
+  logic       [    NDIE-1:0] run_hot_r;
   prog_e                     run_prog_r;
   logic                      run_reread_r;
   logic                      run_started_r;
@@ -98,6 +103,10 @@ module ilc_seq_sched
   logic                      run_issued_r;
   logic       [ COUNT_W-1:0] run_left_r;  // job sectors still to issue
   logic                      run_resumed_r;
+  logic                      run_aborting;
+  logic                      run_hold;
+  logic                      run_refused;
+  logic                      run_rr_pend;
   logic                      park_now;
   logic                      issue_ok;
 
@@ -115,8 +124,8 @@ module ilc_seq_sched
 
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
-      early_read[d] = i_early_read[d] || (next_read && int'(run_die_r) == d);
-      early_dout[d] = i_cand_dout[d] || (next_dout && int'(run_die_r) == d);
+      early_read[d] = i_early_read[d] || (next_read && run_hot_r[d]);
+      early_dout[d] = i_cand_dout[d] || (next_dout && run_hot_r[d]);
     end
   end
 
@@ -139,7 +148,7 @@ module ilc_seq_sched
     end
   end
 
-  assign pick_die = pick(cand, rr_ptr_r);
+  assign chosen = pick_hot(cand, after_r);
 
   // The data-out length of each die follows from its own state, ahead of
   // the choice of die.
@@ -153,18 +162,21 @@ module ilc_seq_sched
 
   // PICK REGISTER
   // The die and the kind of its program are picked a cycle ahead of the
-  // start, so the start and the run registers see only a registered die
-  // number. The start checks that the die is a candidate of that kind by then
-  // and takes the program from the die's state of that cycle. A pick that
-  // went stale or guessed wrong costs one cycle.
+  // start, so the start and the run registers see only a registered die,
+  // both as a number and one-hot. The start checks that the die is a
+  // candidate of that kind by then and takes the program from the die's
+  // state of that cycle. A pick that went stale or guessed wrong costs one
+  // cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
       pick_die_r   <= '0;
+      pick_hot_r   <= '0;
       pick_kind_r  <= PK_RESET;
     end else begin
       pick_valid_r <= |cand;
-      pick_die_r   <= pick_die;
+      pick_die_r   <= die_index(chosen);
+      pick_hot_r   <= chosen;
       pick_kind_r  <= cand_kind;
     end
   end
@@ -173,31 +185,35 @@ module ilc_seq_sched
   always_comb begin
     case (pick_kind_r)
       PK_RESUME: begin
-        pick_live = i_cand_resume[pick_die_r];
+        live = i_cand_resume;
         o_start_prog = i_prog[pick_die_r];
         o_start_pc = i_pc[pick_die_r];
       end
       PK_RESET: begin
-        pick_live = i_cand_reset[pick_die_r];
+        live = i_cand_reset;
         o_start_prog = PG_RESET;
         o_start_pc = i_ucode_entry.reset;
       end
       PK_READ: begin
-        pick_live = i_cand_read[pick_die_r];
+        live = i_cand_read;
         o_start_prog = i_need_ofs[pick_die_r] ? PG_SETOFS : PG_READ;
         o_start_pc = i_need_ofs[pick_die_r] ? i_ucode_entry.set_offset : i_ucode_entry.read;
       end
       default: begin
-        pick_live = i_cand_dout[pick_die_r];
+        live = i_cand_dout;
         o_start_prog = PG_DOUT;
         o_start_pc = i_ucode_entry.dout;
       end
     endcase
   end
 
+  assign pick_live = |(live & pick_hot_r);
   assign load_run = !i_eng_run && pick_valid_r && pick_live;
   assign o_start = load_run && !i_chan_rst;
   assign o_start_die = pick_die_r;
+  // The die state takes the start without the channel reset, whose own rule
+  // overrides it there, to keep the reset input off the start's path.
+  assign o_start_hot = load_run ? pick_hot_r : '0;
 
   // RUNNING PROGRAM
   // The run registers load whenever the engine is free with a live pick, so
@@ -205,17 +221,19 @@ module ilc_seq_sched
   // nothing is harmless because every use waits for the engine to run.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_ptr_r <= '0;
+      after_r <= '1;
       run_die_r <= '0;
+      run_hot_r <= NDIE'(1'b1);
       run_prog_r <= PG_RESET;
       run_reread_r <= 1'b0;
       run_started_r <= 1'b0;
       run_resumed_r <= 1'b0;
     end else begin
       run_started_r <= o_start;
-      if (o_start) rr_ptr_r <= pick_die_r + DIE_W'(1'b1);
+      if (o_start) after_r <= dies_after(pick_hot_r);
       if (load_run) begin
         run_die_r <= pick_die_r;
+        run_hot_r <= pick_hot_r;
         run_prog_r <= o_start_prog;
         run_reread_r <= i_rr_act[pick_die_r];
         run_resumed_r <= pick_kind_r == PK_RESUME;
@@ -257,6 +275,7 @@ module ilc_seq_sched
   assign o_run_loop = run_once_r && run_issued_r && o_run_more;
 
   assign o_run_die = run_die_r;
+  assign o_run_hot = run_hot_r;
   assign o_run_prog = run_prog_r;
   assign o_run_reread = run_reread_r;
   assign o_run_started = run_started_r;
@@ -271,15 +290,18 @@ module ilc_seq_sched
   // Each sector of a job is a boundary: abort first, then a refused slot or a
   // waiting re-read parks the job. A re-read sends its one sector into the
   // slot it already holds.
+  assign run_aborting = |(i_aborting & run_hot_r);
+  assign run_hold = |(i_hold_valid & run_hot_r);
+  assign run_refused = |(i_refused & run_hot_r);
+  assign run_rr_pend = |(i_rr_pend & run_hot_r);
+
   assign o_run_job = !run_reread_r;
   assign o_run_more = run_reread_r ? !run_issued_r : run_left_r != '0;
   assign o_dout_skip = i_eng_dout_at && !o_run_more;
-  assign o_stop_abort = i_eng_dout_at && o_run_more && o_run_job && i_aborting[run_die_r];
-  assign park_now = (!i_hold_valid[run_die_r] && i_refused[run_die_r])
-      || (i_rr_pend[run_die_r] && !run_once_r);
-  assign o_stop_park = i_eng_dout_at && o_run_more && o_run_job && !i_aborting[run_die_r] && park_now;
-  assign issue_ok = !i_aborting[run_die_r] && i_hold_valid[run_die_r]
-      && (!i_rr_pend[run_die_r] || run_once_r);
+  assign o_stop_abort = i_eng_dout_at && o_run_more && o_run_job && run_aborting;
+  assign park_now = (!run_hold && run_refused) || (run_rr_pend && !run_once_r);
+  assign o_stop_park = i_eng_dout_at && o_run_more && o_run_job && !run_aborting && park_now;
+  assign issue_ok = !run_aborting && run_hold && (!run_rr_pend || run_once_r);
   assign o_dout_issue = i_eng_dout_free && o_run_more && (run_reread_r || issue_ok);
   assign o_col_step = run_col_r + COL_W'(run_len_r);
 
@@ -293,6 +315,9 @@ module ilc_seq_sched
       i_eng_run && run_prog_r == PG_DOUT && !run_reread_r
       |-> o_run_more == (i_next[run_die_r] < i_job[run_die_r].count))
   else $error("ilc_seq_sched: sectors left of the running job out of step with the die's count");
+  a_run_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_hot_r == NDIE'(1) << run_die_r)
+  else $error("ilc_seq_sched: one-hot running die out of step with its number");
   a_dout_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_dout_issue, o_dout_skip, o_stop_abort, o_stop_park}
