@@ -74,10 +74,12 @@ with its payload holds until then. A pulse is one cycle with no ready.
 Dispatch (``ilc_jobq`` to ``ilc_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``o_die_idle[c][d]`` is high while die d of channel c holds no job, parked or
-active, and runs no reset program. ``ilc_jobq`` raises ``o_disp_valid[c]``
-only for a job whose die is idle. ``o_disp_ready`` is the idle bit of that
-die. A die takes one job at a time.
+``o_die_idle[c][d]``, from flops, is high while die d of channel c holds no
+job, parked or active, and runs no reset program. The bit falls in the cycle
+the die's state does. It rises in that cycle too, except at the end of a die
+reset program and after a slot answer, where it rises one cycle later.
+``ilc_jobq`` raises ``o_disp_valid[c]`` only for a job whose die is idle.
+``o_disp_ready`` is the idle bit of that die. A die takes one job at a time.
 
 Every dispatched job is answered by exactly one ``jobend`` event when its die
 lets it go. ``unread`` marks, by index relative to the job's first sector,
@@ -182,11 +184,13 @@ Re-reads (``ilc_rcv`` to ``ilc_seq``)
 channel c. The die then takes no new job (its ``o_die_idle`` bit is low), a
 parked job asks for no slot, and a job streaming on the die parks at its next
 sector boundary. ``o_rr_open[c][d]``, from flops, is high while die d can
-start a re-read. ``ilc_rcv`` offers the head of one open die's list on
-``rr_valid`` and ``rr`` (registered, round-robin over open dies) and may
-change the offer in any cycle. The die pick reads the open bits of the
-previous cycle, so the first offer for a die comes three cycles after its
-open bit rises. An offer is withdrawn in the cycle its die closes.
+start a re-read. It falls and rises with the die's state, except that it
+rises one cycle later at the end of a die reset program, after a slot answer
+or a re-read drop, and on a parked job whose back-off has run out.
+``ilc_rcv`` offers the head of one open die's list on ``rr_valid`` and ``rr``
+(registered, round-robin over open dies) and may change the offer in any
+cycle. The die pick reads the open bits of the previous cycle, so the first
+offer for a die comes three cycles after its open bit rises. An offer is withdrawn in the cycle its die closes.
 ``o_rr_take`` is high in the cycle the offer is taken, and ``ilc_rcv`` pops
 it then. A die runs one re-read at a time.
 

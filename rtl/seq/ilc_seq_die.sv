@@ -174,6 +174,15 @@ module ilc_seq_die
   logic       [     NDIE-1:0] under_end;  // the job beneath ends for its queue's abort
   logic       [     NDIE-1:0] under_stay;
 
+  // IDLE AND OPEN FLAGS
+  logic       [     NDIE-1:0] idle_r;
+  logic       [     NDIE-1:0] idle_nxt;
+  logic       [     NDIE-1:0] open_r;
+  logic       [     NDIE-1:0] open_nxt;
+  logic       [     NDIE-1:0] aborting_nxt;
+  logic       [     NDIE-1:0] park_ask;
+  logic       [     NDIE-1:0] steady;
+
   // The abort of each die's own queue is registered per die, so no queue
   // lookup sits in front of the scheduler.
   always_ff @(posedge i_clk) begin
@@ -185,10 +194,8 @@ module ilc_seq_die
     end else begin
       rb_r <= i_rb_n;
       rr_pend_r <= i_rr_pend;
-      for (int d = 0; d < NDIE; d++) begin
-        aborting_r[d] <= i_q_aborting[job_r[d].queue];
-        rr_abort_r[d] <= i_q_aborting[rr_r[d].ctx.queue];
-      end
+      aborting_r <= aborting_nxt;
+      for (int d = 0; d < NDIE; d++) rr_abort_r[d] <= i_q_aborting[rr_r[d].ctx.queue];
     end
   end
 
@@ -216,14 +223,51 @@ module ilc_seq_die
   end
 
   // IDLE AND OPEN FLAGS
+  // A die is idle while it holds no job, re-read, job end, slot or slot
+  // request and no re-read waits for it. It is open for a re-read while one
+  // waits, it runs none, it has no drop waiting or leaving and no slot
+  // request, and it is idle or parked without an abort. Both flags leave the
+  // unit from flops, so the dispatch and re-read takes of the job table and
+  // the recovery lists start at a register. Each flop is loaded with the
+  // cases known a cycle ahead: a die that stays idle or open, a job end or a
+  // held slot leaving an idle die, a job or re-read ending, a job parking for
+  // a waiting re-read. A flag falls in the same cycle as the die's state. It
+  // rises a cycle after the state in the other cases: the end of a die reset
+  // program, a slot answer, a drop leaving, and a parked job whose back-off
+  // has run out, which may ask for a slot in that cycle.
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
-      o_die_idle[d] = phase_r[d] == PH_IDLE && !rr_act_r[d] && !rr_pend_r[d] && !end_pend_r[d]
-                      && !hold_valid_r[d] && !alloc_here[d];
-      o_open[d] = rr_pend_r[d] && !rr_act_r[d] && !drop_pend_r[d] && !alloc_here[d] && !i_drop_busy_hot[d]
-                  && (phase_r[d] == PH_IDLE || (phase_r[d] == PH_PARK && !aborting[d]));
+      aborting_nxt[d] = i_q_aborting[job_r[d].queue];
+      park_ask[d] = phase_r[d] == PH_PARK && backoff_r[d] == '0 && !aborting[d] && !hold_valid_r[d]
+                    && !rr_pend_r[d];
+      steady[d] = !i_chan_rst && !i_disp_hot[d] && !i_rr_hot[d] && !alloc_here[d];
+      idle_nxt[d] = steady[d] && !i_rr_pend[d] && !under_r[d]
+                    && (!end_pend_r[d] || i_jobend_hot[d]) && (!hold_valid_r[d] || i_free_hot[d])
+                    && ((phase_r[d] == PH_IDLE && !rr_act_r[d]) || (rr_done[d] && !rst_after_r[d]));
+      open_nxt[d] = steady[d] && i_rr_pend[d] && !drop_pend_r[d] && !i_drop_busy_hot[d]
+                    && (rr_act_r[d] ? rr_done[d] && !rst_after_r[d] && !rr_fail_r[d]
+                                      && (!under_r[d] || (!aborting[d] && !aborting_nxt[d]))
+                                    : phase_r[d] == PH_IDLE
+                                      || (phase_r[d] == PH_FIN && !i_strm_job[d] && !rst_after_r[d])
+                                      || (!aborting[d] && !aborting_nxt[d]
+                                          && ((phase_r[d] == PH_PARK && !park_ask[d])
+                                              || (phase_r[d] inside {PH_READ, PH_DOUT} && rr_pend_r[d])
+                                              || (i_run_hot[d] && i_stop_park))));
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= '0;
+      open_r <= '0;
+    end else begin
+      idle_r <= idle_nxt;
+      open_r <= open_nxt;
+    end
+  end
+
+  assign o_die_idle = idle_r;
+  assign o_open = open_r;
 
   // NEXT STATE
   always_comb begin
@@ -622,6 +666,24 @@ module ilc_seq_die
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [NDIE-1:0] idle_state;
+  logic [NDIE-1:0] open_state;
+
+  always_comb begin
+    for (int d = 0; d < NDIE; d++) begin
+      idle_state[d] = phase_r[d] == PH_IDLE && !rr_act_r[d] && !rr_pend_r[d] && !end_pend_r[d]
+                      && !hold_valid_r[d] && !alloc_here[d];
+      open_state[d] = rr_pend_r[d] && !rr_act_r[d] && !drop_pend_r[d] && !alloc_here[d] && !i_drop_busy_hot[d]
+                      && (phase_r[d] == PH_IDLE || (phase_r[d] == PH_PARK && !aborting[d]));
+    end
+  end
+
+  a_idle_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_die_idle & ~idle_state) == '0)
+  else $error("ilc_seq_die: idle flag of a die that is not idle");
+  a_open_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_open & ~open_state) == '0)
+  else $error("ilc_seq_die: open flag of a die that cannot take a re-read");
   a_take_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rr_hot & ~o_open) == '0)
   else $error("ilc_seq_die: re-read taken for a die that is not open");
