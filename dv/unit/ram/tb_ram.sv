@@ -49,6 +49,10 @@ module tb_ram;
   tb_ram_1p_check   #(.WIDTH(300), .DEPTH(300))  u_odd_1p   (.i_clk(clk), .i_trace(trace));
   tb_ram_1r1w_check #(.WIDTH(100), .DEPTH(200))  u_odd_1r1w (.i_clk(clk), .i_trace(trace));
 
+  // ODD DEPTHS, FLOPS ONLY
+  tb_ram_1p_check   #(.WIDTH(24),  .DEPTH(45))   u_rows_1p   (.i_clk(clk), .i_trace(trace));
+  tb_ram_1r1w_check #(.WIDTH(40),  .DEPTH(75))   u_rows_1r1w (.i_clk(clk), .i_trace(trace));
+
 endmodule
 
 // Random traffic for one single-port wrapper.
