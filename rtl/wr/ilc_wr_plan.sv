@@ -59,6 +59,8 @@ module ilc_wr_plan
   localparam int PASS_DEPTH = 64;
   localparam int NUM_SRC = NUM_CHAN + 1;
   localparam int SRC_W = $clog2(NUM_SRC);
+  localparam int SRC_SPAN = 1 << SRC_W;
+  localparam int SLOT_SPAN = 1 << SLOT_W;
   localparam int SRC_REC = NUM_CHAN;
   localparam int DOFS_W = SECLEN_W + 1;  // sector offset less a lane, signed
 
@@ -87,7 +89,7 @@ module ilc_wr_plan
   logic [NUM_CHAN-1:0]    pass_full;
   logic [NUM_CHAN-1:0]    pass_pop;
   logic [SLOT_W-1:0]      pass_head [NUM_CHAN];
-  logic [NUM_SRC-1:0]     src_avail;
+  logic [SRC_SPAN-1:0]    src_avail;              // spare sources tied off
   logic [SRC_W-1:0]       src_ptr_r;
   logic [SRC_W-1:0]       src_pick;
   logic                   src_found;
@@ -99,6 +101,11 @@ module ilc_wr_plan
 
   // SECTOR
   logic [SLOT_W-1:0]      slot_r;
+  sect_ctx_t              slot_ctx_padded [SLOT_SPAN];
+  logic [SLOT_SPAN-1:0]   discard_padded;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sect_ctx_t              slot_ctx;               // queue, chan, die, ptype and rkind unused
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                   recovered_r;
   logic [7:0]             bits_r;
   logic [JOB_W-1:0]       job_r;
@@ -161,14 +168,14 @@ module ilc_wr_plan
   // Sectors rotate over the five sources, and a sector and a completion
   // alternate when both wait.
   always_comb begin
-    src_avail = {i_rec_valid, ~pass_empty};
+    src_avail = SRC_SPAN'({i_rec_valid, ~pass_empty});
     src_found = 1'b0;
     src_pick = '0;
     for (int k = 0; k < NUM_SRC; k++) begin
       int idx;
       idx = int'(src_ptr_r) + k;
       if (idx >= NUM_SRC) idx = idx - NUM_SRC;
-      if (!src_found && src_avail[idx]) begin
+      if (!src_found && src_avail[idx[SRC_W-1:0]]) begin
         src_found = 1'b1;
         src_pick = SRC_W'(idx);
       end
@@ -214,12 +221,25 @@ module ilc_wr_plan
     dl = DOFS_W'(dofs_r) - DOFS_W'(addr_r[3:0]);
   end
 
+  // SLOT TABLE
+  // Slot codes past the table read as zero, never discarded.
+  for (genvar s = 0; s < SLOT_SPAN; s++) begin : g_slot
+    if (s < NUM_SLOTS) begin : g_used
+      assign slot_ctx_padded[s] = i_slot_ctx[s];
+    end else begin : g_spare
+      assign slot_ctx_padded[s] = '0;
+    end
+  end
+
+  assign slot_ctx = slot_ctx_padded[slot_r];
+  assign discard_padded = SLOT_SPAN'(i_discard);
+
   // SEQUENCE
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       PS_IDLE: if (take_sect) state_nxt = PS_CTX;
-      PS_CTX: state_nxt = i_discard[slot_r] ? PS_DISC : PS_LK;
+      PS_CTX: state_nxt = discard_padded[slot_r] ? PS_DISC : PS_LK;
       PS_LK: state_nxt = PS_LKWAIT;
       PS_LKWAIT: state_nxt = PS_SECT;
       PS_SECT: state_nxt = meta_only_r ? PS_MWAIT : PS_SEGREQ;
@@ -273,11 +293,11 @@ module ilc_wr_plan
     end
 
     if (state_r == PS_CTX) begin
-      job_r <= i_slot_ctx[slot_r].job;
-      rel_r <= i_slot_ctx[slot_r].rel;
-      sect_1k_r <= i_slot_ctx[slot_r].mode.sect_1k;
-      meta_only_r <= i_slot_ctx[slot_r].mode.kind == KIND_META;
-      seed_r <= scr_seed(i_slot_ctx[slot_r].row, i_slot_ctx[slot_r].sector);
+      job_r <= slot_ctx.job;
+      rel_r <= slot_ctx.rel;
+      sect_1k_r <= slot_ctx.mode.sect_1k;
+      meta_only_r <= slot_ctx.mode.kind == KIND_META;
+      seed_r <= scr_seed(slot_ctx.row, slot_ctx.sector);
     end
 
     if (state_r == PS_LK) begin
