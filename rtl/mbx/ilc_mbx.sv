@@ -68,6 +68,8 @@ module ilc_mbx
     output logic     [NUM_MBX-1:0] o_ready_irq
 );
 
+  localparam int SLOT_SPAN = 1 << SLOT_W;
+
   // SLOT STATE
   mb_state_e state_r[NUM_MBX];
   logic [MBX_GEN_W-1:0] gen_r[NUM_MBX];
@@ -82,6 +84,7 @@ module ilc_mbx
   logic [NUM_MBX-1:0] located_r;
   logic [NUM_MBX-1:0] discard_r;
   logic [NUM_MBX-1:0] discard_now;
+  logic [SLOT_SPAN-1:0] discard_padded;  // slot codes past the table never discarded
   logic [NUM_MBX-1:0] soft_pend_r;
   logic [NUM_MBX-1:0] end_pend_r;
   status_e end_status_r[NUM_MBX];
@@ -311,6 +314,8 @@ module ilc_mbx
 
   assign o_apply_res_ready = i_rst_n;
 
+  assign discard_padded = SLOT_SPAN'(i_discard);
+
   always_comb begin
     for (int m = 0; m < NUM_MBX; m++) begin
       timeout[m] = (state_r[m] == MB_READY) && (timer_r[m] >= i_mbx_timeout);
@@ -318,7 +323,7 @@ module ilc_mbx
       apply_hit[m] = i_apply_res_valid && (state_r[m] == MB_APPLYING) &&
           (slot_r[m] == i_apply_res.slot);
       fill_end[m] = (state_r[m] == MB_FILL) && filled_r[m] && copied_r[m] && located_r[m];
-      discard_now[m] = i_discard[slot_r[m]];
+      discard_now[m] = discard_padded[slot_r[m]];
     end
   end
 
@@ -387,7 +392,7 @@ module ilc_mbx
         status = ST_UNCORRECTABLE;
         bits   = '0;
         irq_r[m] <= 1'b0;
-        discard_r[m] <= i_discard[slot_r[m]] && (state_r[m] != MB_FREE);
+        discard_r[m] <= discard_padded[slot_r[m]] && (state_r[m] != MB_FREE);
 
         case (state_r[m])
           MB_FREE: begin

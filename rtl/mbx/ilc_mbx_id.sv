@@ -20,6 +20,8 @@ module ilc_mbx_id
     output mbx_id_t o_id[NUM_MBX]
 );
 
+  localparam int SLOT_SPAN = 1 << SLOT_W;
+
   logic                  cap1_valid_r;
   logic    [  MBX_W-1:0] cap1_mslot_r;
   logic    [ SLOT_W-1:0] cap1_slot_r;
@@ -35,20 +37,35 @@ module ilc_mbx_id
   logic                  ctx_soft5;
   tsel_e                 ctx_tsel;
   logic    [       15:0] tag_word;
+  sect_ctx_t             slot_ctx_padded [SLOT_SPAN];
+  /* verilator lint_off UNUSEDSIGNAL */
+  sect_ctx_t             ctx;  // queue, rel and rkind unused
+  /* verilator lint_on UNUSEDSIGNAL */
   mbx_id_t               id_r         [NUM_MBX];
+
+  // SLOT TABLE
+  // Slot codes past the table read as zero.
+  for (genvar s = 0; s < SLOT_SPAN; s++) begin : g_slot
+    if (s < NUM_SLOTS) begin : g_used
+      assign slot_ctx_padded[s] = i_slot_ctx[s];
+    end else begin : g_spare
+      assign slot_ctx_padded[s] = '0;
+    end
+  end
 
   // CAPTURE
   // The slot table is read the cycle after the grant and the tag table the
   // cycle after that, long before the slot can be READY.
-  assign ctx_job = i_slot_ctx[cap1_slot_r].job;
-  assign ctx_sector = i_slot_ctx[cap1_slot_r].sector;
-  assign ctx_chan = i_slot_ctx[cap1_slot_r].chan;
-  assign ctx_die = i_slot_ctx[cap1_slot_r].die;
-  assign ctx_ptype = i_slot_ctx[cap1_slot_r].ptype;
-  assign ctx_row = i_slot_ctx[cap1_slot_r].row;
-  assign ctx_sect_1k = i_slot_ctx[cap1_slot_r].mode.sect_1k;
-  assign ctx_soft5 = i_slot_ctx[cap1_slot_r].mode.soft5;
-  assign ctx_tsel = i_slot_ctx[cap1_slot_r].mode.tsel;
+  assign ctx = slot_ctx_padded[cap1_slot_r];
+  assign ctx_job = ctx.job;
+  assign ctx_sector = ctx.sector;
+  assign ctx_chan = ctx.chan;
+  assign ctx_die = ctx.die;
+  assign ctx_ptype = ctx.ptype;
+  assign ctx_row = ctx.row;
+  assign ctx_sect_1k = ctx.mode.sect_1k;
+  assign ctx_soft5 = ctx.mode.soft5;
+  assign ctx_tsel = ctx.mode.tsel;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
