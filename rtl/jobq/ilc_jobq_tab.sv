@@ -145,45 +145,6 @@ module ilc_jobq_tab
     return {found, idx};
   endfunction
 
-  // Round-robin pick as a one-hot vector: the lowest request after the last
-  // pick, else the lowest request.
-  function automatic logic [DIES_PER_CHAN-1:0] die_rr(logic [DIES_PER_CHAN-1:0] req,
-                                                      logic [DIES_PER_CHAN-1:0] after);
-    logic [DIES_PER_CHAN-1:0] upper;
-    logic [DIES_PER_CHAN-1:0] hot_upper;
-    logic [DIES_PER_CHAN-1:0] hot_any;
-    logic                     seen_upper;
-    logic                     seen_any;
-    upper = req & after;
-    seen_upper = 1'b0;
-    seen_any = 1'b0;
-    for (int i = 0; i < DIES_PER_CHAN; i++) begin
-      hot_upper[i] = upper[i] && !seen_upper;
-      hot_any[i] = req[i] && !seen_any;
-      seen_upper = seen_upper || upper[i];
-      seen_any = seen_any || req[i];
-    end
-    return seen_upper ? hot_upper : hot_any;
-  endfunction
-
-  function automatic logic [NUM_CHAN-1:0] chan_rr(logic [NUM_CHAN-1:0] req, logic [NUM_CHAN-1:0] after);
-    logic [NUM_CHAN-1:0] upper;
-    logic [NUM_CHAN-1:0] hot_upper;
-    logic [NUM_CHAN-1:0] hot_any;
-    logic                seen_upper;
-    logic                seen_any;
-    upper = req & after;
-    seen_upper = 1'b0;
-    seen_any = 1'b0;
-    for (int i = 0; i < NUM_CHAN; i++) begin
-      hot_upper[i] = upper[i] && !seen_upper;
-      hot_any[i] = req[i] && !seen_any;
-      seen_upper = seen_upper || upper[i];
-      seen_any = seen_any || req[i];
-    end
-    return seen_upper ? hot_upper : hot_any;
-  endfunction
-
   // CANCELLATION
   // A job that waits for its list or its die is doomed by an abort of its
   // queue or a reset of its channel, and stays doomed if the cause goes away.
@@ -454,10 +415,9 @@ module ilc_jobq_tab
   // pointer is kept as the mask of the entries after its last pick, so no
   // index decode sits between the pointers and the info RAM's read address.
   always_comb begin
-    logic seen;
     for (int c = 0; c < NUM_CHAN; c++) begin
       chan_want[c] = (|cand[c]) && !pend_r[c] && !(sel_r && sel_chan_r == CHAN_W'(c));
-      die_hot[c] = die_rr(cand[c], die_after_r[c]);
+      die_hot[c] = DIES_PER_CHAN'(rr_onehot(8'(cand[c]), 8'(die_after_r[c])));
       die_pick[c] = '0;
       die_job[c] = '0;
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
@@ -467,19 +427,9 @@ module ilc_jobq_tab
         end
       end
     end
-    chan_hot = chan_rr(chan_want, chan_after_r);
-    seen = 1'b0;
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      chan_after[c] = seen;
-      seen = seen || chan_hot[c];
-    end
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      seen = 1'b0;
-      for (int d = 0; d < DIES_PER_CHAN; d++) begin
-        die_after[c][d] = seen;
-        seen = seen || die_hot[c][d];
-      end
-    end
+    chan_hot = NUM_CHAN'(rr_onehot(8'(chan_want), 8'(chan_after_r)));
+    chan_after = NUM_CHAN'(rr_after(8'(chan_hot)));
+    for (int c = 0; c < NUM_CHAN; c++) die_after[c] = DIES_PER_CHAN'(rr_after(8'(die_hot[c])));
     chan_pick = '0;
     sel_job = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
