@@ -52,10 +52,11 @@ module ilc_jobq_evt
 
   // ARBITRATION
   logic [7:0]                        req;
-  logic [2:0]                        pick;
-  logic [2:0]                        ptr_r;
+  logic [7:0]                        hot;
+  logic [7:0]                        after_r;           // sources after the last pick
   logic                              grant;
   logic [NUM_CHAN-1:0][COUNT_W-1:0]  unread_cnt;        // per sequencer, ahead of the pick
+  job_ev_t                           src_ev [NUM_SRC];
   job_ev_t                           ev;
 
   // PIPELINE
@@ -92,22 +93,24 @@ module ilc_jobq_evt
 
   // SOURCE SELECTION
   // Round-robin over the seven sources, one event a cycle. A completion
-  // read of the accumulator RAM takes the cycle instead.
+  // read of the accumulator RAM takes the cycle instead. The pick is one-hot
+  // and steers an AND-OR mux, and its pointer is the mask of the sources
+  // after the last pick.
   always_comb begin
     req = '0;
     req[SRC_WDONE] = i_wdone_valid;
     req[SRC_SEND] = i_send_valid;
     for (int c = 0; c < NUM_CHAN; c++) req[SRC_JOBEND+c] = i_jobend_valid[c];
     req[SRC_KILL] = i_kill_valid;
-    pick = rr_pick(req, ptr_r);
+    hot = rr_onehot(req, after_r);
     grant = (|req) && !i_acc_re;
   end
 
   always_comb begin
-    o_wdone_ready = grant && (pick == 3'(SRC_WDONE));
-    o_send_ready = grant && (pick == 3'(SRC_SEND));
-    for (int c = 0; c < NUM_CHAN; c++) o_jobend_ready[c] = grant && (pick == 3'(SRC_JOBEND + c));
-    o_kill_ready = grant && (pick == 3'(SRC_KILL));
+    o_wdone_ready = grant && hot[SRC_WDONE];
+    o_send_ready = grant && hot[SRC_SEND];
+    for (int c = 0; c < NUM_CHAN; c++) o_jobend_ready[c] = grant && hot[SRC_JOBEND+c];
+    o_kill_ready = grant && hot[SRC_KILL];
   end
 
   // The unread counts are formed for every sequencer before the pick, which
@@ -116,40 +119,47 @@ module ilc_jobq_evt
     for (int c = 0; c < NUM_CHAN; c++) unread_cnt[c] = popcount(i_jobend[c].unread);
   end
 
+  function automatic job_ev_t sect_ev(sect_end_t se);
+    job_ev_t e;
+    e = '0;
+    e.kind = EV_SECT;
+    e.job = se.job;
+    e.status = se.status;
+    e.rel = se.rel;
+    e.meta_dbl = se.meta_dbl;
+    e.recovered = se.recovered;
+    e.bits = se.bits;
+    return e;
+  endfunction
+
   always_comb begin
-    sect_end_t se;
-    jobend_t   je;
+    src_ev[SRC_WDONE] = sect_ev(i_wdone);
+    src_ev[SRC_SEND] = sect_ev(i_send);
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      src_ev[SRC_JOBEND+c] = '0;
+      src_ev[SRC_JOBEND+c].kind = EV_JOBEND;
+      src_ev[SRC_JOBEND+c].job = i_jobend[c].job;
+      src_ev[SRC_JOBEND+c].status = i_jobend[c].status;
+      src_ev[SRC_JOBEND+c].unread = i_jobend[c].unread;
+      src_ev[SRC_JOBEND+c].unread_cnt = unread_cnt[c];
+    end
+    src_ev[SRC_KILL] = '0;
+    src_ev[SRC_KILL].kind = EV_KILL;
+    src_ev[SRC_KILL].job = i_kill_job;
+    src_ev[SRC_KILL].status = i_kill_status;
     ev = '0;
-    se = (pick == 3'(SRC_WDONE)) ? i_wdone : i_send;
-    je = i_jobend[2'(pick - 3'(SRC_JOBEND))];
-    if (pick == 3'(SRC_WDONE) || pick == 3'(SRC_SEND)) begin
-      ev.kind = EV_SECT;
-      ev.job = se.job;
-      ev.status = se.status;
-      ev.rel = se.rel;
-      ev.meta_dbl = se.meta_dbl;
-      ev.recovered = se.recovered;
-      ev.bits = se.bits;
-    end else if (pick == 3'(SRC_KILL)) begin
-      ev.kind = EV_KILL;
-      ev.job = i_kill_job;
-      ev.status = i_kill_status;
-    end else begin
-      ev.kind = EV_JOBEND;
-      ev.job = je.job;
-      ev.status = je.status;
-      ev.unread = je.unread;
-      ev.unread_cnt = unread_cnt[2'(pick - 3'(SRC_JOBEND))];
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (hot[s]) ev = ev | src_ev[s];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ptr_r <= '0;
+      after_r <= '1;
       s1_r <= 1'b0;
       fwd_hit_r <= 1'b0;
     end else begin
-      if (grant) ptr_r <= (pick == 3'(NUM_SRC - 1)) ? '0 : pick + 3'd1;
+      if (grant) after_r <= rr_after(hot);
       s1_r <= grant;
       fwd_hit_r <= grant && s1_r && (ev.job == s1_ev_r.job);
     end
@@ -320,6 +330,9 @@ module ilc_jobq_evt
   a_pop_ne: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pop |-> ne_r[i_pop_queue])
     else $error("ilc_jobq_evt: pop of an empty finished list");
+  a_pick_one: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(hot) && ((|hot) == (|req)) && ((hot & ~req) == '0))
+    else $error("ilc_jobq_evt: event pick is not one requesting source");
   a_read_alone: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_acc_re |-> !grant)
     else $error("ilc_jobq_evt: accumulator read port used twice");
