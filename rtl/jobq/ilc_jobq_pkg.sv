@@ -7,7 +7,6 @@ package ilc_jobq_pkg;
   localparam int SEGS_W = 5;                             // raw SEGS field
   localparam int LIVE_W = COUNT_W;
   localparam int SKIP_W = 16;                            // sector start within a segment
-  localparam int TOTAL_W = SEGLEN_W + SEG_W;             // sum of sixteen lengths
   localparam int SEG_IDX_W = JOB_W + SEG_W;
   localparam int SECT_IDX_W = JOB_W + SECT_W;
   localparam int OPEN_W = JOB_W + 1;

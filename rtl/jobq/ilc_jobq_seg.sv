@@ -45,6 +45,7 @@ module ilc_jobq_seg
   localparam int PAST_W = 11;                        // offsets below one 1 KiB sector
   localparam int SKIP_DEPTH = 2;
   localparam int SKIP_CNT_W = $clog2(SKIP_DEPTH + 1);
+  localparam int SUM_W = COUNT_W + 10;                 // job bytes, below 2^SUM_W
 
   // LIST STATE
   logic                        act_r;
@@ -53,7 +54,8 @@ module ilc_jobq_seg
   logic [COUNT_W-1:0]          count_r;
   logic                        sect_1k_r;
   logic [SEGS_W-1:0]           next_seg_r;           // list entry to take next
-  logic [TOTAL_W-1:0]          total_r;
+  logic [SUM_W-1:0]            total_r;              // length sum, low bits
+  logic                        total_big_r;          // length sum at 2^SUM_W or above
   logic                        zero_len_r;
   logic                        read_err_r;
   logic                        all_in_r;
@@ -89,7 +91,8 @@ module ilc_jobq_seg
   logic [AXI_AW-1:0]           entry_addr;
   logic [SEGLEN_W-1:0]         entry_len;
   logic [SKIP_W-1:0]           sect_bytes;
-  logic [TOTAL_W-1:0]          job_bytes;
+  logic [SUM_W:0]              total_add;
+  logic [SUM_W-1:0]            job_bytes;
   logic [REM_W-1:0]            rem_load;
 
   // METADATA-ONLY JOBS
@@ -121,7 +124,7 @@ module ilc_jobq_seg
   assign entry_addr = entry[AXI_AW-1:0];
   assign entry_len = entry[32+:SEGLEN_W];
   assign sect_bytes = sect_1k_r ? SKIP_W'(1024) : SKIP_W'(512);
-  assign job_bytes = sect_1k_r ? TOTAL_W'({count_r, 10'd0}) : TOTAL_W'({count_r, 9'd0});
+  assign job_bytes = sect_1k_r ? {count_r, 10'd0} : SUM_W'({count_r, 9'd0});
 
   // HANDSHAKES
   // Entries go through a one-entry buffer, so the beat handshake and the
@@ -163,6 +166,13 @@ module ilc_jobq_seg
   // LIST ENTRIES
   // While the walker is idle, its registers follow the tag of the next list
   // beat, so a start needs no enable and the beat's valid stays off them.
+  // The length sum and the zero-length flag take each entry as it leaves
+  // the buffer, so the beat handshake stays off the adder. Every entry leaves
+  // the buffer before the walk ends, unless a read error ends it. The sum is
+  // only compared with the job's bytes, so it keeps SUM_W bits and a sticky
+  // flag for anything above, which keeps the adder behind the pop short.
+  assign total_add = {1'b0, total_r} + {1'b0, ent_len_r[SUM_W-1:0]};
+
   always_ff @(posedge i_clk) begin
     if (!act_r) begin
       job_r <= i_sbeat_tag.job;
@@ -171,16 +181,20 @@ module ilc_jobq_seg
       sect_1k_r <= i_sbeat_tag.sect_1k;
       next_seg_r <= '0;
       total_r <= '0;
+      total_big_r <= 1'b0;
       zero_len_r <= 1'b0;
       read_err_r <= 1'b0;
       half_r <= i_sbeat_tag.skip_lo;
     end else begin
       if (take) begin
         next_seg_r <= next_seg_r + SEGS_W'(1);
-        total_r <= total_r + TOTAL_W'(entry_len);
-        if (entry_len == '0) zero_len_r <= 1'b1;
         ent_seg_r <= next_seg_r[SEG_W-1:0];
         ent_len_r <= entry_len;
+      end
+      if (ent_pop) begin
+        total_r <= total_add[SUM_W-1:0];
+        if (total_add[SUM_W] || (ent_len_r[SEGLEN_W-1:SUM_W] != '0)) total_big_r <= 1'b1;
+        if (ent_len_r == '0) zero_len_r <= 1'b1;
       end
       if (beat_done) begin
         half_r <= 1'b0;
@@ -260,7 +274,7 @@ module ilc_jobq_seg
     if (walk_done) begin
       o_done_job <= job_r;
       if (read_err_r) o_done_res <= SR_AXI;
-      else if (zero_len_r || (total_r < job_bytes)) o_done_res <= SR_DESC;
+      else if (zero_len_r || (!total_big_r && (total_r < job_bytes))) o_done_res <= SR_DESC;
       else o_done_res <= SR_OK;
     end else if (!skip_empty) begin
       o_done_job <= skip_job;
@@ -379,7 +393,7 @@ module ilc_jobq_seg
     in_beat |-> (i_sbeat_tag.job == job_r))
     else $error("ilc_jobq_seg: beats of two lists mixed");
   a_sectors_placed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    walk_done && !read_err_r && !zero_len_r && (total_r >= job_bytes) |-> (sect_r == count_r))
+    walk_done && !read_err_r && !zero_len_r && (total_big_r || (total_r >= job_bytes)) |-> (sect_r == count_r))
     else $error("ilc_jobq_seg: list long enough but a sector was not placed");
   a_place_in_segment: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place |-> !rem_r[REM_W-1] && (rem_r != '0))
