@@ -64,8 +64,7 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0]                    head_bad;
   logic [NUM_JOBS-1:0]                    kill_cand;
   logic [NUM_JOBS-1:0]                    free_now;
-  logic [NUM_JOBS-1:0]                    alloc_pend;
-  logic [NUM_JOBS-1:0]                    taken_onehot_r;   // free_job_r of the last cycle, decoded
+  logic [NUM_JOBS-1:0]                    taken_r;        // entry taken in the last cycle, one-hot
   logic [NUM_JOBS-1:0]                    free_cand;
   logic [JOB_W-1:0]                       free_pick0;
   logic [JOB_W-1:0]                       free_pick1;
@@ -189,12 +188,13 @@ module ilc_jobq_tab
 
   // ALLOCATION
   // The entry is taken in one cycle and written in the next, so the entry
-  // being written is not free either. Two picks are made from the table, and
-  // the second is used when the first is the entry taken in this cycle. The
-  // take only steers a late mux.
+  // being written is not free either. Its flag is registered from the take
+  // itself, not decoded behind the allocate strobe, which keeps that strobe's
+  // fan-out off the picks. Two picks are made from the table, and the second
+  // is used when the first is the entry taken in this cycle. The take only
+  // steers a late mux.
   always_comb begin
-    alloc_pend = i_alloc ? taken_onehot_r : '0;
-    free_cand = ~alloc_r & ~alloc_pend;
+    free_cand = ~alloc_r & ~taken_r;
     free_pick0 = first_one(free_cand);
     {free_two, free_pick1} = second_one(free_cand);
     free_second = i_take && (free_pick0 == free_job_r);
@@ -211,7 +211,8 @@ module ilc_jobq_tab
   end
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < NUM_JOBS; j++) taken_onehot_r[j] <= (free_job_r == JOB_W'(j));
+    if (!i_rst_n) taken_r <= '0;
+    else for (int j = 0; j < NUM_JOBS; j++) taken_r[j] <= i_take && (free_job_r == JOB_W'(j));
   end
 
   assign o_free_ok = free_ok_r;
@@ -492,7 +493,7 @@ module ilc_jobq_tab
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_take_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> o_free_ok && !alloc_r[free_job_r] && !alloc_pend[free_job_r])
+    i_take |-> o_free_ok && !alloc_r[free_job_r] && !taken_r[free_job_r])
     else $error("ilc_jobq_tab: entry taken twice");
   a_alloc_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> $past(i_take) && (i_alloc_disp.job == $past(free_job_r)))
