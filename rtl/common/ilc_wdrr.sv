@@ -91,16 +91,18 @@ module ilc_wdrr #(
   // HOLD_IDLE the pointer keeps its deficit while nobody requests. Without
   // it the pointer's turn ends there too, and the next turn goes to the
   // first requester after it.
+  // The result is an AND-OR of exclusive selects rather than a priority
+  // chain. With the chain, synthesis shared one adder between the charge
+  // and the top-up and put the grant in front of it.
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      deficit_nxt[i] = deficit_r[i];
-      if (can_serve && i_grant_take && ptr_hot_r[i]) begin
-        deficit_nxt[i] = spent[i];
-      end else if (!can_serve && next_hot[i]) begin
-        deficit_nxt[i] = topped[i];
-      end else if (!i_req[i] && (!HOLD_IDLE || !ptr_hot_r[i] || next_found)) begin
-        deficit_nxt[i] = '0;
-      end
+      logic charge;
+      logic top;
+      logic hold;
+      charge = can_serve && i_grant_take && ptr_hot_r[i];
+      top = !can_serve && next_hot[i];
+      hold = !charge && !top && (i_req[i] || (HOLD_IDLE && ptr_hot_r[i] && !next_found));
+      deficit_nxt[i] = ({DEF_W{charge}} & spent[i]) | ({DEF_W{top}} & topped[i]) | ({DEF_W{hold}} & deficit_r[i]);
     end
   end
 
