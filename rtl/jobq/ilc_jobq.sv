@@ -100,6 +100,8 @@ module ilc_jobq
   logic [NUM_QUEUES-1:0]                 staged;
   logic [NUM_QUEUES-1:0]                 staged_err;
   desc_t                                 desc [NUM_QUEUES];
+  desc_chk_t                             desc_chk [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0]    adm_cost;
   logic [NUM_QUEUES-1:0]                 take;
   logic                                  segq_full;
   logic                                  skip_full;
@@ -115,16 +117,18 @@ module ilc_jobq
   seg_res_e                              seg_res;
 
   // CHECKS AND ADMISSION
-  logic [NUM_QUEUES-1:0]                 meta_only;
-  logic [NUM_QUEUES-1:0]                 bad_now;
+  logic [NUM_QUEUES-1:0]                 stable_r;        // staged descriptor also staged in the last cycle
+  logic [NUM_QUEUES-1:0]                 bad_r;
+  mode_t                                 mode_r [NUM_QUEUES];
   logic [NUM_QUEUES-1:0]                 spec_now;
   spec_cpl_t                             spec_cpl [NUM_QUEUES];
   logic [NUM_QUEUES-1:0]                 spec_req_r;
   spec_cpl_t                             spec_r [NUM_QUEUES];
   logic [NUM_QUEUES-1:0]                 spec_take;
   logic [NUM_QUEUES-1:0]                 adm_req;
+  logic [NUM_QUEUES-1:0]                 adm_req_r;
+  logic [NUM_QUEUES-1:0]                 adm_ready;
   logic [NUM_QUEUES-1:0]                 want_more;
-  logic [NUM_QUEUES-1:0][COUNT_W-1:0]    adm_cost;
   logic                                  grant_valid;
   logic [QUEUE_W-1:0]                    grant_queue;
   logic                                  adm_take;
@@ -244,21 +248,27 @@ module ilc_jobq
   assign o_cq_halt = cq_err;
 
   // DESCRIPTOR CHECKS
-  // The page-size and metadata-only rules read the mode word in the same
-  // cycle as admission copies it, so a job never runs with a mode it was not
-  // checked against.
+  // The mode word of the oldest staged descriptor is registered with the
+  // checks that depend on it, and admission copies that register, so a job
+  // never runs with a mode it was not checked against. Both are valid from
+  // the second cycle a descriptor is staged, which stable_r marks.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stable_r <= '0;
+    else stable_r <= staged & ~take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      mode_t mode;
+      mode = i_mode[q][desc[q].ptype];
+      mode_r[q] <= mode;
+      bad_r[q] <= desc_bad(desc_chk[q], desc[q].meta_en, mode.sect_1k, mode.kind == KIND_META);
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic sect_1k;
-      sect_1k = i_mode[q][desc[q].ptype].sect_1k;
-      meta_only[q] = (i_mode[q][desc[q].ptype].kind == KIND_META);
-      bad_now[q] = (desc[q].count == '0) || (desc[q].count > COUNT_W'(MAX_SECTORS)) ||
-                   (({1'b0, desc[q].first} + desc[q].count) > sectors_per_page(sect_1k)) ||
-                   (!meta_only[q] && ((desc[q].segs == '0) || (desc[q].segs > SEGS_W'(MAX_SEGS)) ||
-                                      (desc[q].seg_addr[2:0] != '0))) ||
-                   (desc[q].meta_en && (desc[q].meta_addr[3:0] != '0)) ||
-                   (meta_only[q] && !desc[q].meta_en);
-      spec_now[q] = staged[q] && (staged_err[q] || bad_now[q] || aborting[q]);
+      spec_now[q] = staged[q] && (staged_err[q] || (stable_r[q] && (bad_r[q] || aborting[q])));
       spec_cpl[q].sq_index = desc[q].sq_index;
       if (staged_err[q]) begin
         spec_cpl[q].tag = '0;
@@ -267,7 +277,7 @@ module ilc_jobq
       end else begin
         spec_cpl[q].tag = desc[q].tag;
         spec_cpl[q].count = desc[q].count;
-        spec_cpl[q].status = bad_now[q] ? ST_DESC_ERROR : ST_ABORTED;
+        spec_cpl[q].status = bad_r[q] ? ST_DESC_ERROR : ST_ABORTED;
       end
     end
   end
@@ -284,21 +294,33 @@ module ilc_jobq
     for (int q = 0; q < NUM_QUEUES; q++) spec_r[q] <= spec_cpl[q];
   end
 
+  // A queue with a staged descriptor keeps its request up in the first
+  // cycle, before the checks are known, so its turn does not pass. The
+  // grant is taken only once the checks have passed.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      adm_req[q] = (staged[q] ? !(staged_err[q] || bad_now[q] || spec_req_r[q]) : (inflight[q] || want_more[q])) &&
-                   !aborting[q] && ((state_r[q] == QS_ACTIVE) || (state_r[q] == QS_HALTED)) &&
-                   (jobs_r[q] < OPEN_W'(i_qcfg[q].out_limit));
-      adm_cost[q] = staged[q] ? desc[q].count : '0;
+      logic open;
+      open = !aborting[q] && ((state_r[q] == QS_ACTIVE) || (state_r[q] == QS_HALTED)) &&
+             (jobs_r[q] < OPEN_W'(i_qcfg[q].out_limit));
+      adm_req[q] = (staged[q] ? !(staged_err[q] || (stable_r[q] && bad_r[q]) || spec_req_r[q]) :
+                                (inflight[q] || want_more[q])) && open;
+      adm_ready[q] = stable_r[q] && !staged_err[q] && !bad_r[q] && !spec_req_r[q] && !spec_take[q] && open;
     end
   end
 
   // ADMISSION
-  // A queue keeps requesting while its next descriptor is on the way, so it
-  // does not lose its deficit between two staged descriptors. The grant is
-  // taken once the descriptor is staged.
+  // A queue keeps requesting while its next descriptor is on the way, with
+  // cost 0, so it does not lose its deficit between two staged descriptors.
+  // The arbiter sees the requests one cycle late, which keeps the checks and
+  // the queue state off its deficits, and a grant is taken only while the
+  // queue is still ready. The cost is a staging register of its own.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) want_more[q] = fetch_en[q] && (sq_head[q] != sq_tail[q]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) adm_req_r <= '0;
+    else adm_req_r <= adm_req;
   end
 
   ilc_wdrr #(
@@ -308,7 +330,7 @@ module ilc_jobq
   ) u_wdrr (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_req         (adm_req),
+    .i_req         (adm_req_r),
     .i_cost        (adm_cost),
     .i_weight      (weight),
     .o_grant_valid (grant_valid),
@@ -316,7 +338,7 @@ module ilc_jobq
     .i_grant_take  (adm_take)
   );
 
-  assign adm_take = grant_valid && staged[grant_queue] && free_ok && !segq_full && !skip_full;
+  assign adm_take = grant_valid && adm_ready[grant_queue] && free_ok && !segq_full && !skip_full;
   assign adm_desc = desc[grant_queue];
 
   // The take moves the staging slot, the queue counts and the free entry in
@@ -331,7 +353,7 @@ module ilc_jobq
     adm_job_r <= free_job;
     adm_queue_r <= grant_queue;
     adm_desc_r <= adm_desc;
-    adm_mode_r <= mode_clean(i_mode[grant_queue][adm_desc.ptype]);
+    adm_mode_r <= mode_clean(mode_r[grant_queue]);
   end
 
   assign adm_meta = (adm_mode_r.kind == KIND_META);
@@ -374,6 +396,8 @@ module ilc_jobq
     .o_staged      (staged),
     .o_staged_err  (staged_err),
     .o_desc        (desc),
+    .o_chk         (desc_chk),
+    .o_cost        (adm_cost),
     .i_take        (take),
     .i_segq_push   (adm_r && !adm_meta),
     .i_segq        (segq),

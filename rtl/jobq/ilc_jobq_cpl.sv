@@ -60,10 +60,16 @@ module ilc_jobq_cpl
 
   // SELECTION
   logic [NUM_QUEUES-1:0]              creq;
-  logic [QUEUE_W-1:0]                 qpick;
-  logic [QUEUE_W-1:0]                 qptr_r;
+  logic [NUM_QUEUES-1:0]              qhot;
+  logic [NUM_QUEUES-1:0]              qafter_r;          // queues after the last pick
   logic                               sel;
   logic                               sel_spec;
+  logic [QUEUE_W-1:0]                 sel_queue;
+  logic [JOB_W-1:0]                   sel_job;
+  logic [RING_W-1:0]                  sel_idx;
+  logic                               sel_phase;
+  spec_cpl_t                          sel_spec_cpl;
+  logic [NUM_QUEUES-1:0]              spec_take_r;
 
   // BUILD AND OFFER
   logic                               a_r;               // reads of the selected job
@@ -94,21 +100,39 @@ module ilc_jobq_cpl
     for (int q = 0; q < NUM_QUEUES; q++) room_r[q] <= (issue_next_r[q] != i_cq_head[q]);
   end
 
+  // The pick is one-hot and steers AND-OR muxes, and its pointer is the
+  // mask of the queues after the last pick, so no index decode follows it.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) creq[q] = room_r[q] && (i_spec_req[q] || i_list_ne[q]);
-    qpick = rr_pick(creq, qptr_r);
+    qhot = NUM_QUEUES'(rr_onehot(8'(creq), 8'(qafter_r)));
     sel = !a_r && !b_r && !c_r && !rsp_full && (|creq);
-    sel_spec = i_spec_req[qpick];
+    sel_spec = |(qhot & i_spec_req);
+    sel_queue = '0;
+    sel_job = '0;
+    sel_idx = '0;
+    sel_phase = 1'b0;
+    sel_spec_cpl = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (qhot[q]) begin
+        sel_queue = sel_queue | QUEUE_W'(q);
+        sel_job = sel_job | i_list_head[q];
+        sel_idx = sel_idx | issue_r[q];
+        sel_phase = sel_phase | phase_r[q];
+        sel_spec_cpl = sel_spec_cpl | i_spec[q];
+      end
+    end
   end
 
-  always_comb begin
-    o_spec_take = '0;
-    if (sel && sel_spec) o_spec_take[qpick] = 1'b1;
+  // A staged completion is taken, and a finished job is popped and its
+  // status and fields are read, in the cycle after the selection, from
+  // registers. The fetch unit's staging slots and the event unit's grant and
+  // RAM address do not wait for the selection.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) spec_take_r <= '0;
+    else spec_take_r <= sel ? (qhot & i_spec_req) : '0;
   end
 
-  // A finished job is popped and its status and fields are read in the
-  // cycle after its selection, from registers, so the event unit's grant
-  // and RAM address do not wait for the selection.
+  assign o_spec_take = spec_take_r;
   assign o_pop = a_r && b_table_r;
   assign o_pop_queue = b_queue_r;
   assign o_acc_re = o_pop;
@@ -116,7 +140,7 @@ module ilc_jobq_cpl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      qptr_r <= '0;
+      qafter_r <= '1;
       issue_r <= '0;
       issue_next_r <= '0;
       phase_r <= '0;
@@ -125,13 +149,13 @@ module ilc_jobq_cpl
     end else begin
       a_r <= sel;
       b_r <= a_r;
-      if (sel) begin
-        qptr_r <= qpick + QUEUE_W'(1);
-        issue_r[qpick] <= issue_next_r[qpick];
-        issue_next_r[qpick] <= ring_next(issue_next_r[qpick], i_cq_size[qpick]);
-        if (issue_next_r[qpick] == '0) phase_r[qpick] <= !phase_r[qpick];
-      end
+      if (sel) qafter_r <= NUM_QUEUES'(rr_after(8'(qhot)));
       for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (sel && qhot[q]) begin
+          issue_r[q] <= issue_next_r[q];
+          issue_next_r[q] <= ring_next(issue_next_r[q], i_cq_size[q]);
+          if (issue_next_r[q] == '0) phase_r[q] <= !phase_r[q];
+        end
         if (i_start[q]) begin
           issue_r[q] <= '0;
           issue_next_r[q] <= RING_W'(1);
@@ -143,12 +167,12 @@ module ilc_jobq_cpl
 
   always_ff @(posedge i_clk) begin
     if (sel) begin
-      b_queue_r <= qpick;
-      b_job_r <= i_list_head[qpick];
+      b_queue_r <= sel_queue;
+      b_job_r <= sel_job;
       b_table_r <= !sel_spec;
-      b_idx_r <= issue_r[qpick];
-      b_phase_r <= phase_r[qpick];
-      b_spec_r <= i_spec[qpick];
+      b_idx_r <= sel_idx;
+      b_phase_r <= sel_phase;
+      b_spec_r <= sel_spec_cpl;
     end
   end
 
@@ -280,8 +304,11 @@ module ilc_jobq_cpl
     b_r && b_table_r |-> i_acc.ended && (i_acc.live == '0))
     else $error("ilc_jobq_cpl: completion built for a job with sectors open");
   a_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sel |-> (issue_next_r[qpick] != i_cq_head[qpick]) || $changed(i_cq_head))
+    sel |-> (issue_next_r[sel_queue] != i_cq_head[sel_queue]) || $changed(i_cq_head))
     else $error("ilc_jobq_cpl: entry written into a full ring");
+  a_pick_one: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(qhot) && ((|qhot) == (|creq)) && ((qhot & ~creq) == '0))
+    else $error("ilc_jobq_cpl: completion pick is not one requesting queue");
   a_pop_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pop |-> i_list_ne[b_queue_r] && (i_list_head[b_queue_r] == b_job_r))
     else $error("ilc_jobq_cpl: finished list head moved before its pop");

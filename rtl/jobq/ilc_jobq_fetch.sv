@@ -24,6 +24,8 @@ module ilc_jobq_fetch
   output logic [NUM_QUEUES-1:0]                 o_staged,
   output logic [NUM_QUEUES-1:0]                 o_staged_err,
   output desc_t                                 o_desc [NUM_QUEUES],
+  output desc_chk_t                             o_chk [NUM_QUEUES],
+  output logic [NUM_QUEUES-1:0][COUNT_W-1:0]    o_cost,
   input  logic [NUM_QUEUES-1:0]                 i_take,
 
   // SEGMENT LISTS
@@ -62,10 +64,13 @@ module ilc_jobq_fetch
   logic [NUM_QUEUES-1:0][1:0]         stg_valid_r;       // slot 0 holds the oldest staged descriptor
   logic [NUM_QUEUES-1:0][1:0]         stg_err_r;
   desc_t                              stg_r [NUM_QUEUES][2];
+  desc_chk_t                          stg_chk_r [NUM_QUEUES][2];
+  logic [NUM_QUEUES-1:0][1:0][COUNT_W-1:0] stg_cost_r;   // COUNT, 0 while the slot is empty
   logic [NUM_QUEUES-1:0]              stg_full;
   logic [NUM_QUEUES-1:0]              push_second;       // arrival goes behind a staged descriptor
   desc_t                              asm_r;             // first beat of the descriptor in flight
   desc_t                              arrival;
+  desc_chk_t                          arrival_chk;
   logic [NUM_QUEUES-1:0]              push;
   logic [NUM_QUEUES-1:0]              want;
   logic [QUEUE_W-1:0]                 dq_ptr_r;
@@ -306,7 +311,9 @@ module ilc_jobq_fetch
   // take, so WDRR can serve it again before the next fetch returns. The
   // oldest descriptor is always in slot 0, and a take shifts slot 1 down, so
   // the checks and the WDRR cost read registers and not a slot mux. An
-  // arrival goes to the first slot that is free after the take.
+  // arrival goes to the first slot that is free after the take. The checks
+  // that need no mode word are made on the arriving descriptor and staged
+  // with it, so one copy of them serves every queue.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       push[q] = desc_beat && beat_last && (trk_head.queue == QUEUE_W'(q)) && !stale_r[q] && !i_drop[q] &&
@@ -316,6 +323,8 @@ module ilc_jobq_fetch
     end
     arrival = asm_r;
     arrival.meta_addr = beat_data[0+:AXI_AW];
+    arrival_chk = desc_check(arrival.first, arrival.count, arrival.segs, arrival.seg_addr[2:0], arrival.meta_en,
+                             arrival.meta_addr[3:0]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -373,8 +382,26 @@ module ilc_jobq_fetch
       asm_r.meta_addr <= '0;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (i_take[q]) stg_r[q][0] <= stg_r[q][1];
-      if (push[q]) stg_r[q][push_second[q]] <= arrival;
+      if (i_take[q]) begin
+        stg_r[q][0] <= stg_r[q][1];
+        stg_chk_r[q][0] <= stg_chk_r[q][1];
+      end
+      if (push[q]) begin
+        stg_r[q][push_second[q]] <= arrival;
+        stg_chk_r[q][push_second[q]] <= arrival_chk;
+      end
+    end
+  end
+
+  // WDRR COST
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stg_cost_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (i_take[q]) stg_cost_r[q] <= {COUNT_W'(0), stg_cost_r[q][1]};
+        if (push[q]) stg_cost_r[q][push_second[q]] <= arrival.count;
+      end
     end
   end
 
@@ -392,6 +419,8 @@ module ilc_jobq_fetch
       o_staged[q] = stg_valid_r[q][0];
       o_staged_err[q] = stg_err_r[q][0];
       o_desc[q] = stg_r[q][0];
+      o_chk[q] = stg_chk_r[q][0];
+      o_cost[q] = stg_cost_r[q][0];
     end
   end
 
@@ -410,6 +439,9 @@ module ilc_jobq_fetch
     a_stage_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !stg_valid_r[q][0] |-> !stg_valid_r[q][1])
       else $error("ilc_jobq_fetch: descriptor staged behind an empty head slot");
+    a_cost: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cost[q] == (o_staged[q] ? o_desc[q].count : '0))
+      else $error("ilc_jobq_fetch: WDRR cost differs from the staged descriptor");
   end
   a_desc_two_beats: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     desc_beat |-> (beat_last == dbeat_r))

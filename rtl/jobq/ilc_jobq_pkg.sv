@@ -28,6 +28,14 @@ package ilc_jobq_pkg;
     logic [AXI_AW-1:0]   meta_addr;
   } desc_t;
 
+  // Descriptor checks made on arrival. The mode decides later which of them count.
+  typedef struct packed {
+    logic                bad;                            // COUNT, or META_ADDR with META_EN
+    logic                seg_bad;                        // SEGS or SEG_ADDR
+    logic                over_1k;                        // FIRST + COUNT past a 1 KiB-sector page
+    logic                over_512;                       // FIRST + COUNT past a 512-byte-sector page
+  } desc_chk_t;
+
   // Completion made without a job-table entry, from a queue's staged descriptor.
   typedef struct packed {
     logic [15:0]         tag;
@@ -221,6 +229,25 @@ package ilc_jobq_pkg;
       seen = seen || hot[i];
     end
     return after;
+  endfunction
+
+  // Descriptor checks that need no mode word.
+  function automatic desc_chk_t desc_check(logic [SECT_W-1:0] first, logic [COUNT_W-1:0] count,
+                                           logic [SEGS_W-1:0] segs, logic [2:0] seg_addr_low,
+                                           logic meta_en, logic [3:0] meta_addr_low);
+    desc_chk_t        c;
+    logic [COUNT_W:0] end_sect;
+    end_sect = (COUNT_W + 1)'(first) + (COUNT_W + 1)'(count);
+    c.bad = (count == '0) || (count > COUNT_W'(MAX_SECTORS)) || (meta_en && (meta_addr_low != '0));
+    c.seg_bad = (segs == '0) || (segs > SEGS_W'(MAX_SEGS)) || (seg_addr_low != '0);
+    c.over_1k = end_sect > (COUNT_W + 1)'(sectors_per_page(1'b1));
+    c.over_512 = end_sect > (COUNT_W + 1)'(sectors_per_page(1'b0));
+    return c;
+  endfunction
+
+  // A metadata-only mode skips the list rules and needs META_EN.
+  function automatic logic desc_bad(desc_chk_t c, logic meta_en, logic sect_1k, logic meta_only);
+    return c.bad || (sect_1k ? c.over_1k : c.over_512) || (meta_only ? !meta_en : c.seg_bad);
   endfunction
 
   // Lowest set bit.
