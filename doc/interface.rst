@@ -323,8 +323,9 @@ Mode table
 ~~~~~~~~~~
 
 Each queue has one mode word per page type (0 to 3), at 0x0400 + 0x10 q +
-4 p. A job copies the mode word of its queue and page type when it is
-admitted, so a later write affects only later jobs.
+4 p. A descriptor is checked against the mode word of its queue and page
+type as it stands in the cycle before admission, and its job copies that same
+word, so a later write affects only later jobs.
 
 .. list-table::
    :header-rows: 1
