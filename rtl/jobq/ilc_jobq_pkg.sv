@@ -7,7 +7,6 @@ package ilc_jobq_pkg;
   localparam int SEGS_W = 5;                             // raw SEGS field
   localparam int LIVE_W = COUNT_W;
   localparam int SKIP_W = 16;                            // sector start within a segment
-  localparam int TOTAL_W = SEGLEN_W + SEG_W;             // sum of sixteen lengths
   localparam int SEG_IDX_W = JOB_W + SEG_W;
   localparam int SECT_IDX_W = JOB_W + SECT_W;
   localparam int OPEN_W = JOB_W + 1;
@@ -28,6 +27,14 @@ package ilc_jobq_pkg;
     logic [AXI_AW-1:0]   seg_addr;
     logic [AXI_AW-1:0]   meta_addr;
   } desc_t;
+
+  // Descriptor checks made on arrival. The mode decides later which of them count.
+  typedef struct packed {
+    logic                bad;                            // COUNT, or META_ADDR with META_EN
+    logic                seg_bad;                        // SEGS or SEG_ADDR
+    logic                over_1k;                        // FIRST + COUNT past a 1 KiB-sector page
+    logic                over_512;                       // FIRST + COUNT past a 512-byte-sector page
+  } desc_chk_t;
 
   // Completion made without a job-table entry, from a queue's staged descriptor.
   typedef struct packed {
@@ -190,6 +197,57 @@ package ilc_jobq_pkg;
       end
     end
     return idx;
+  endfunction
+
+  // Round-robin pick as a one-hot vector, eight requesters at most: the
+  // lowest request after the last pick, else the lowest request.
+  function automatic logic [7:0] rr_onehot(logic [7:0] req, logic [7:0] after);
+    logic [7:0] upper;
+    logic [7:0] hot_upper;
+    logic [7:0] hot_any;
+    logic       seen_upper;
+    logic       seen_any;
+    upper = req & after;
+    seen_upper = 1'b0;
+    seen_any = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      hot_upper[i] = upper[i] && !seen_upper;
+      hot_any[i] = req[i] && !seen_any;
+      seen_upper = seen_upper || upper[i];
+      seen_any = seen_any || req[i];
+    end
+    return seen_upper ? hot_upper : hot_any;
+  endfunction
+
+  // Requesters after a one-hot pick, the next mask for rr_onehot.
+  function automatic logic [7:0] rr_after(logic [7:0] hot);
+    logic [7:0] after;
+    logic       seen;
+    seen = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      after[i] = seen;
+      seen = seen || hot[i];
+    end
+    return after;
+  endfunction
+
+  // Descriptor checks that need no mode word.
+  function automatic desc_chk_t desc_check(logic [SECT_W-1:0] first, logic [COUNT_W-1:0] count,
+                                           logic [SEGS_W-1:0] segs, logic [2:0] seg_addr_low,
+                                           logic meta_en, logic [3:0] meta_addr_low);
+    desc_chk_t        c;
+    logic [COUNT_W:0] end_sect;
+    end_sect = (COUNT_W + 1)'(first) + (COUNT_W + 1)'(count);
+    c.bad = (count == '0) || (count > COUNT_W'(MAX_SECTORS)) || (meta_en && (meta_addr_low != '0));
+    c.seg_bad = (segs == '0) || (segs > SEGS_W'(MAX_SEGS)) || (seg_addr_low != '0);
+    c.over_1k = end_sect > (COUNT_W + 1)'(sectors_per_page(1'b1));
+    c.over_512 = end_sect > (COUNT_W + 1)'(sectors_per_page(1'b0));
+    return c;
+  endfunction
+
+  // A metadata-only mode skips the list rules and needs META_EN.
+  function automatic logic desc_bad(desc_chk_t c, logic meta_en, logic sect_1k, logic meta_only);
+    return c.bad || (sect_1k ? c.over_1k : c.over_512) || (meta_only ? !meta_en : c.seg_bad);
   endfunction
 
   // Lowest set bit.

@@ -64,8 +64,7 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0]                    head_bad;
   logic [NUM_JOBS-1:0]                    kill_cand;
   logic [NUM_JOBS-1:0]                    free_now;
-  logic [NUM_JOBS-1:0]                    alloc_pend;
-  logic [NUM_JOBS-1:0]                    taken_onehot_r;   // free_job_r of the last cycle, decoded
+  logic [NUM_JOBS-1:0]                    taken_r;        // entry taken in the last cycle, one-hot
   logic [NUM_JOBS-1:0]                    free_cand;
   logic [JOB_W-1:0]                       free_pick0;
   logic [JOB_W-1:0]                       free_pick1;
@@ -145,45 +144,6 @@ module ilc_jobq_tab
     return {found, idx};
   endfunction
 
-  // Round-robin pick as a one-hot vector: the lowest request after the last
-  // pick, else the lowest request.
-  function automatic logic [DIES_PER_CHAN-1:0] die_rr(logic [DIES_PER_CHAN-1:0] req,
-                                                      logic [DIES_PER_CHAN-1:0] after);
-    logic [DIES_PER_CHAN-1:0] upper;
-    logic [DIES_PER_CHAN-1:0] hot_upper;
-    logic [DIES_PER_CHAN-1:0] hot_any;
-    logic                     seen_upper;
-    logic                     seen_any;
-    upper = req & after;
-    seen_upper = 1'b0;
-    seen_any = 1'b0;
-    for (int i = 0; i < DIES_PER_CHAN; i++) begin
-      hot_upper[i] = upper[i] && !seen_upper;
-      hot_any[i] = req[i] && !seen_any;
-      seen_upper = seen_upper || upper[i];
-      seen_any = seen_any || req[i];
-    end
-    return seen_upper ? hot_upper : hot_any;
-  endfunction
-
-  function automatic logic [NUM_CHAN-1:0] chan_rr(logic [NUM_CHAN-1:0] req, logic [NUM_CHAN-1:0] after);
-    logic [NUM_CHAN-1:0] upper;
-    logic [NUM_CHAN-1:0] hot_upper;
-    logic [NUM_CHAN-1:0] hot_any;
-    logic                seen_upper;
-    logic                seen_any;
-    upper = req & after;
-    seen_upper = 1'b0;
-    seen_any = 1'b0;
-    for (int i = 0; i < NUM_CHAN; i++) begin
-      hot_upper[i] = upper[i] && !seen_upper;
-      hot_any[i] = req[i] && !seen_any;
-      seen_upper = seen_upper || upper[i];
-      seen_any = seen_any || req[i];
-    end
-    return seen_upper ? hot_upper : hot_any;
-  endfunction
-
   // CANCELLATION
   // A job that waits for its list or its die is doomed by an abort of its
   // queue or a reset of its channel, and stays doomed if the cause goes away.
@@ -228,12 +188,13 @@ module ilc_jobq_tab
 
   // ALLOCATION
   // The entry is taken in one cycle and written in the next, so the entry
-  // being written is not free either. Two picks are made from the table, and
-  // the second is used when the first is the entry taken in this cycle. The
-  // take only steers a late mux.
+  // being written is not free either. Its flag is registered from the take
+  // itself, not decoded behind the allocate strobe, which keeps that strobe's
+  // fan-out off the picks. Two picks are made from the table, and the second
+  // is used when the first is the entry taken in this cycle. The take only
+  // steers a late mux.
   always_comb begin
-    alloc_pend = i_alloc ? taken_onehot_r : '0;
-    free_cand = ~alloc_r & ~alloc_pend;
+    free_cand = ~alloc_r & ~taken_r;
     free_pick0 = first_one(free_cand);
     {free_two, free_pick1} = second_one(free_cand);
     free_second = i_take && (free_pick0 == free_job_r);
@@ -250,7 +211,8 @@ module ilc_jobq_tab
   end
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < NUM_JOBS; j++) taken_onehot_r[j] <= (free_job_r == JOB_W'(j));
+    if (!i_rst_n) taken_r <= '0;
+    else for (int j = 0; j < NUM_JOBS; j++) taken_r[j] <= i_take && (free_job_r == JOB_W'(j));
   end
 
   assign o_free_ok = free_ok_r;
@@ -454,10 +416,9 @@ module ilc_jobq_tab
   // pointer is kept as the mask of the entries after its last pick, so no
   // index decode sits between the pointers and the info RAM's read address.
   always_comb begin
-    logic seen;
     for (int c = 0; c < NUM_CHAN; c++) begin
       chan_want[c] = (|cand[c]) && !pend_r[c] && !(sel_r && sel_chan_r == CHAN_W'(c));
-      die_hot[c] = die_rr(cand[c], die_after_r[c]);
+      die_hot[c] = DIES_PER_CHAN'(rr_onehot(8'(cand[c]), 8'(die_after_r[c])));
       die_pick[c] = '0;
       die_job[c] = '0;
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
@@ -467,19 +428,9 @@ module ilc_jobq_tab
         end
       end
     end
-    chan_hot = chan_rr(chan_want, chan_after_r);
-    seen = 1'b0;
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      chan_after[c] = seen;
-      seen = seen || chan_hot[c];
-    end
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      seen = 1'b0;
-      for (int d = 0; d < DIES_PER_CHAN; d++) begin
-        die_after[c][d] = seen;
-        seen = seen || die_hot[c][d];
-      end
-    end
+    chan_hot = NUM_CHAN'(rr_onehot(8'(chan_want), 8'(chan_after_r)));
+    chan_after = NUM_CHAN'(rr_after(8'(chan_hot)));
+    for (int c = 0; c < NUM_CHAN; c++) die_after[c] = DIES_PER_CHAN'(rr_after(8'(die_hot[c])));
     chan_pick = '0;
     sel_job = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
@@ -542,7 +493,7 @@ module ilc_jobq_tab
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_take_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> o_free_ok && !alloc_r[free_job_r] && !alloc_pend[free_job_r])
+    i_take |-> o_free_ok && !alloc_r[free_job_r] && !taken_r[free_job_r])
     else $error("ilc_jobq_tab: entry taken twice");
   a_alloc_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> $past(i_take) && (i_alloc_disp.job == $past(free_job_r)))
