@@ -166,6 +166,7 @@ package ilc_tb_fw_pkg;
   task automatic fw_set_timeout(int unsigned cycles);
     fw_write(R_MBX_TIMEOUT, cycles);
     fw_timeout = cycles;
+    sb.mbx_timeout = cycles;
   endtask
 
   // MBX_CAP write, kept by the scoreboard under the sum rule.
@@ -186,6 +187,7 @@ package ilc_tb_fw_pkg;
     int unsigned mask;
     if (fw_running) return;
     fw_read(R_MBX_TIMEOUT, fw_timeout);
+    sb.mbx_timeout = fw_timeout;
     fw_read(R_IRQ_MASK, mask);
     fw_write(R_IRQ_MASK, mask | IRQ_MBX_BITS);
     sb.irq_mbx_mask = 4'hF;

@@ -4,6 +4,7 @@ package ilc_tb_sb_pkg;
   import ilc_tb_dpi_pkg::*;
   import ilc_tb_env_pkg::*;
   import ilc_tb_cover_pkg::cov;
+  import ilc_tb_nand_pkg::dies;
 
   // MAILBOX MODEL
   import "DPI-C" function int ilc_m_rcv_sector_mbx(input int mode, input int chase_share,
@@ -106,6 +107,22 @@ package ilc_tb_sb_pkg;
     endfunction
   endclass
 
+  // Age of one sector from its first result to the port event that ends it.
+  class sector_age;
+    int job_id;
+    int tag;
+    int chan;
+    int die;
+    int sector;
+    longint unsigned start;      // last beat of the first whole data-out
+    longint unsigned stop;       // first host data write, or the job's completion
+    longint unsigned job_end;
+    bit written;
+    bit in_rcv;
+    longint unsigned base;       // (41 + 9R) P
+    longint unsigned place;      // P = 2K + 7
+  endclass
+
   // One write burst from AW to B.
   class wr_burst;
     int unsigned addr;
@@ -144,6 +161,7 @@ package ilc_tb_sb_pkg;
 
     // MAILBOX STATE
     int mbx_cap[8];
+    int unsigned mbx_timeout = 'h0010_0000;  // firmware model's copy of MBX_TIMEOUT
     mbx_note mbx_notes[longint];
 
     // INTERRUPT MODEL
@@ -502,6 +520,12 @@ package ilc_tb_sb_pkg;
     int rcv_max_mbx_flips;
     int rcv_mbx_timeouts;
 
+    // SECTOR AGE
+    sector_age ages[$];
+    longint unsigned age_start;  // set by rcv_outcome for the sector it judged
+    bit age_rcv;
+    bit age_mbx;
+
     // MAILBOX
     function longint mbx_key(int id, int sector);
       return longint'(id) * 64 + sector;
@@ -566,6 +590,7 @@ package ilc_tb_sb_pkg;
       loose = j.timeout_ok || j.alt_status.size() != 0;
       foreach (found[f]) if (found[f].first == 0 && found[f].last == len - 1) whole.push_back(found[f]);
       nreads = whole.size() > RCV_MAX_READS ? RCV_MAX_READS : whole.size();
+      age_start = whole.size() != 0 ? whole[0].last_cycle : 0;
       for (int r = 0; r < nreads; r++)
         for (int b = 0; b < len; b++) rcv_reads[r * len + b] = whole[r].raw[b];
       note = mbx_note_of(j, sector);
@@ -584,6 +609,8 @@ package ilc_tb_sb_pkg;
                        j.tag, j.chan, j.die, sector));
       dbl = (meta_status & 3) != 0;
       recovered = result == 0 && stage != 0;
+      age_rcv = stage != 0 || result != 0 || whole.size() > 1;
+      age_mbx = stage == STAGE_MBX || note != null;
       data = new[j.s_bytes()];
       for (int b = 0; b < j.s_bytes(); b++) data[b] = host[b];
 
@@ -686,6 +713,7 @@ package ilc_tb_sb_pkg;
       byte unsigned expect_data[][];
       longint unsigned expect_meta[][2];
       bit [31:0] meta_known;
+      int first_age;
 
       status = ST_OK;
       fail_bits = 0;
@@ -704,6 +732,7 @@ package ilc_tb_sb_pkg;
       j.fail_seen = got[2];
       expect_data = new[32];
       expect_meta = new[32];
+      first_age = ages.size();
 
       if (j.fetch_error) begin
         status = ST_FETCH_ERROR;
@@ -750,6 +779,8 @@ package ilc_tb_sb_pkg;
             bit dbl;
             result = rcv_outcome(j, k, found, n, rcv, expect_data[i], expect_meta[i][0],
                                  expect_meta[i][1], dbl);
+            if (result != 2 && age_start != 0)
+              age_note(j, i, age_start, age_rcv, age_mbx, result == 0);
             if (result == 0) begin
               delivered[i] = 1;
               recovered[i] = rcv;
@@ -814,6 +845,8 @@ package ilc_tb_sb_pkg;
             int n;
             decode_raw(j, k, data_read, n, expect_data[i]);
             cover_read(j, i, data_read, n);
+            if (data_read.first == 0 && data_read.last == sector_len(j.t(), s) - 1)
+              age_note(j, i, data_read.last_cycle, 0, 0, n >= 0);
             if (n < 0) begin
               fail_bits[i] = 1;
               dbl_free[i] = 1;
@@ -831,6 +864,14 @@ package ilc_tb_sb_pkg;
             end
           end
         end
+      end
+
+      // Cut or broken jobs end by the cut, not by recovery
+      if (j.timeout_ok || j.alt_status.size() != 0 || j.write_error != 0 || j.uncorrectable_ok)
+        while (ages.size() > first_age) void'(ages.pop_back());
+      for (int a = first_age; a < ages.size(); a++) begin
+        ages[a].job_end = cycle;
+        if (!ages[a].written) ages[a].stop = cycle;
       end
 
       // Accept the alternatives the test allowed.
@@ -954,6 +995,124 @@ package ilc_tb_sb_pkg;
           end
         end
       end
+    endfunction
+
+    // SECTOR AGE
+    // K is the longest answer of a unit around the recovery controller: a soft read set (or
+    // one read) of the sector's mode on its die, memory latency, and MBX_TIMEOUT for a
+    // sector that reached the mailbox. A read takes the set-offset and read programs (84 bus
+    // cycles), tFEAT, tR and two sector data-outs, one of them another die's on the channel.
+    function void age_note(tb_job j, int i, longint unsigned start, bit in_rcv, bit in_mbx,
+                           bit delivered);
+      sector_age a;
+      longint unsigned k;
+      longint unsigned read;
+      longint unsigned written;
+      int t_r;
+      int t_feat;
+      int beats;
+      a = new;
+      a.job_id = j.id;
+      a.tag = j.tag;
+      a.chan = j.chan;
+      a.die = j.die;
+      a.sector = j.first + i;
+      a.start = start;
+      a.in_rcv = in_rcv;
+      t_r = 2000;
+      t_feat = 60;
+      if (dies[j.chan][j.die] != null) begin
+        t_r = dies[j.chan][j.die].t_r;
+        t_feat = dies[j.chan][j.die].t_feat;
+      end
+      beats = (sector_len(j.t(), j.s_bytes()) + 7) / 8 * 3;
+      read = 84 + t_feat + t_r + 2 * beats;
+      k = mode_soft_base(j.mode) != 0 ? mode_soft_reads(j.mode) * read : read;
+      if (axi_knobs.b_lat_max > k) k = axi_knobs.b_lat_max;
+      if (axi_knobs.r_lat_max > k) k = axi_knobs.r_lat_max;
+      if (in_mbx && mbx_timeout > k) k = mbx_timeout;
+      a.place = 2 * k + 7;
+      a.base = (41 + 9 * mode_retries(j.mode)) * a.place;
+      written = 0;
+      if (delivered && j.kind() == 0) written = cov.first_write(j.host_addr(i * j.s_bytes()), start);
+      a.written = written != 0;
+      a.stop = written;
+      ages.push_back(a);
+    endfunction
+
+    // Sectors in recovery that started before a and had not ended, on any channel, because
+    // Chase and the mailbox serve every channel.
+    function int age_ahead(sector_age a);
+      int n;
+      n = 0;
+      foreach (ages[b])
+        if (ages[b] != a && ages[b].in_rcv && ages[b].start < a.start && ages[b].stop > a.start) n++;
+      return n;
+    endfunction
+
+    // Checked once every job has completed, since a sector still open counts as ahead only
+    // when its own end is known.
+    function void age_report();
+      longint unsigned deadline[$];
+      longint unsigned job_deadline[int];
+      longint unsigned worst_age;
+      longint unsigned worst_bound;
+      real worst_ratio;
+      real rcv_ratio;
+      int worst;
+      int rcv_worst;
+      int rcv_count;
+      worst = -1;
+      rcv_worst = -1;
+      rcv_count = 0;
+      worst_ratio = 0.0;
+      rcv_ratio = 0.0;
+      foreach (ages[a]) begin
+        longint unsigned d;
+        d = ages[a].start + (1 + age_ahead(ages[a])) * ages[a].base + ages[a].place;
+        deadline.push_back(d);
+        if (!job_deadline.exists(ages[a].job_id) || d > job_deadline[ages[a].job_id])
+          job_deadline[ages[a].job_id] = d;
+      end
+
+      // A sector that was not written ends with its job's completion, which waits for every
+      // sector of the job.
+      foreach (ages[a]) begin
+        longint unsigned age;
+        longint unsigned bound;
+        real ratio;
+        if (!ages[a].written) deadline[a] = job_deadline[ages[a].job_id];
+        age = ages[a].stop - ages[a].start;
+        bound = deadline[a] - ages[a].start;
+        ratio = real'(age) / real'(bound);
+        if (ages[a].stop > deadline[a])
+          fail($sformatf("tag %0h chan %0d die %0d sector %0d: age %0d cycles, bound %0d (%s)",
+                         ages[a].tag, ages[a].chan, ages[a].die, ages[a].sector, age, bound,
+                         ages[a].written ? "host write" : "completion"));
+        if (worst < 0 || ratio > worst_ratio) begin
+          worst = a;
+          worst_ratio = ratio;
+        end
+        if (ages[a].in_rcv) begin
+          rcv_count++;
+          if (rcv_worst < 0 || ratio > rcv_ratio) begin
+            rcv_worst = a;
+            rcv_ratio = ratio;
+          end
+        end
+      end
+      if (worst < 0) begin
+        $display("sector age: no sector checked");
+        return;
+      end
+      $display("sector age: %0d sectors, worst age %0d cycles against a bound of %0d (ratio %0.3f), tag %0h sector %0d",
+               ages.size(), ages[worst].stop - ages[worst].start, deadline[worst] - ages[worst].start,
+               worst_ratio, ages[worst].tag, ages[worst].sector);
+      if (rcv_worst >= 0)
+        $display("sector age in recovery: %0d sectors, worst age %0d cycles against a bound of %0d (ratio %0.3f), tag %0h sector %0d",
+                 rcv_count, ages[rcv_worst].stop - ages[rcv_worst].start,
+                 deadline[rcv_worst] - ages[rcv_worst].start, rcv_ratio, ages[rcv_worst].tag,
+                 ages[rcv_worst].sector);
     endfunction
 
     // INTERRUPT
