@@ -32,6 +32,10 @@ LOG_TAIL = 1 << 20
 LOG_KEEP = 64 << 20
 TIMES = os.path.join(ROOT, "dv", "run_times.txt")
 BUILD_THREADS = 4
+# A testbench whose runs take less than this in the simulator is built with
+# the C++ compiler's optimization off, because its build would far outlast
+# its runs.
+QUICK_BENCH_SECONDS = 20.0
 OUTPUT_GROUPS = 32
 
 
@@ -202,15 +206,19 @@ class Scheduler:
 
 # VERILATOR
 
-def build_verilator(flist, top, build, coverage=False, threads=BUILD_THREADS):
+def build_verilator(flist, top, build, coverage=False, threads=BUILD_THREADS, optimize=True):
     out = os.path.join(build, "simv")
     os.makedirs(build, exist_ok=True)
     # Verilator joins its C++ files into as many groups as build threads by
     # default, which left the top-level build with one compile of most of
-    # its code. Smaller groups spread the build over the threads.
+    # its code. Smaller groups spread the build over the threads. Code that
+    # runs once (constructors, the registration of coverage points) is
+    # compiled without optimization, which takes the compiler far less time.
+    opt_fast = "-O2" if optimize else "-O0"
     cmd = ["verilator", "--binary", "--assert", "--timing", "-j", str(threads),
            "--output-groups", str(OUTPUT_GROUPS), "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-           "--x-initial", "unique", "-O2", "-CFLAGS", "-O1",
+           "--x-initial", "unique", "-O2",
+           "-MAKEFLAGS", f"OPT_FAST={opt_fast} OPT_SLOW=-O0 OPT_GLOBAL=-O1",
            "-f", os.path.join(ROOT, flist), "--top-module", top,
            "-Mdir", build, "-o", "simv"]
     if coverage:
@@ -358,13 +366,21 @@ def main():
     # between the two does not recompile every testbench.
     vdir = os.path.join(build_root, "verilator-cov" if cov_dir else "verilator")
     total = sum(estimates.run(t) for t in tests)
+    # Simulator seconds of every run of each testbench, whatever the filter,
+    # so that a build is the same in a full and in a filtered regression
+    sim_seconds = {}
+    for t in load_tests(""):
+        if t["sim"] == "p":
+            key = build_key(t["flist"], t["top"])
+            sim_seconds[key] = sim_seconds.get(key, 0.0) + estimates.run(t)
     for (sim, key), runs in sorted(groups.items()):
         if sim == "v":
             flist, top = runs[0]["flist"], runs[0]["top"]
             threads = min(BUILD_THREADS, opts.jobs)
+            optimize = sim_seconds.get(key, QUICK_BENCH_SECONDS) >= QUICK_BENCH_SECONDS
             build = sched.add(Task(("vbuild", key), threads, estimates.build("v", key),
-                                   lambda f=flist, t=top, k=key, n=threads:
-                                   build_verilator(f, t, os.path.join(vdir, k), bool(cov_dir), n)))
+                                   lambda f=flist, t=top, k=key, n=threads, o=optimize:
+                                   build_verilator(f, t, os.path.join(vdir, k), bool(cov_dir), n, o)))
             for t in runs:
                 sched.add(Task(("v", t), 1, estimates.run(t),
                                lambda t=t, b=build: run_verilator(t, build_root, opts.timeout, b, cov_dir),
