@@ -81,7 +81,9 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     ap.add_argument("--timeout", type=int, default=600)
-    ap.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    # Each row runs two simulations at once. The cores are those this process
+    # may use, which taskset or a container can hold below the machine's.
+    ap.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     ap.add_argument("--all", action="store_true", help="run every row, not only the CI units")
     ap.add_argument("--id", action="append", default=[], help="run only these rows")
     opts = ap.parse_args()
