@@ -961,8 +961,8 @@ package ilc_tb_dec_pkg;
           n.push_back(56 + $urandom_range(16));
           r.push_back(0);
         end
-        error_job(q, k % 4, die_base + (k / 4) % dies, 0, q == 0 ? 0 : 16 * ((k / 16) % 2), n, r,
-                  j, 1, 0, 1);
+        error_job(q, k % 4, (die_base + (k / 4) % dies) % 8, 0, q == 0 ? 0 : 16 * ((k / 16) % 2),
+                  n, r, j, 1, 0, 1);
         k++;
       end
     endtask
@@ -998,7 +998,10 @@ package ilc_tb_dec_pkg;
     endfunction
 
     // Four queues with weights 4, 2, 1 and 1 on 4, 2, 1 and 1 dies of each channel, or with
-    // +queues=8 eight queues with weights 2, 2 and six of 1 on one die each.
+    // +queues=8 eight queues with weights 2, 2 and six of 1 on one die each. +dies, +sq_size,
+    // +limit and +shared_slots change the feed of every queue: dies of each channel (taken in
+    // turn from the queue's own), submission ring size, OUT_LIMIT per unit of weight and the
+    // shared slots dealt out by weight.
     task automatic t_dec_grant();
       int weights[8];
       int die_base[8];
@@ -1009,6 +1012,9 @@ package ilc_tb_dec_pkg;
       int warmup;
       int span;
       int stop_at;
+      int sq_size;
+      int limit;
+      int shared_slots;
       int pending[8];
       bit stop;
       bit saturated;
@@ -1027,14 +1033,19 @@ package ilc_tb_dec_pkg;
         die_base = '{0, 4, 6, 7, 0, 0, 0, 0};
         dies = '{4, 2, 1, 1, 0, 0, 0, 0};
       end
+      if ($value$plusargs("dies=%d", dies[0]))
+        for (int q = 1; q < nq; q++) dies[q] = dies[0];
+      if (!$value$plusargs("sq_size=%d", sq_size)) sq_size = 4;
+      if (!$value$plusargs("limit=%d", limit)) limit = 4;
+      if (!$value$plusargs("shared_slots=%d", shared_slots)) shared_slots = 48;
       total = 0;
       for (int q = 0; q < nq; q++) total += weights[q];
       if (!$value$plusargs("windows=%d", windows)) windows = 2;
       warmup = 256;
       fw_init();
       for (int q = 0; q < nq; q++) begin
-        queue_setup(q, 4, 64, weights[q], 4 * weights[q]);
-        reg_write(q_reg(q, Q_SHARED_CAP), 48 * weights[q] / total);
+        queue_setup(q, sq_size, 64, weights[q], limit * weights[q]);
+        reg_write(q_reg(q, Q_SHARED_CAP), shared_slots * weights[q] / total);
         set_mode(q, 0, make_mode(0, 5, 0));
       end
       grant_log.delete();
