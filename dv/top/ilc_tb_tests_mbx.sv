@@ -567,6 +567,117 @@ package ilc_tb_mbx_pkg;
       report();
     endtask
 
+    // Cycle of a job's first data-out since it was submitted, or 0 when it has none
+    function automatic longint unsigned first_data_out(tb_job j);
+      sector_read found[$];
+      longint unsigned first;
+      first = 0;
+      for (int s = j.first; s < j.first + j.count; s++) begin
+        store.reads_of(j.chan, j.die, j.row, s, j.submit_cycle, found);
+        foreach (found[i])
+          if (first == 0 || found[i].first_cycle < first) first = found[i].first_cycle;
+      end
+      return first;
+    endfunction
+
+    // EIGHT SECTORS OF ONE DIE IN RECOVERY
+    // With firmware stopped, eight failing sectors of queue 0 on die 0.0 fill the four mailbox
+    // slots and wait for them, so queue 0 holds DIE_RCV_CAP = 8 sectors in recovery there. A
+    // later queue 0 job on that die must get no data-out until firmware answers. With
+    // +other_queue a queue 1 job on the same die must go ahead meanwhile.
+    task automatic t_rcv_cap8();
+      tb_job held;
+      tb_job next;
+      tb_job other;
+      bit with_other;
+      sector_read last;
+      longint unsigned start;
+      longint unsigned released;
+      int mode;
+      int row;
+      int nsoft;
+      int ready;
+      int reads;
+      with_other = $test$plusargs("other_queue");
+      mbx_init(1, 4);
+      queue_setup(1, 16, 16, 1, 8);
+      reg_write(R_DIE_RCV_CAP, 8);
+      set_mode(0, 0, mbx_mode(0, 0, 0, 0, 0));
+      set_mode(1, 0, make_mode(0, 0, 0));
+      mode = fw_mode[0][0];
+      nsoft = mode_soft_reads(mode);
+
+      // Eight sectors past t, two of their errors right in the soft reads before the centre
+      row = soft_page(0, 0, mode);
+      for (int s = 0; s < 8; s++) mbx_sector(0, 0, row, s, mode, 12 + 3 * s, 2);
+      held = rcv_job(0, 0, 0, 0, row, 0, 8, 2);
+      for (int s = 0; s < 8; s++) plan_beyond(held, s);
+      submit(held);
+
+      // Four sectors READY and four waiting for a slot, and no read after that
+      for (int s = 0; s < 8; s++) wait_reads(held, s, 1 + nsoft, 400_000);
+      start = cycle;
+      do begin
+        ready = 0;
+        for (int m = 0; m < 4; m++) begin
+          int unsigned v;
+          reg_read(mb_reg(m, MB_STATUS), v);
+          if ((v & 3) == MB_READY) ready++;
+        end
+        if (ready < 4) tick(500);
+        if (cycle - start > 200_000) begin
+          tb_error($sformatf("rcv_cap8: %0d mailbox slots READY after 200,000 cycles", ready));
+          break;
+        end
+      end while (ready < 4);
+      tick(5_000);
+      reads = 0;
+      for (int s = 0; s < 8; s++) reads += whole_reads(held, s, last);
+      expect_count("rcv_cap8: whole reads of the eight sectors", reads, 8 * (1 + nsoft) + 4 * nsoft);
+
+      // Queue 0's next job on the die parks, and queue 1's goes ahead
+      clean_job(0, 0, 0, 0, next, 2, 1);
+      if (with_other) begin
+        clean_job(1, 0, 0, 0, other, 2, 1);
+        start = cycle;
+        while (!other.done && cycle - start < 200_000) tick(100);
+        if (!other.done)
+          tb_error($sformatf("rcv_cap8: queue 1 job on the capped die open %0d cycles after its submission",
+                             cycle - other.submit_cycle));
+      end
+      tick(20_000);
+      if (first_data_out(next) != 0)
+        tb_error($sformatf("rcv_cap8: queue 0 job read %0d cycles after its submission, with eight sectors of the die in recovery",
+                           first_data_out(next) - next.submit_cycle));
+      if (held.done) tb_error("rcv_cap8: the held job completed before firmware ran");
+      for (int m = 0; m < 4; m++) begin
+        int unsigned v;
+        reg_read(mb_reg(m, MB_STATUS), v);
+        if ((v & 3) != MB_READY) tb_error($sformatf("rcv_cap8: slot %0d MB_STATUS %08h while held", m, v));
+      end
+
+      // Firmware frees the slots, and the parked job follows
+      released = cycle;
+      fw_start();
+      while ((first_data_out(next) == 0 || (with_other && first_data_out(other) == 0)) &&
+             cycle - released < 400_000)
+        tick(50);
+      $display("rcv_cap8: first data-out of the queue 0 job %0d cycles after firmware started",
+               longint'(first_data_out(next)) - longint'(released));
+      if (with_other)
+        $display("rcv_cap8: first data-out of the queue 1 job %0d cycles after firmware started",
+                 longint'(first_data_out(other)) - longint'(released));
+      wait_done(600_000);
+      fw_stop();
+      expect_status(held, ST_OK, "rcv_cap8");
+      expect_recovered(held, 'hFF, "rcv_cap8");
+      expect_status(next, ST_OK, "rcv_cap8 parked job");
+      if (with_other) expect_status(other, ST_OK, "rcv_cap8 other queue");
+      expect_count("rcv_cap8: applies", fw_applied[0], 8);
+      expect_slots_free("rcv_cap8");
+      report();
+    endtask
+
     virtual task automatic run_test(string name);
       case (name)
         "mbx_accept": t_accept();
@@ -576,6 +687,7 @@ package ilc_tb_mbx_pkg;
         "mbx_gen": t_gen();
         "mbx_regs_reset": t_regs_reset();
         "mbx_chase_then_fw": t_chase_then_fw();
+        "rcv_cap8": t_rcv_cap8();
         default: $fatal(1, "unknown test %s", name);
       endcase
       if (stimulus_errors != 0) tb_error($sformatf("%0d stimulus errors", stimulus_errors));

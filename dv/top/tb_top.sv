@@ -301,15 +301,15 @@ module tb;
       ilc_tb_fill_pkg::tb_tests_fill fill_env;
       fill_env = new(u_ctl);
       env = fill_env;
+    end else if (test_name inside {"mbx_accept", "mbx_wrong", "mbx_timeout", "mbx_tie", "mbx_gen",
+                                   "mbx_regs_reset", "mbx_chase_then_fw", "rcv_cap8"}) begin
+      ilc_tb_mbx_pkg::tb_tests_mbx mbx_env;
+      mbx_env = new(u_ctl);
+      env = mbx_env;
     end else if (test_name.substr(0, 3) == "rcv_") begin
       ilc_tb_rcv_pkg::tb_tests_rcv rcv_env;
       rcv_env = new(u_ctl);
       env = rcv_env;
-    end else if (test_name inside {"mbx_accept", "mbx_wrong", "mbx_timeout", "mbx_tie", "mbx_gen",
-                                   "mbx_regs_reset", "mbx_chase_then_fw"}) begin
-      ilc_tb_mbx_pkg::tb_tests_mbx mbx_env;
-      mbx_env = new(u_ctl);
-      env = mbx_env;
     end else begin
       env = new(u_ctl);
     end
