@@ -243,8 +243,12 @@ in a register before it is compared with the best so far.
 
 The parameter ``TMAX`` (default ``T_MAX``) sets the largest t that
 ``ilc_chase`` handles, and with it the width of the syndrome ports
-(``TMAX`` x 14 bits), the candidate register and the position list. Only the
-default is built into the chip. A smaller ``TMAX`` serves the layout of
+(``TMAX`` x 14 bits), the candidate register and the position list. The
+list has t + L entries, fewer than its index can reach, so the position
+being applied is read by comparing the index with each entry. The six-entry
+flip and position arrays are read the same way, because their 3-bit indexes
+reach eight and the winner's flip counter runs one past the last flip.
+Only the default is built into the chip. A smaller ``TMAX`` serves the layout of
 Chase as a block, and a sector with a larger t must not reach such a build
 (an assertion checks it).
 

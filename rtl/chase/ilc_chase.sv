@@ -299,6 +299,8 @@ module ilc_chase
   logic [   TAG_W:0] k_end;
   logic [       2:0] k_bit;
   logic [       2:0] k_rel;
+  logic              k_flip;  // flip k_bit is in the candidate
+  logic              move_flip;
   logic              grant;
   logic              room;
   logic              rerun_r;  // the winner's decode, roots go to the list
@@ -327,8 +329,14 @@ module ilc_chase
       if (move_left[b]) move_bit = 3'(b);
     end
     k_rel = '0;
+    k_flip = 1'b0;
+    move_flip = 1'b0;
     for (int b = 0; b < L_MAX; b++) begin
-      if (k_bit == 3'(b)) k_rel = lrb_r.rel[b];
+      if (k_bit == 3'(b)) begin
+        k_rel = lrb_r.rel[b];
+        k_flip = flips_r[b];
+      end
+      if (move_bit == 3'(b)) move_flip = flips_r[b];
     end
   end
 
@@ -379,10 +387,10 @@ module ilc_chase
       flips_r <= '0;
       base_r <= '0;
     end else if (col_go && state_r == CS_RUN) begin
-      flips_r[k_bit] <= !flips_r[k_bit];
-      base_r <= flips_r[k_bit] ? base_r - DIST_W'(k_rel) : base_r + DIST_W'(k_rel);
+      flips_r[k_bit] <= !k_flip;
+      base_r <= k_flip ? base_r - DIST_W'(k_rel) : base_r + DIST_W'(k_rel);
     end else if (col_go && state_r == CS_MOVE) begin
-      flips_r[move_bit] <= !flips_r[move_bit];
+      flips_r[move_bit] <= !move_flip;
     end else if (grant && state_r == CS_RUN) begin
       k_r <= k_r + (TAG_W + 1)'(1);
     end
@@ -446,15 +454,27 @@ module ilc_chase
   logic [ L_MAX-1:0] root_hit;
   logic              rerun_res;
   logic              flip_add;
+  logic              flip_win;
+  logic              flip_undone;
+  logic [ POS_W-1:0] flip_pos;
 
   assign root_in   = rerun_r && (|i_bg_root_valid);
   assign root_pos  = i_bg_root_valid[0] ? i_bg_root_pos[0] : i_bg_root_pos[1];
   assign rerun_res = rerun_r && i_bg_res_valid;
-  assign flip_add  = (state_r == CS_FLIPS) && win_flips[flip_b_r] && !undone_r[flip_b_r];
+  assign flip_add  = (state_r == CS_FLIPS) && flip_win && !flip_undone;
 
+  // flip_b_r runs one past the last flip, so its reads are decoded in full.
   always_comb begin
+    flip_win = 1'b0;
+    flip_undone = 1'b0;
+    flip_pos = '0;
     for (int b = 0; b < L_MAX; b++) begin
       root_hit[b] = win_flips[b] && (lrb_r.pos[b] == root_pos);
+      if (flip_b_r == 3'(b)) begin
+        flip_win = win_flips[b];
+        flip_undone = undone_r[b];
+        flip_pos = lrb_r.pos[b];
+      end
     end
   end
 
@@ -485,18 +505,27 @@ module ilc_chase
     for (int e = 0; e < LIST_DEPTH; e++) begin
       if (list_cnt_r == LIST_W'(e)) begin
         if (root_in && root_hit == '0) list_r[e] <= root_pos;
-        else if (flip_add) list_r[e] <= lrb_r.pos[flip_b_r];
+        else if (flip_add) list_r[e] <= flip_pos;
       end
     end
   end
 
   // APPLY
-  logic pos_take;
+  logic             pos_take;
+  logic [POS_W-1:0] apply_pos;
+
+  // The list index is wider than the list, so the read is decoded in full.
+  always_comb begin
+    apply_pos = '0;
+    for (int e = 0; e < LIST_DEPTH; e++) begin
+      if (list_idx_r == LIST_W'(e)) apply_pos = list_r[e];
+    end
+  end
 
   assign o_apply_valid = (state_r == CS_APPLY) && i_rst_n;
   assign o_apply_slot = slot_r;
   assign o_apply_pos_valid = (state_r == CS_POS) && i_rst_n;
-  assign o_apply_pos = list_r[list_idx_r];
+  assign o_apply_pos = apply_pos;
   assign o_apply_pos_last = (list_idx_r == list_cnt_r - LIST_W'(1));
   assign o_apply_res_ready = (state_r == CS_ARES);
   assign pos_take = o_apply_pos_valid && i_apply_pos_ready;
