@@ -1008,6 +1008,12 @@ start it pays for. A scan or Chase apply that needs credit therefore never
 starts in the cycle right after another background start, when the count
 does not yet show that start's charge.
 
+The pool registers ``CHASE_SHARE`` before it uses it. A written value
+therefore governs background grants, starts and the share credit from the
+second cycle in which the register holds it. After a write of 0, one more
+background grant can be made, in the first of those cycles, and none after
+it.
+
 PHY port
 --------
 

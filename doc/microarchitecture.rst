@@ -63,7 +63,8 @@ Inside ``ilc_pool``, ``ilc_pool_grant`` holds the foreground arbiter and the
 syndrome fetch, ``ilc_pool_share`` the background grant and the share credit,
 ``ilc_pool_apply`` the apply stage and ``ilc_pool_res`` the result queues. The
 engine records, the Chien assignment and the four engines stay in
-``ilc_pool`` itself.
+``ilc_pool`` itself. ``ilc_pool_share`` registers ``CHASE_SHARE`` at its
+input, which keeps the register's wires off the background grant.
 
 Unit interfaces
 ---------------

@@ -33,8 +33,7 @@ module ilc_pool_share
   output logic                          o_credit_busy      // a charge is still to be taken
 );
 
-  logic [4:0]              share;
-  logic [4:0]              share_r;         // a cycle behind the register, for the Chien side
+  logic [4:0]              share_r;         // a cycle behind the register
   logic                    bg_seen_r;
   mode_t                   bg_mode;
   mode_t                   bg_mode_r;
@@ -48,11 +47,11 @@ module ilc_pool_share
   logic [CREDIT_W-1:0]     apply_charge_r;
   logic [CREDIT_W:0]       charge_sum;
 
-  assign share = (i_chase_share > 5'(SHARE_ONE)) ? 5'(SHARE_ONE) : i_chase_share;
-
+  // The share is registered before any use, to keep the register's wires
+  // off the background grant. A write of 0 therefore lets one more grant through.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) share_r <= '0;
-    else share_r <= share;
+    else share_r <= (i_chase_share > 5'(SHARE_ONE)) ? 5'(SHARE_ONE) : i_chase_share;
   end
 
   // Slot numbers stop at NUM_SLOTS - 1, so the lookup decodes them in full.
@@ -78,7 +77,7 @@ module ilc_pool_share
     bg_cost_r <= scan_cost(bg_mode.sect_1k, bg_mode.tsel);
   end
 
-  assign bg_ok = i_bg_req && bg_seen_r && (share != '0) && !i_bg_active &&
+  assign bg_ok = i_bg_req && bg_seen_r && (share_r != '0) && !i_bg_active &&
                  (!i_fg_waiting || (credit_r >= bg_cost_r));
   assign o_bg_eng = i_eng_free[0] ? 1'b0 : 1'b1;
   assign bg_take = bg_ok && (|i_eng_free);
@@ -132,8 +131,8 @@ module ilc_pool_share
   a_credit_max: assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_MAX)
     else $error("ilc_pool: credit above its cap");
   a_no_bg_when_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_bg_grant |-> (i_chase_share != '0))
-    else $error("ilc_pool: background grant with Chase off");
+      o_bg_grant |-> ($past(i_chase_share) != '0))
+    else $error("ilc_pool: background grant with Chase off since the cycle before");
 `endif
 
 endmodule

@@ -444,6 +444,9 @@ module tb;
   int                   bg_out;
   int                   bg_max_out;
   int                   bg_grants;
+  int                   bg_late_grants;    // in the first cycle of a share of 0
+  int                   share_offs;
+  logic [4:0]           share_pool;        // the share as the pool registered it
   int                   bg_results;
   int                   bg_bad_sent;
   int                   bg_bad_seen;
@@ -466,6 +469,7 @@ module tb;
   // Tags are picked at random among the free ones. Roots are collected per
   // tag and compared with the error positions of the set when the result says ok.
   always @(posedge clk) begin
+    share_pool <= chase_share;
     if (!rst_n) begin
       bg_req <= 1'b0;
       bg_tag <= '0;
@@ -475,7 +479,8 @@ module tb;
         int tag;
         tag = int'(bg_tag);
         if (!bg_req) fail_msg("background grant without a request");
-        if (chase_share == '0) fail_msg("background grant with the share at zero");
+        if (share_pool == '0) fail_msg("background grant with the share at zero since the cycle before");
+        if (chase_share == '0) bg_late_grants++;
         if (tag_set[tag] >= 0) fail_msg($sformatf("tag %0d granted while open", tag));
         tag_set[tag] = bg_next;
         tag_roots[tag].delete();
@@ -1059,6 +1064,27 @@ module tb;
   end
 
   // SEQUENCES
+  // The share is written to 0 while background requests wait, then back.
+  // The pool registers it, so one grant may follow each write and no more.
+  task automatic share_off_writes(int count);
+    int late_before;
+    late_before = bg_late_grants;
+    for (int k = 0; k < count; k++) begin
+      int grants_before;
+      while (!bg_req) @(posedge clk);
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      chase_share <= '0;
+      share_offs++;
+      grants_before = bg_grants;
+      repeat (300) @(posedge clk);
+      if (bg_grants - grants_before > 1) fail_msg($sformatf("%0d background grants after a write of 0", bg_grants - grants_before));
+      chase_share <= 5'(share_arg);
+      repeat (int'($urandom_range(50, 400))) @(posedge clk);
+    end
+    $display("share written to 0 %0d times: %0d background grants in the first cycle, none later",
+             count, bg_late_grants - late_before);
+  endtask
+
   task automatic wait_drain(int limit);
     int start;
     start = cycles;
@@ -1129,6 +1155,8 @@ module tb;
     answered = 0;
     produced = 0;
     bg_grants = 0;
+    bg_late_grants = 0;
+    share_offs = 0;
     bg_results = 0;
     bg_bad_sent = 0;
     bg_bad_seen = 0;
@@ -1313,6 +1341,7 @@ module tb;
         used = real'(bg_busy_cycles) / (2.0 * real'(bg_window_cycles));
         $display("background alone: %0.2f%% of the engines", 100.0 * used);
         if (used < 0.6) fail_msg("background alone did not get the engines");
+        share_off_writes(40);
         bg_on = 1'b0;
         wait_drain(20_000);
         if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
@@ -1351,7 +1380,7 @@ module tb;
       end
       // Chase off: no background grant, with and without foreground load
       "off": begin
-        chase_share = '0;
+        chase_share <= '0;
         active_q = 8'b1010_0101;
         produce = 1'b1;
         bg_on = 1'b1;
@@ -1360,7 +1389,11 @@ module tb;
         wait_drain(400_000);
         repeat (5000) @(posedge clk);
         if (bg_grants != 0) fail_msg("background granted with the share at zero");
+        share_arg = 4;
+        chase_share <= 5'(share_arg);
+        share_off_writes(40);
         bg_on = 1'b0;
+        wait_drain(100_000);
       end
       // Throughput at t = 40, 1 KiB, 1..40 errors
       "thru": begin
