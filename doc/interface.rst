@@ -986,7 +986,9 @@ mailbox apply of the queue waits and the apply stage will be free.
 * The next turn goes to the first queue after the one whose turn ended, in
   rising queue order and wrapping round, whose registered flag is high. The
   queue that ended comes last. The cycle in which the turn passes has no
-  grant. After reset the turn has just ended at queue 0.
+  grant. A turn that ends on a lowered flag passes in that same cycle, and
+  one that has used its last grant passes in the next cycle. After reset the
+  turn has just ended at queue 0.
 * A turn whose queue is flagged but cannot be granted, because no
   Berlekamp-Massey engine is free or a syndrome read is under way, waits
   and keeps its grants.

@@ -9,9 +9,10 @@ package ilc_tb_grant_pkg;
 
   // Weighted deficit round-robin on the request flags of the cycle before. A turn gives its
   // queue WEIGHT grants (0 acts as 1) and ends when none is left or in a cycle whose
-  // registered flag of the queue is down, and the rest is dropped. In a later cycle, with no
-  // grant, the turn passes to the first queue flagged after the one that ended, that queue
-  // last. After reset the turn has just ended at queue 0.
+  // registered flag of the queue is down, and the rest is dropped. The turn passes to the
+  // first queue flagged after the one that ended, that queue last, in a cycle with no grant:
+  // the cycle after the last grant, or the cycle of the lowered flag itself. After reset the
+  // turn has just ended at queue 0.
   class drr_ref;
     int weight[8];
     int current;
@@ -34,6 +35,10 @@ package ilc_tb_grant_pkg;
 
     // The queue that may be granted in a cycle with this view, or -1
     function automatic int decide(bit [7:0] view);
+      if (in_turn && !view[current]) begin
+        in_turn = 0;
+        deficit = 0;
+      end
       if (!in_turn) begin
         for (int k = 1; k <= 8; k++) begin
           int q;
@@ -45,11 +50,6 @@ package ilc_tb_grant_pkg;
             break;
           end
         end
-        return -1;
-      end
-      if (!view[current]) begin
-        in_turn = 0;
-        deficit = 0;
         return -1;
       end
       return current;
@@ -157,9 +157,41 @@ module ilc_tb_grant_probe
   input logic                       apply_valid,
   input logic                       apply_ready,
   input logic [SLOT_W-1:0]          apply_slot,
+  input logic                       apply_pos_valid,
+  input logic                       apply_pos_ready,
+  input logic                       apply_pos_last,
+  input logic                       chase_valid,
+  input logic                       chase_ready,
+  input logic                       chase_pos_valid,
+  input logic                       chase_pos_ready,
+  input logic                       chase_pos_last,
   input sect_ctx_t                  slot_ctx [NUM_SLOTS]
 );
   import ilc_tb_grant_pkg::*;
+
+  // The apply stage as seen at the two apply ports. It is taken by a Chase
+  // apply's handshake or a mailbox apply's grant and is free again after the
+  // last position of that apply. A waiting mailbox apply raises its queue's
+  // flag only while the stage will be free in the next cycle, so it drops in
+  // the cycle of its own grant.
+  bit stage_busy;
+  bit stage_take;
+  bit stage_end;
+  bit stage_free_next;
+
+  always_comb begin
+    stage_take = (apply_valid === 1'b1 && apply_ready === 1'b1) ||
+                 (chase_valid === 1'b1 && chase_ready === 1'b1);
+    stage_end = (apply_pos_valid === 1'b1 && apply_pos_ready === 1'b1 && apply_pos_last === 1'b1) ||
+                (chase_pos_valid === 1'b1 && chase_pos_ready === 1'b1 && chase_pos_last === 1'b1);
+    stage_free_next = !stage_take && (!stage_busy || stage_end);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) stage_busy <= 1'b0;
+    else if (stage_take) stage_busy <= 1'b1;
+    else if (stage_end) stage_busy <= 1'b0;
+  end
 
   initial begin
     grant_model_on = $test$plusargs("grant_check");
@@ -180,7 +212,7 @@ module ilc_tb_grant_probe
       app_granted.delete();
       decodes = 8'(dec_req);
       locators = loc_req === 1'b1 ? 8'(1 << loc_q) : 8'h00;
-      applies = apply_valid === 1'b1 ? 8'(1 << slot_ctx[apply_slot].queue) : 8'h00;
+      applies = (apply_valid === 1'b1 && stage_free_next) ? 8'(1 << slot_ctx[apply_slot].queue) : 8'h00;
       if (dec_grant !== 1'b0 && ($isunknown(dec_req) || $isunknown(dec_grant) || $isunknown(dec_grant_q)))
         $display("%0d: grant probe: unknown pool port, i_dec_req %b o_dec_grant %b o_dec_grant_q %b",
                  ilc_tb_env_pkg::cycle, dec_req, dec_grant, dec_grant_q);
@@ -202,16 +234,24 @@ module ilc_tb_grant_probe
 endmodule
 
 bind ilc_pool ilc_tb_grant_probe u_grant_probe (
-  .clk         (i_clk),
-  .rst_n       (i_rst_n),
-  .dec_req     (i_dec_req),
-  .dec_grant   (o_dec_grant),
-  .dec_grant_q (o_dec_grant_q),
-  .loc_req     (i_loc_req),
-  .loc_q       (i_loc_q),
-  .loc_grant   (o_loc_grant),
-  .apply_valid (i_apply2_valid),
-  .apply_ready (o_apply2_ready),
-  .apply_slot  (i_apply2_slot),
-  .slot_ctx    (i_slot_ctx)
+  .clk             (i_clk),
+  .rst_n           (i_rst_n),
+  .dec_req         (i_dec_req),
+  .dec_grant       (o_dec_grant),
+  .dec_grant_q     (o_dec_grant_q),
+  .loc_req         (i_loc_req),
+  .loc_q           (i_loc_q),
+  .loc_grant       (o_loc_grant),
+  .apply_valid     (i_apply2_valid),
+  .apply_ready     (o_apply2_ready),
+  .apply_slot      (i_apply2_slot),
+  .apply_pos_valid (i_apply2_pos_valid),
+  .apply_pos_ready (o_apply2_pos_ready),
+  .apply_pos_last  (i_apply2_pos_last),
+  .chase_valid     (i_apply_valid),
+  .chase_ready     (o_apply_ready),
+  .chase_pos_valid (i_apply_pos_valid),
+  .chase_pos_ready (o_apply_pos_ready),
+  .chase_pos_last  (i_apply_pos_last),
+  .slot_ctx        (i_slot_ctx)
 );
