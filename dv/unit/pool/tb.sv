@@ -1004,6 +1004,9 @@ module tb;
   // queue's flag is down in that view or its grants are used up, and the next
   // turn goes to the first flagged queue after it. The cycle in which the turn
   // passes has no grant. After reset the turn has just ended at queue 0.
+  // A waiting mailbox apply flags its queue only while the apply stage will
+  // be free in the next cycle, which the ports show: a take on either port
+  // holds the stage until that apply's last position.
   bit                  order_on;
   bit [NUM_QUEUES-1:0] order_flags_r;
   int                  order_turn;       // -1 between turns
@@ -1014,9 +1017,12 @@ module tb;
   int                  order_gap_ends;   // turns ended by a flag gap with grants left
   int                  order_idle_ends;  // of those, with no queue flagged
   int                  order_wrong;
+  int                  order_applies;
+  bit                  order_stage_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      order_stage_busy = 1'b0;
       order_flags_r = '0;
       order_turn = -1;
       order_last = 0;
@@ -1024,7 +1030,14 @@ module tb;
     end else begin
       bit [NUM_QUEUES-1:0] flags;
       int granted_q;
+      bit stage_take;
+      bit stage_end;
+      bit stage_free_next;
       granted_q = (dec_grant || loc_grant) ? int'(dec_grant_q) : -1;
+      if (apl_valid[1] && apl_ready[1]) begin
+        granted_q = apl_queue;
+        if (order_on) order_applies++;
+      end
       if (order_turn >= 0 && (!order_flags_r[order_turn] || order_left == 0)) begin
         if (order_left > 0) order_gap_ends++;
         if (order_left > 0 && order_flags_r == '0) order_idle_ends++;
@@ -1058,7 +1071,16 @@ module tb;
         order_left--;
         order_grants++;
       end
-      for (int q = 0; q < NUM_QUEUES; q++) flags[q] = dec_req[q] || (loc_req && int'(loc_q) == q);
+      stage_take = (apl_valid[0] && apl_ready[0]) || (apl_valid[1] && apl_ready[1]);
+      stage_end = 1'b0;
+      for (int p = 0; p < 2; p++) stage_end |= apl_pos_valid[p] && apl_pos_ready[p] && apl_pos_last[p];
+      stage_free_next = !stage_take && (!order_stage_busy || stage_end);
+      if (stage_take) order_stage_busy = 1'b1;
+      else if (stage_end) order_stage_busy = 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        flags[q] = dec_req[q] || (loc_req && int'(loc_q) == q) ||
+                   (apl_valid[1] && stage_free_next && apl_queue == q);
+      end
       order_flags_r = flags;
     end
   end
@@ -1211,6 +1233,7 @@ module tb;
     order_gap_ends = 0;
     order_idle_ends = 0;
     order_wrong = 0;
+    order_applies = 0;
     depth = 4;
     run_sectors = 0;
     rand_modes = 1'b1;
@@ -1490,6 +1513,34 @@ module tb;
         if (order_grants < 3000) fail_msg($sformatf("only %0d grants checked for order", order_grants));
         if (order_gap_ends < 50 || (test == "order" && order_idle_ends < 10)) fail_msg("request gaps inside turns not covered");
         if (test == "orderloc" && loc_granted < 200) fail_msg($sformatf("only %0d locator runs", loc_granted));
+      end
+      // Grant order with mailbox applies of queue 1 (weight 2), which has no
+      // decode list, beside Chase applies and three saturating decode lists.
+      // Each apply grant drops its queue's flag at once, so the turn passes
+      // in the next cycle with a grant left.
+      "orderapl": begin
+        weights[0] = 8'd4;
+        weights[1] = 8'd2;
+        active_q = 8'b0000_1101;
+        fail_pct = 70;
+        ready_pct = 90;
+        depth = 8;
+        rand_modes = 1'b0;
+        fixed_mode.tsel = TSEL_8;
+        apl_queue = 1;
+        order_on = 1'b1;
+        produce = 1'b1;
+        apl_on = '{1, 1};
+        while (granted + apl_grants < 3000) @(posedge clk);
+        produce = 1'b0;
+        apl_on = '{0, 0};
+        wait_drain(200_000);
+        order_on = 1'b0;
+        $display("grant order: %0d grants in %0d turns, %0d mailbox applies, %0d turns ended by a gap with grants left, %0d out of order",
+                 order_grants, order_turns, order_applies, order_gap_ends, order_wrong);
+        if (order_grants < 3000) fail_msg($sformatf("only %0d grants checked for order", order_grants));
+        if (order_applies < 100) fail_msg($sformatf("only %0d mailbox applies checked for order", order_applies));
+        if (apl_port_count[0] == 0) fail_msg("no Chase apply ran beside the mailbox applies");
       end
       // Locator runs and saturating decode lists weighted 4:2:1:1
       "locfair": begin
