@@ -999,7 +999,9 @@ mailbox apply of the queue waits and the apply stage will be free.
 * The next turn goes to the first queue after the one whose turn ended, in
   rising queue order and wrapping round, whose registered flag is high. The
   queue that ended comes last. The cycle in which the turn passes has no
-  grant. After reset the turn has just ended at queue 0.
+  grant. A turn that ends on a lowered flag passes in that same cycle, and
+  one that has used its last grant passes in the next cycle. After reset the
+  turn has just ended at queue 0.
 * A turn whose queue is flagged but cannot be granted, because no
   Berlekamp-Massey engine is free or a syndrome read is under way, waits
   and keeps its grants.
@@ -1020,6 +1022,12 @@ The share credit of the background work is taken off one cycle after the
 start it pays for. A scan or Chase apply that needs credit therefore never
 starts in the cycle right after another background start, when the count
 does not yet show that start's charge.
+
+The pool registers ``CHASE_SHARE`` before it uses it. A written value
+therefore governs background grants, starts and the share credit from the
+second cycle in which the register holds it. After a write of 0, one more
+background grant can be made, in the first of those cycles, and none after
+it.
 
 PHY port
 --------

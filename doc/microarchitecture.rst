@@ -63,7 +63,8 @@ Inside ``ilc_pool``, ``ilc_pool_grant`` holds the foreground arbiter and the
 syndrome fetch, ``ilc_pool_share`` the background grant and the share credit,
 ``ilc_pool_apply`` the apply stage and ``ilc_pool_res`` the result queues. The
 engine records, the Chien assignment and the four engines stay in
-``ilc_pool`` itself.
+``ilc_pool`` itself. ``ilc_pool_share`` registers ``CHASE_SHARE`` at its
+input, which keeps the register's wires off the background grant.
 
 Unit interfaces
 ---------------
@@ -259,8 +260,12 @@ in a register before it is compared with the best so far.
 
 The parameter ``TMAX`` (default ``T_MAX``) sets the largest t that
 ``ilc_chase`` handles, and with it the width of the syndrome ports
-(``TMAX`` x 14 bits), the candidate register and the position list. Only the
-default is built into the chip. A smaller ``TMAX`` serves the layout of
+(``TMAX`` x 14 bits), the candidate register and the position list. The
+list has t + L entries, fewer than its index can reach, so the position
+being applied is read by comparing the index with each entry. The six-entry
+flip and position arrays are read the same way, because their 3-bit indexes
+reach eight and the winner's flip counter runs one past the last flip.
+Only the default is built into the chip. A smaller ``TMAX`` serves the layout of
 Chase as a block, and a sector with a larger t must not reach such a build
 (an assertion checks it).
 
