@@ -952,10 +952,11 @@ Sharing rules
   than ``SHARED_CAP``. A refusal that the ``DIE_RCV_CAP`` rule does not
   cause, answered in cycle n, is allowed only when the channel has no free
   reserved slot and either no shared slot is free or the queue is at its
-  cap. For this rule a slot freed in cycle n-2 or later still counts as
-  held, and a shared slot freed in cycle n-3 still counts against its
-  queue's cap. The count lags the free because the freed slot's queue is
-  looked up and registered before the count moves.
+  cap. For this rule a slot freed in cycle n-3 or later still counts as
+  held, and a shared slot freed in cycle n-4 still counts against its
+  queue's cap. Frees are registered where they enter the buffer, and the
+  count lags further because the freed slot's queue is looked up and
+  registered before the count moves.
 * There are eight soft slots. Soft slot c is reserved for channel c, and the
   other four are shared. A sector takes its channel's reserved soft slot when
   it is free, otherwise a shared one while its queue holds fewer shared soft

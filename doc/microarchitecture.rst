@@ -111,14 +111,15 @@ In the ack cycle ``i_alloc_ok`` says whether a slot was given and
 allocator takes a free reserved slot of the channel first, then a shared slot
 while the queue holds fewer shared slots than its ``SHARED_CAP``. It refuses
 when the queue's slots marked in recovery on the sector's die number
-``DIE_RCV_CAP`` or more (non-zero). A mark or free reaches that count from
-the third cycle after it. The slot table shows a new slot's context from the
+``DIE_RCV_CAP`` or more (non-zero). A mark reaches that count from the
+third cycle after it, and a free from the fourth. The slot table shows a new slot's context from the
 cycle after the answer.
 
 Slots are freed by pulses on ``i_free_valid[k]``: port 0 is the writer, 1 is
 ``ilc_rcv``, 2 to 5 the sequencers of channels 0 to 3 (a slot still filling at
 a channel reset). Only the slot's owner frees it, and no slot is freed twice.
-``ilc_rcv`` sees the writer's frees.
+``ilc_rcv`` sees the writer's frees. The allocator registers the frees at
+its input, so a freed slot stays busy in the slot table for one more cycle.
 
 Stream (``ilc_seq`` to ``ilc_synd`` and ``ilc_buf``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -71,6 +71,33 @@ module ilc_buf_alloc
     return {chan, die, queue};
   endfunction
 
+  // FREE INPUT REGISTER
+  // Frees are registered at the input, with the shared-slot lookup, because
+  // the free list write behind them does not fit in the cycle together with
+  // the wires from the freeing units. A free therefore reaches the slot
+  // table one cycle after the port.
+  logic [NUM_FREE-1:0]                free_valid_r;
+  logic [SLOT_W-1:0]                  free_slot_r [NUM_FREE];
+  logic [NUM_FREE-1:0]                free_push_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_valid_r <= '0;
+      free_push_r <= '0;
+    end else begin
+      free_valid_r <= i_free_valid;
+      for (int k = 0; k < NUM_FREE; k++) begin
+        free_push_r[k] <= i_free_valid[k] && SHARED_LOOKUP[i_free_slot[k]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_FREE; k++) begin
+      if (i_free_valid[k]) free_slot_r[k] <= i_free_slot[k];
+    end
+  end
+
   // SLOT STATE
   logic [SLOTS-1:0]                   busy_r;
   logic [SLOTS-1:0]                   mark_r;
@@ -139,7 +166,7 @@ module ilc_buf_alloc
     at = tail_r;
     push_cnt = '0;
     for (int k = 0; k < NUM_FREE; k++) begin
-      push[k] = i_free_valid[k] && SHARED_LOOKUP[i_free_slot[k]];
+      push[k] = free_push_r[k];
       push_at[k] = at;
       if (push[k]) begin
         at = at + 1'b1;
@@ -160,7 +187,7 @@ module ilc_buf_alloc
     end else begin
       for (int e = 0; e < LIST_DEPTH; e++) begin
         for (int k = 0; k < NUM_FREE; k++) begin
-          if (push[k] && push_at[k] == LIST_W'(e)) list_r[e] <= i_free_slot[k];
+          if (push[k] && push_at[k] == LIST_W'(e)) list_r[e] <= free_slot_r[k];
         end
       end
       head_r <= head_r + LIST_W'(pop_cnt);
@@ -305,7 +332,7 @@ module ilc_buf_alloc
     end
     for (int k = 0; k < NUM_FREE; k++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (i_free_valid[k] && i_free_slot[k] == SLOT_W'(s)) free_hit[s] = 1'b1;
+        if (free_valid_r[k] && free_slot_r[k] == SLOT_W'(s)) free_hit[s] = 1'b1;
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
@@ -354,7 +381,7 @@ module ilc_buf_alloc
     mark_dq = '0;
     for (int s = 0; s < SLOTS; s++) begin
       for (int k = 0; k < NUM_FREE; k++) begin
-        if (i_free_valid[k] && i_free_slot[k] == SLOT_W'(s)) begin
+        if (free_valid_r[k] && free_slot_r[k] == SLOT_W'(s)) begin
           free_queue[k] = free_queue[k] | ctx_r[s].queue;
           free_dq[k] = free_dq[k] | dq_index(ctx_r[s].chan, ctx_r[s].die, ctx_r[s].queue);
           free_shared[k] = free_shared[k] | SHARED_MAP[s];
@@ -371,7 +398,7 @@ module ilc_buf_alloc
   // A free of a shared slot is looked up and registered, then counted per
   // queue, and only then lowers the count, so the slot lookup stays off the
   // count's adders. A queue's shared count therefore drops from the third
-  // cycle after the free.
+  // cycle after the free, which is the fourth after the port.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sh_rel_r <= '0;
@@ -439,7 +466,7 @@ module ilc_buf_alloc
 
   for (genvar k = 0; k < NUM_FREE; k++) begin : g_free_checks
     a_free_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_free_valid[k] |-> busy_r[i_free_slot[k]])
+      free_valid_r[k] |-> busy_r[free_slot_r[k]])
       else $error("ilc_buf_alloc: free of a free slot");
     for (genvar p = 0; p < k; p++) begin : g_pair
       a_free_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -404,6 +404,8 @@ module ilc_buf_alloc_props
 
 endmodule
 
+// The frees are taken behind the allocator's input register, where the slot
+// table sees them.
 bind ilc_buf_alloc ilc_buf_alloc_props #(
   .NUM_FREE (NUM_FREE),
   .SLOTS    (SLOTS),
@@ -417,8 +419,8 @@ bind ilc_buf_alloc ilc_buf_alloc_props #(
   .o_alloc_ack      (o_alloc_ack),
   .o_alloc_ok       (o_alloc_ok),
   .o_alloc_slot     (o_alloc_slot),
-  .i_free_valid     (i_free_valid),
-  .i_free_slot      (i_free_slot),
+  .i_free_valid     (free_valid_r),
+  .i_free_slot      (free_slot_r),
   .i_rcvmark_valid  (i_rcvmark_valid),
   .i_rcvmark_slot   (i_rcvmark_slot),
   .o_slot_ctx       (o_slot_ctx),

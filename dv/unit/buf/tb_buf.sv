@@ -212,6 +212,8 @@ module tb_buf;
   int                qcnt_m [NUM_QUEUES];
   int                qfree_m [NUM_QUEUES];           // shared frees at this edge
   int                dq_m [NUM_DQ];
+  logic [NUM_FREE-1:0] free_valid_d = '0;             // frees in the allocator's input register
+  logic [SLOT_W-1:0] free_slot_d [NUM_FREE];
 
   // History by edge, newest first: busy, counts and caps after each edge.
   bit                busy_h [HIST][NUM_SLOTS];
@@ -839,11 +841,13 @@ module tb_buf;
         end
       end
 
-      // Frees and recovery marks of the cycle just ended.
+      // Frees and recovery marks of the cycle just ended. The allocator
+      // registers its free inputs, so the slot table takes the frees of the
+      // cycle before.
       for (int k = 0; k < NUM_FREE; k++) begin
-        if (free_valid[k]) begin
+        if (free_valid_d[k]) begin
           int s;
-          s = int'(free_slot[k]);
+          s = int'(free_slot_d[k]);
           if (!is_reserved(s)) begin
             qcnt_m[ctx_model[s].queue]--;
             qfree_m[ctx_model[s].queue]++;
@@ -851,9 +855,11 @@ module tb_buf;
           if (mark_m[s]) dq_m[dq_of(ctx_model[s])]--;
           busy_m[s] = 1'b0;
           mark_m[s] = 1'b0;
-          state[s] = SL_FREE;
         end
+        if (free_valid[k]) state[int'(free_slot[k])] = SL_FREE;
       end
+      free_valid_d = free_valid;
+      free_slot_d = free_slot;
       if (rcvmark_valid) begin
         int s;
         s = int'(rcvmark_slot);
