@@ -342,7 +342,9 @@ Writer
 ~~~~~~
 
 ``ilc_wr`` takes slots from the four pass FIFOs and from ``ilc_rcv``'s
-recovered list, round-robin. A slot whose discard flag is set is freed
+recovered list, round-robin. The head of the recovered list is first taken
+into a one-entry register in the writer, whose ready to ``ilc_rcv`` is a
+flop, so a recovered sector waits one cycle more. A slot whose discard flag is set is freed
 without a write. For each sector it asks ``ilc_jobq`` for the sector's start
 segment, the bytes to skip in it and the sector's own metadata address
 (``sect_lk``), then for each segment (``seg_lk``). ``ilc_jobq`` registers the

@@ -96,6 +96,8 @@ module ilc_wr_plan
   logic                   cpl_ok;
   logic                   take_sect;
   logic                   take_cpl;
+  logic                   rec_held_r;
+  rec_t                   rec_r;
 
   // SECTOR
   logic [SLOT_W-1:0]      slot_r;
@@ -157,11 +159,32 @@ module ilc_wr_plan
     );
   end
 
+  // RECOVERED SECTOR REGISTER
+  // The head of the recovered list is taken into a register of its own, so
+  // the ready to the recovery controller leaves from a flop and the source
+  // pick stays inside the writer. The writer takes at most one sector every
+  // few cycles, so one entry does not slow it.
+  assign o_rec_ready = !rec_held_r && i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_held_r <= 1'b0;
+    end else if (i_rec_valid && o_rec_ready) begin
+      rec_held_r <= 1'b1;
+    end else if (take_sect && src_pick == SRC_W'(SRC_REC)) begin
+      rec_held_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rec_valid && o_rec_ready) rec_r <= i_rec;
+  end
+
   // SOURCE PICK
   // Sectors rotate over the five sources, and a sector and a completion
   // alternate when both wait.
   always_comb begin
-    src_avail = {i_rec_valid, ~pass_empty};
+    src_avail = {rec_held_r, ~pass_empty};
     src_found = 1'b0;
     src_pick = '0;
     for (int k = 0; k < NUM_SRC; k++) begin
@@ -183,7 +206,6 @@ module ilc_wr_plan
     if (take_sect && src_pick != SRC_W'(SRC_REC)) pass_pop[src_pick[CHAN_W-1:0]] = 1'b1;
   end
 
-  assign o_rec_ready = take_sect && (src_pick == SRC_W'(SRC_REC)) && i_rst_n;
   assign o_cpl_ready = take_cpl && i_rst_n;
 
   always_ff @(posedge i_clk) begin
@@ -262,9 +284,9 @@ module ilc_wr_plan
   always_ff @(posedge i_clk) begin
     if (take_sect) begin
       if (src_pick == SRC_W'(SRC_REC)) begin
-        slot_r <= i_rec.slot;
-        recovered_r <= i_rec.recovered;
-        bits_r <= i_rec.bits;
+        slot_r <= rec_r.slot;
+        recovered_r <= rec_r.recovered;
+        bits_r <= rec_r.bits;
       end else begin
         slot_r <= pass_head[src_pick[CHAN_W-1:0]];
         recovered_r <= 1'b0;
