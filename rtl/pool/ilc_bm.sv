@@ -114,8 +114,12 @@ module ilc_bm
   logic [LEN_W-1:0]         len_nxt;
   logic                     last;
 
-  logic [SYND_IDX_W-1:0]    half_idx;
-  logic [2:0]               half_pow;
+  logic [NSYND-1:0]         half_sel_r;            // S(r+1) before squaring, one-hot
+  logic [POW_STEPS-1:0]     pow_sel_r;             // its power of two, one-hot
+  logic [NSYND-1:0]         odd_sel_r;             // S(2r+3), one-hot
+  logic [NSYND-1:0]         half_sel_nxt;
+  logic [POW_STEPS-1:0]     pow_sel_nxt;
+  logic [NSYND-1:0]         odd_sel_nxt;
   gf_t                      half_synd;
   gf_t                      even_synd;
   gf_t                      odd_synd;
@@ -150,11 +154,16 @@ module ilc_bm
 
   // NEXT SYNDROME PAIR
   // S(2r+2) is S(r+1) squared, and S(r+1) = S(o)^(2^b) with r+1 = o 2^b, o odd.
+  // The selects for iteration r are worked out from r in the cycle before
+  // BM_DISC and registered one-hot, because the index arithmetic in front of
+  // the 72-way syndrome select did not fit in one cycle.
   always_comb begin
-    logic [ITER_W-1:0] v;
-    logic [2:0]        zeros;
-    logic              found;
-    v = iter_r + ITER_W'(1);
+    logic [ITER_W-1:0]     v;
+    logic [2:0]            zeros;
+    logic                  found;
+    logic [2:0]            half_pow;
+    logic [SYND_IDX_W-1:0] half_idx;
+    v = (state_r == BM_IDLE) ? ITER_W'(1) : iter_r + ITER_W'(2);
     zeros = '0;
     found = 1'b0;
     for (int b = 0; b < ITER_W; b++) begin
@@ -165,17 +174,33 @@ module ilc_bm
     end
     half_pow = zeros + 3'd1;
     half_idx = SYND_IDX_W'(v >> half_pow);
-    half_synd = '0;
     for (int i = 0; i < NSYND; i++) begin
-      if (half_idx == SYND_IDX_W'(i)) half_synd = synd_r[i];
+      half_sel_nxt[i] = half_idx == SYND_IDX_W'(i);
+      odd_sel_nxt[i] = (i > 0) && (v == ITER_W'(i));
+    end
+    for (int p = 0; p < POW_STEPS; p++) begin
+      pow_sel_nxt[p] = (p > 0) && (half_pow == 3'(p));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == BM_IDLE && i_start) || (state_r == BM_UPD && !last)) begin
+      half_sel_r <= half_sel_nxt;
+      pow_sel_r <= pow_sel_nxt;
+      odd_sel_r <= odd_sel_nxt;
+    end
+  end
+
+  always_comb begin
+    half_synd = '0;
+    odd_synd = '0;
+    for (int i = 0; i < NSYND; i++) begin
+      if (half_sel_r[i]) half_synd = half_synd | synd_r[i];
+      if (odd_sel_r[i]) odd_synd = odd_synd | synd_r[i];
     end
     even_synd = '0;
     for (int p = 1; p < POW_STEPS; p++) begin
-      if (half_pow == 3'(p)) even_synd = frob(half_synd, p);
-    end
-    odd_synd = '0;
-    for (int i = 1; i < NSYND; i++) begin
-      if (v == ITER_W'(i)) odd_synd = synd_r[i];
+      if (pow_sel_r[p]) even_synd = even_synd | frob(half_synd, p);
     end
   end
 
