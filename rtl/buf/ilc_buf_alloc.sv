@@ -79,16 +79,32 @@ module ilc_buf_alloc
   logic [NUM_FREE-1:0]                free_valid_r;
   logic [SLOT_W-1:0]                  free_slot_r [NUM_FREE];
   logic [NUM_FREE-1:0]                free_push_r;
+  logic [NUM_FREE-1:0][FCNT_W-1:0]    free_ofs_r;    // pushes on lower ports
+  logic [FCNT_W-1:0]                  free_pushes_r;
+  logic [NUM_FREE-1:0]                free_push;
+  logic [NUM_FREE-1:0][FCNT_W-1:0]    free_ofs;
+  logic [FCNT_W-1:0]                  free_pushes;
+
+  always_comb begin
+    free_pushes = '0;
+    for (int k = 0; k < NUM_FREE; k++) begin
+      free_push[k] = i_free_valid[k] && SHARED_LOOKUP[i_free_slot[k]];
+      free_ofs[k] = free_pushes;
+      if (free_push[k]) free_pushes = free_pushes + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_valid_r <= '0;
       free_push_r <= '0;
+      free_ofs_r <= '0;
+      free_pushes_r <= '0;
     end else begin
       free_valid_r <= i_free_valid;
-      for (int k = 0; k < NUM_FREE; k++) begin
-        free_push_r[k] <= i_free_valid[k] && SHARED_LOOKUP[i_free_slot[k]];
-      end
+      free_push_r <= free_push;
+      free_ofs_r <= free_ofs;
+      free_pushes_r <= free_pushes;
     end
   end
 
@@ -162,18 +178,12 @@ module ilc_buf_alloc
   logic [SLOT_W-1:0]                  sh_slot_r [SH_CANDS];
 
   always_comb begin
-    logic [LIST_W-1:0] at;
-    at = tail_r;
-    push_cnt = '0;
     for (int k = 0; k < NUM_FREE; k++) begin
       push[k] = free_push_r[k];
-      push_at[k] = at;
-      if (push[k]) begin
-        at = at + 1'b1;
-        push_cnt = push_cnt + 1'b1;
-      end
+      push_at[k] = tail_r + LIST_W'(free_ofs_r[k]);
     end
-    tail_nxt = at;
+    push_cnt = LCNT_W'(free_pushes_r);
+    tail_nxt = tail_r + LIST_W'(free_pushes_r);
   end
 
   always_ff @(posedge i_clk) begin
