@@ -101,6 +101,7 @@ module ilc_seq_die
   // JOB STATE
   phase_e                     phase_r                                                  [NDIE];
   phase_e                     phase_nxt                                                [NDIE];
+  phase_e                     phase_unstarted                                          [NDIE];  // next phase without the start
   disp_t                      job_r                                                    [NDIE];
   logic       [ SECLEN_W-1:0] len_r                                                    [NDIE];
   logic       [  COUNT_W-1:0] next_r                                                   [NDIE];
@@ -323,14 +324,6 @@ module ilc_seq_die
       end
     end
 
-    // Program start; the offset record follows a cycle later
-    for (int d = 0; d < NDIE; d++) begin
-      if (i_start_hot[d]) begin
-        phase_nxt[d] = PH_RUN;
-        prog_nxt[d]  = i_start_prog;
-      end
-    end
-
     // Running die. Each die tests its own bit of the one-hot running die,
     // so no field of the running die is looked up through a multiplexer.
     for (int d = 0; d < NDIE; d++) begin
@@ -511,6 +504,18 @@ module ilc_seq_die
       end
     end
 
+    // Program start; the offset record follows a cycle later. A started die
+    // is a candidate in READ, DOUT, SUSP or RST, which none of the rules
+    // above move, so the start comes last and its late input passes one
+    // multiplexer only. The channel reset still overrides it.
+    for (int d = 0; d < NDIE; d++) begin
+      phase_unstarted[d] = phase_nxt[d];
+      if (i_start_hot[d]) begin
+        phase_nxt[d] = PH_RUN;
+        prog_nxt[d]  = i_start_prog;
+      end
+    end
+
     // Channel reset ends every job and every re-read not yet complete; the
     // job sector in flight, if any, is unread
     for (int d = 0; d < NDIE; d++) begin
@@ -666,6 +671,12 @@ module ilc_seq_die
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  for (genvar d = 0; d < NDIE; d++) begin : g_start_last
+    a_start_alone: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start_hot[d] |-> (phase_unstarted[d] == phase_r[d]))
+      else $error("ilc_seq_die: die %0d started in a cycle where another rule moves it", d);
+  end
+
   logic [NDIE-1:0] idle_state;
   logic [NDIE-1:0] open_state;
 
