@@ -66,12 +66,19 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0]                    free_now;
   logic [NUM_JOBS-1:0]                    taken_r;        // entry taken in the last cycle, one-hot
   logic [NUM_JOBS-1:0]                    free_cand;
-  logic [JOB_W-1:0]                       free_pick0;
-  logic [JOB_W-1:0]                       free_pick1;
-  logic                                   free_two;
+  logic [NUM_JOBS-1:0]                    free_rest;      // candidates without the offered entry
   logic                                   free_second;
   logic [JOB_W-1:0]                       free_job_r;
   logic                                   free_ok_r;
+  logic [NUM_JOBS-1:0]                    free_hot;       // offered entry, one-hot
+  logic [NUM_JOBS-1:0]                    free_below;     // entries below the offered one
+  logic [NUM_JOBS-1:0]                    free_below0;
+  logic [1:0][NUM_JOBS-1:0]               free_below1;    // per pick, below the lowest of the rest
+  logic                                   free_second_r;
+  logic [1:0]                             free_hit;       // per pick, offered entry is the lowest
+  logic [1:0]                             free_more;      // per pick, another candidate left
+  logic [1:0][NUM_JOBS-1:0]               free_hot_r;     // per pick
+  logic [1:0][NUM_JOBS-1:0]               free_below_r;
 
   // DIE LISTS
   logic [NUM_DIES-1:0][JOB_W-1:0]         head_r;
@@ -126,22 +133,16 @@ module ilc_jobq_tab
   logic [JOB_W-1:0]                       kill_job_r;
   logic                                   kill_pick;
 
-  // Second lowest set bit, found beside the lowest rather than after it.
-  function automatic logic [JOB_W:0] second_one(logic [NUM_JOBS-1:0] v);
-    logic [JOB_W-1:0] idx;
-    logic             seen;
-    logic             found;
-    idx = '0;
+  // Entries below the lowest set bit.
+  function automatic logic [NUM_JOBS-1:0] below_first(logic [NUM_JOBS-1:0] v);
+    logic [NUM_JOBS-1:0] below;
+    logic                seen;
     seen = 1'b0;
-    found = 1'b0;
     for (int i = 0; i < NUM_JOBS; i++) begin
-      if (v[i] && seen && !found) begin
-        idx = JOB_W'(i);
-        found = 1'b1;
-      end
       seen = seen || v[i];
+      below[i] = !seen;
     end
-    return {found, idx};
+    return below;
   endfunction
 
   // CANCELLATION
@@ -190,23 +191,55 @@ module ilc_jobq_tab
   // The entry is taken in one cycle and written in the next, so the entry
   // being written is not free either. Its flag is registered from the take
   // itself, not decoded behind the allocate strobe, which keeps that strobe's
-  // fan-out off the picks. Two picks are made from the table, and the second
-  // is used when the first is the entry taken in this cycle. The take only
-  // steers a late mux.
+  // fan-out off the picks. Two picks are made from the table, the lowest
+  // candidate and the lowest one without the offered entry, and the second
+  // is used when the offered entry is taken and is still the lowest. That
+  // test reads the offered entry's one-hot and below-mask from registers, so
+  // it waits on no encoder or compare, and the take only steers a late mux.
+  // Both picks' masks are registered and the previous cycle's choice selects
+  // them, which keeps the take off those 256 flops. Everything behind that
+  // choice is formed for both picks and selected last.
   always_comb begin
     free_cand = ~alloc_r & ~taken_r;
-    free_pick0 = first_one(free_cand);
-    {free_two, free_pick1} = second_one(free_cand);
-    free_second = i_take && (free_pick0 == free_job_r);
+    free_below0 = below_first(free_cand);
+    for (int k = 0; k < 2; k++) begin
+      free_hit[k] = (|(free_cand & free_hot_r[k])) && !(|(free_cand & free_below_r[k]));
+      free_more[k] = |(free_cand & ~free_hot_r[k]);
+      free_below1[k] = below_first(free_cand & ~free_hot_r[k]);
+    end
+    free_hot = free_hot_r[free_second_r];
+    free_below = free_below_r[free_second_r];
+    free_rest = free_cand & ~free_hot;
+    free_second = i_take && free_hit[free_second_r];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_job_r <= '0;
       free_ok_r <= 1'b0;
+      free_second_r <= 1'b0;
+    end else if (free_second) begin
+      free_job_r <= first_one(free_rest);
+      free_ok_r <= free_more[free_second_r];
+      free_second_r <= 1'b1;
     end else begin
-      free_job_r <= free_second ? free_pick1 : free_pick0;
-      free_ok_r <= free_second ? free_two : (|free_cand);
+      free_job_r <= first_one(free_cand);
+      free_ok_r <= |free_cand;
+      free_second_r <= 1'b0;
+    end
+  end
+
+  // The second pick's masks are only used when the offered entry was the
+  // lowest candidate, so they are formed as if it were.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_hot_r <= '0;
+      free_below_r <= '1;
+    end else begin
+      free_hot_r[0] <= free_cand & {free_below0[NUM_JOBS-2:0], 1'b1};
+      free_below_r[0] <= free_below0;
+      free_hot_r[1] <= free_cand & ~free_hot & {free_below1[free_second_r][NUM_JOBS-2:0], 1'b1};
+      free_below_r[1] <= free_below1[free_second_r];
     end
   end
 
@@ -495,6 +528,12 @@ module ilc_jobq_tab
   a_take_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_take |-> o_free_ok && !alloc_r[free_job_r] && !taken_r[free_job_r])
     else $error("ilc_jobq_tab: entry taken twice");
+  a_free_hot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_hot == (o_free_ok ? (NUM_JOBS'(1) << free_job_r) : '0))
+    else $error("ilc_jobq_tab: offered entry's one-hot differs from the entry");
+  a_free_below: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_below == (o_free_ok ? ((NUM_JOBS'(1) << free_job_r) - NUM_JOBS'(1)) : '1))
+    else $error("ilc_jobq_tab: offered entry's below-mask differs from the entry");
   a_alloc_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> $past(i_take) && (i_alloc_disp.job == $past(free_job_r)))
     else $error("ilc_jobq_tab: entry written without its take");
