@@ -83,11 +83,16 @@ module ilc_jobq_fetch
   logic                               ar_free;
   logic                               ar_desc;
   logic                               ar_seg;
+  logic                               ar_desc_turn;      // descriptor wins if the AR is free
   logic                               seg_turn_r;
   rd_tag_t                            ar_tag;
 
   // TRACKER AND BEATS
   logic                               trk_full;
+  logic                               trk_room;
+  logic                               trk_push_r;
+  rd_tag_t                            trk_tag_r;
+  logic [$clog2(TRACK_DEPTH+1)-1:0]   trk_count;
   logic                               trk_empty;
   logic                               trk_pop;
   rd_tag_t                            trk_head;
@@ -133,13 +138,16 @@ module ilc_jobq_fetch
 
   // AR ARBITRATION
   // Descriptors and segment lists take turns when both are waiting.
-  assign ar_free = (!arvalid_r || i_m_arready) && !trk_full;
-  assign ar_desc = ar_free && (|want) && (!plan_r || !seg_turn_r);
-  assign ar_seg = ar_free && plan_r && !ar_desc;
+  // The push on its way to the tracker counts against its room.
+  assign trk_room = !trk_full && !(trk_push_r && (32'(trk_count) == TRACK_DEPTH - 1));
+  assign ar_free = (!arvalid_r || i_m_arready) && trk_room;
+  assign ar_desc_turn = (|want) && (!plan_r || !seg_turn_r);
+  assign ar_desc = ar_free && ar_desc_turn;
+  assign ar_seg = ar_free && plan_r && !ar_desc_turn;
 
   always_comb begin
     ar_tag = '0;
-    if (ar_desc) begin
+    if (ar_desc_turn) begin
       ar_tag.kind = RD_DESC;
       ar_tag.queue = dq_pick;
     end else begin
@@ -183,22 +191,32 @@ module ilc_jobq_fetch
   assign o_m_araddr = araddr_r;
   assign o_m_arlen = arlen_r;
 
-  // Bursts are tracked from the cycle their AR is loaded, so the R side
-  // always finds its tag.
+  // A burst's tag is pushed into the tracker in the cycle after its AR is
+  // loaded, from registers, which keeps the AR handshake off the tracker's
+  // storage. That is the first cycle the AR can be accepted, so the tag is
+  // written before the first R beat can arrive.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) trk_push_r <= 1'b0;
+    else trk_push_r <= ar_desc || ar_seg;
+  end
+
+  always_ff @(posedge i_clk) begin
+    trk_tag_r <= ar_tag;
+  end
+
   ilc_fifo #(
     .WIDTH ($bits(rd_tag_t)),
     .DEPTH (TRACK_DEPTH)
   ) u_track (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
-    .i_push  (ar_desc || ar_seg),
-    .i_data  (ar_tag),
+    .i_push  (trk_push_r),
+    .i_data  (trk_tag_r),
     .o_full  (trk_full),
     .i_pop   (trk_pop),
     .o_data  (trk_head),
     .o_empty (trk_empty),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_count ()
+    .o_count (trk_count)
   );
 
   // SEGMENT BURST PLAN
