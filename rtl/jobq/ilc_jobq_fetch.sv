@@ -68,6 +68,8 @@ module ilc_jobq_fetch
   logic [NUM_QUEUES-1:0][1:0][COUNT_W-1:0] stg_cost_r;   // COUNT, 0 while the slot is empty
   logic [NUM_QUEUES-1:0]              stg_full;
   logic [NUM_QUEUES-1:0]              push_second;       // arrival goes behind a staged descriptor
+  logic [NUM_QUEUES-1:0]              stg_rd_r;          // data slot of the oldest descriptor
+  logic [NUM_QUEUES-1:0]              stg_wr;            // data slot for an arrival
   desc_t                              asm_r;             // first beat of the descriptor in flight
   desc_t                              arrival;
   desc_chk_t                          arrival_chk;
@@ -327,17 +329,23 @@ module ilc_jobq_fetch
 
   // A second staging slot keeps a queue's admission request up after a
   // take, so WDRR can serve it again before the next fetch returns. The
-  // oldest descriptor is always in slot 0, and a take shifts slot 1 down, so
-  // the checks and the WDRR cost read registers and not a slot mux. An
-  // arrival goes to the first slot that is free after the take. The checks
-  // that need no mode word are made on the arriving descriptor and staged
-  // with it, so one copy of them serves every queue.
+  // valid, error and cost flags of the oldest descriptor are always in slot
+  // 0, and a take shifts slot 1 down, so the WDRR cost reads a register and
+  // not a slot mux. An arrival goes to the first slot that is free after the
+  // take. The descriptor and its checks sit in a two-entry ring instead,
+  // read through a pointer that the take flips. The take then reaches a few
+  // flags and not every descriptor bit, whose fan-out put the take on the
+  // WDRR cost's own loop. The arrival's ring slot is the pointer plus the
+  // count before the take, which the take does not change. The checks that
+  // need no mode word are made on the arriving descriptor and staged with
+  // it, so one copy of them serves every queue.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       push[q] = desc_beat && beat_last && (trk_head.queue == QUEUE_W'(q)) && !stale_r[q] && !i_drop[q] &&
                 !i_start[q];
       stg_full[q] = &stg_valid_r[q];
       push_second[q] = i_take[q] ? stg_valid_r[q][1] : stg_valid_r[q][0];
+      stg_wr[q] = stg_rd_r[q] ^ stg_valid_r[q][0] ^ stg_valid_r[q][1];
     end
     arrival = asm_r;
     arrival.meta_addr = beat_data[0+:AXI_AW];
@@ -353,6 +361,7 @@ module ilc_jobq_fetch
       stale_r <= '0;
       stg_valid_r <= '0;
       stg_err_r <= '0;
+      stg_rd_r <= '0;
       o_fetch_err <= '0;
     end else begin
       o_fetch_err <= '0;
@@ -366,6 +375,7 @@ module ilc_jobq_fetch
         if (i_take[q]) begin
           stg_valid_r[q] <= {1'b0, stg_valid_r[q][1]};
           stg_err_r[q][0] <= stg_err_r[q][1];
+          stg_rd_r[q] <= !stg_rd_r[q];
         end
         if (push[q]) begin
           stg_valid_r[q][push_second[q]] <= 1'b1;
@@ -400,13 +410,9 @@ module ilc_jobq_fetch
       asm_r.meta_addr <= '0;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (i_take[q]) begin
-        stg_r[q][0] <= stg_r[q][1];
-        stg_chk_r[q][0] <= stg_chk_r[q][1];
-      end
       if (push[q]) begin
-        stg_r[q][push_second[q]] <= arrival;
-        stg_chk_r[q][push_second[q]] <= arrival_chk;
+        stg_r[q][stg_wr[q]] <= arrival;
+        stg_chk_r[q][stg_wr[q]] <= arrival_chk;
       end
     end
   end
@@ -436,8 +442,8 @@ module ilc_jobq_fetch
     for (int q = 0; q < NUM_QUEUES; q++) begin
       o_staged[q] = stg_valid_r[q][0];
       o_staged_err[q] = stg_err_r[q][0];
-      o_desc[q] = stg_r[q][0];
-      o_chk[q] = stg_chk_r[q][0];
+      o_desc[q] = stg_r[q][stg_rd_r[q]];
+      o_chk[q] = stg_chk_r[q][stg_rd_r[q]];
       o_cost[q] = stg_cost_r[q][0];
     end
   end
