@@ -336,7 +336,10 @@ is copied, so ``ilc_rcv`` releases the soft slot, and later one
 ``ST_OK`` sector to the writer list as recovered, and ends the others.
 
 Firmware's apply goes to the pool's second apply port as foreground work of
-the sector's queue. Register accesses in the mailbox window come from
+the sector's queue. The run request and the apply request, with their queue
+and slot fields, come from flops of ``ilc_mbx`` that are loaded in the
+cycle the request is raised. The pool's arbiter therefore sees no mailbox
+logic on these paths, and no cycle is added. Register accesses in the mailbox window come from
 ``ilc_csr`` as ``mbx_reg_t`` pulses, one at a time. A write acts in the
 cycle it arrives, and a read is answered on ``reg_rvalid`` three cycles
 later. ``ilc_mbx`` pulses ``ready_irq[m]`` in the first cycle of a slot in

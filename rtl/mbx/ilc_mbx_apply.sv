@@ -60,15 +60,16 @@ module ilc_mbx_apply
   end
 
   // CURRENT APPLY
-  logic             busy_r;
-  logic             offered_r;  // apply handshake still to do
-  logic [MBX_W-1:0] mslot_r;
-  logic [CNT_W-1:0] count_r;
-  logic [CNT_W-1:0] read_idx_r;
-  logic [CNT_W-1:0] out_idx_r;
-  logic             read_r;  // position read answered this cycle
-  logic             pos_take;
-  logic             pos_end;
+  logic              busy_r;
+  logic              offered_r;  // apply handshake still to do
+  logic [ MBX_W-1:0] mslot_r;
+  logic [SLOT_W-1:0] slot_r;
+  logic [ CNT_W-1:0] count_r;
+  logic [ CNT_W-1:0] read_idx_r;
+  logic [ CNT_W-1:0] out_idx_r;
+  logic              read_r;  // position read answered this cycle
+  logic              pos_take;
+  logic              pos_end;
 
   assign start = !busy_r && (pend_r != '0);
   assign pos_take = o_apply_pos_valid && i_apply_pos_ready;
@@ -89,6 +90,7 @@ module ilc_mbx_apply
   always_ff @(posedge i_clk) begin
     if (start) begin
       mslot_r <= start_mslot;
+      slot_r  <= i_slot[start_mslot];
       count_r <= pend_count_r[start_mslot];
     end
   end
@@ -135,8 +137,10 @@ module ilc_mbx_apply
   );
 
   // POOL PORT
-  assign o_apply_valid = busy_r && offered_r && i_rst_n;
-  assign o_apply_slot = i_slot[mslot_r];
+  // The request and its slot come straight from flops. A pending offer
+  // implies busy_r, and the slot is held while it is APPLYING.
+  assign o_apply_valid = offered_r;
+  assign o_apply_slot = slot_r;
   assign o_apply_pos_valid = busy_r && !offered_r && !fifo_empty && i_rst_n;
   assign o_apply_pos_last = (out_idx_r == count_r - CNT_W'(1));
 
@@ -159,6 +163,10 @@ module ilc_mbx_apply
       o_apply_slot
   )))
   else $error("ilc_mbx_apply: apply request changed before it was taken");
+  a_apply_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_apply_valid |-> (busy_r && o_apply_slot == i_slot[mslot_r]))
+  else $error("ilc_mbx_apply: apply request holds a stale slot");
   a_pos_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_apply_pos_valid && !i_apply_pos_ready) |=>

@@ -36,6 +36,8 @@ module ilc_mbx_loc
   logic     [NUM_MBX-1:0] run_r;  // granted, result not back
   logic                   req_r;
   logic     [  MBX_W-1:0] mslot_r;
+  logic     [QUEUE_W-1:0] loc_q_r;
+  logic     [ SLOT_W-1:0] loc_slot_r;
   logic                   load;
   logic     [  MBX_W-1:0] next;
   logic     [  MBX_W-1:0] rr_r;
@@ -75,13 +77,19 @@ module ilc_mbx_loc
     end
   end
 
+  // The queue and buffer slot are copied when the request is loaded, so the
+  // pool sees only flops. Both hold while the slot waits in FILL.
   always_ff @(posedge i_clk) begin
-    if (load) mslot_r <= next;
+    if (load) begin
+      mslot_r    <= next;
+      loc_q_r    <= i_queue[next];
+      loc_slot_r <= i_slot[next];
+    end
   end
 
-  assign o_loc_req = req_r && i_rst_n;
-  assign o_loc_q = i_queue[mslot_r];
-  assign o_loc_slot = i_slot[mslot_r];
+  assign o_loc_req = req_r;
+  assign o_loc_q = loc_q_r;
+  assign o_loc_slot = loc_slot_r;
 
   // ANSWERS
   always_comb begin
@@ -122,6 +130,10 @@ module ilc_mbx_loc
       o_loc_slot
   )))
   else $error("ilc_mbx_loc: locator request changed before its grant");
+  a_loc_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_loc_req |-> (o_loc_q == i_queue[mslot_r] && o_loc_slot == i_slot[mslot_r]))
+  else $error("ilc_mbx_loc: locator request holds a stale slot");
   a_loc_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loc_grant |-> o_loc_req)
   else $error("ilc_mbx_loc: locator grant without a request");
