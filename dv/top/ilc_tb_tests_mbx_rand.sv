@@ -287,25 +287,33 @@ package ilc_tb_mbx_rand_pkg;
 
     // Wait until a mailbox sector of the victim is at the aimed point, or at any point once
     // half the time is gone. The fourth aim is a handler at work on a victim's sector.
-    task automatic wait_victim_sector(int q, int c, int limit = 150_000);
+    task automatic wait_victim_sector(int q, int c, output int found_chan,
+                                      input int limit = 150_000);
       longint unsigned start;
       int target;
       bit found;
       target = $urandom_range(3);
       start = cycle;
       found = 0;
+      found_chan = -1;
       while (!found && cycle - start < limit) begin
         tick(128);
         for (int m = 0; m < 4; m++)
-          if (target == 3 && fw_busy[m] && fw_job_of[m] != null && is_victim(fw_job_of[m], q, c))
+          if (!found && target == 3 && fw_busy[m] && fw_job_of[m] != null &&
+              is_victim(fw_job_of[m], q, c)) begin
             found = 1;
+            found_chan = fw_job_of[m].chan;
+          end
         foreach (all[i]) begin
           if (found || !is_victim(all[i], q, c)) continue;
           for (int s = 0; s < all[i].count && !found; s++) begin
             int state;
             if (!to_mbx.exists(32 * all[i].id + s) || cap[all[i].queue] == 0) continue;
             state = mbx_state(all[i], s);
-            if (state == target || (state >= 0 && cycle - start > limit / 2)) found = 1;
+            if (state == target || (state >= 0 && cycle - start > limit / 2)) begin
+              found = 1;
+              found_chan = all[i].chan;
+            end
           end
         end
       end
@@ -394,11 +402,19 @@ package ilc_tb_mbx_rand_pkg;
     task automatic cut(bit by_reset);
       int q;
       int c;
+      int found_chan;
       int mbx_queues[$];
       for (int k = 0; k < nq; k++) if (role[k] == ROLE_MBX) mbx_queues.push_back(k);
       q = by_reset ? -1 : mbx_queues[$urandom_range(mbx_queues.size() - 1)];
       c = by_reset ? $urandom_range(3) : -1;
-      wait_victim_sector(q, c);
+      wait_victim_sector(q, c, found_chan);
+
+      // A channel reset with no mailbox sector in sight on its channel goes to the channel of
+      // one found on another, so that every run resets a channel under a mailbox sector.
+      if (by_reset && found_chan < 0) begin
+        wait_victim_sector(q, -1, found_chan);
+        if (found_chan >= 0) c = found_chan;
+      end
       cut_active = 1;
       while (feeding) tick();
       tick($urandom_range(1500));
