@@ -22,26 +22,26 @@ module ilc_mbx_id
 
   localparam int SLOT_SPAN = 1 << SLOT_W;
 
-  logic                  cap1_valid_r;
-  logic    [  MBX_W-1:0] cap1_mslot_r;
-  logic    [ SLOT_W-1:0] cap1_slot_r;
-  logic                  cap2_valid_r;
-  logic    [  MBX_W-1:0] cap2_mslot_r;
-  logic    [  JOB_W-1:0] ctx_job;
-  logic    [ SECT_W-1:0] ctx_sector;
-  logic    [ CHAN_W-1:0] ctx_chan;
-  logic    [  DIE_W-1:0] ctx_die;
-  logic    [PTYPE_W-1:0] ctx_ptype;
-  logic    [  ROW_W-1:0] ctx_row;
-  logic                  ctx_sect_1k;
-  logic                  ctx_soft5;
-  tsel_e                 ctx_tsel;
-  logic    [       15:0] tag_word;
-  sect_ctx_t             slot_ctx_padded [SLOT_SPAN];
+  logic                    cap1_valid_r;
+  logic      [  MBX_W-1:0] cap1_mslot_r;
+  logic      [ SLOT_W-1:0] cap1_slot_r;
+  logic                    cap2_valid_r;
+  logic      [  MBX_W-1:0] cap2_mslot_r;
+  logic      [  JOB_W-1:0] ctx_job;
+  logic      [ SECT_W-1:0] ctx_sector;
+  logic      [ CHAN_W-1:0] ctx_chan;
+  logic      [  DIE_W-1:0] ctx_die;
+  logic      [PTYPE_W-1:0] ctx_ptype;
+  logic      [  ROW_W-1:0] ctx_row;
+  logic                    ctx_sect_1k;
+  logic                    ctx_soft5;
+  tsel_e                   ctx_tsel;
+  logic      [       15:0] tag_word;
+  sect_ctx_t               slot_ctx_padded                     [SLOT_SPAN];
   /* verilator lint_off UNUSEDSIGNAL */
-  sect_ctx_t             ctx;  // queue, rel and rkind unused
+  sect_ctx_t               ctx;  // queue, rel and rkind unused
   /* verilator lint_on UNUSEDSIGNAL */
-  mbx_id_t               id_r         [NUM_MBX];
+  mbx_id_t                 id_r                                [  NUM_MBX];
 
   // SLOT TABLE
   // Slot codes past the table read as zero.

@@ -27,7 +27,7 @@ module ilc_rcv_rr
     input  logic                    i_take
 );
 
-  logic      [DIES_PER_CHAN-1:0] after_r;    // dies after the last take
+  logic      [DIES_PER_CHAN-1:0] after_r;  // dies after the last take
   logic      [DIES_PER_CHAN-1:0] open_r;
   logic      [DIES_PER_CHAN-1:0] want;
   logic      [DIES_PER_CHAN-1:0] hot;
@@ -77,9 +77,9 @@ module ilc_rcv_rr
       seen_upper = seen_upper || upper[d];
       seen_any = seen_any || want[d];
     end
-    hot = seen_upper ? hot_upper : hot_any;
+    hot  = seen_upper ? hot_upper : hot_any;
 
-    die = '0;
+    die  = '0;
     seen = 1'b0;
     for (int d = 0; d < DIES_PER_CHAN; d++) begin
       if (hot[d]) die = die | DIE_W'(d);
@@ -93,11 +93,11 @@ module ilc_rcv_rr
   // candidate.
   always_comb begin
     onehot = '0;
-    head = '0;
+    head   = '0;
     for (int d = 0; d < DIES_PER_CHAN; d++) begin
       if (cand_hot_r[d]) begin
         onehot = onehot | i_head_onehot[d];
-        head = head | i_head[d];
+        head   = head | i_head[d];
       end
     end
   end

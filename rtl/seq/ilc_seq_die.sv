@@ -99,90 +99,90 @@ module ilc_seq_die
   localparam int NDIE = DIES_PER_CHAN;
 
   // JOB STATE
-  phase_e                     phase_r                                                  [NDIE];
-  phase_e                     phase_nxt                                                [NDIE];
-  phase_e                     phase_unstarted                                          [NDIE];  // next phase without the start
-  disp_t                      job_r                                                    [NDIE];
-  logic       [ SECLEN_W-1:0] len_r                                                    [NDIE];
-  logic       [  COUNT_W-1:0] next_r                                                   [NDIE];
-  logic       [  COUNT_W-1:0] next_nxt                                                 [NDIE];
-  logic       [    COL_W-1:0] col_r                                                    [NDIE];
-  logic       [    COL_W-1:0] col_nxt                                                  [NDIE];
-  prog_e                      prog_r                                                   [NDIE];
-  prog_e                      prog_nxt                                                 [NDIE];
-  logic       [  UADDR_W-1:0] pc_r                                                     [NDIE];
-  logic       [  UADDR_W-1:0] pc_nxt                                                   [NDIE];
-  logic       [BACKOFF_W-1:0] backoff_r                                                [NDIE];
-  logic       [BACKOFF_W-1:0] backoff_nxt                                              [NDIE];
-  logic       [     NDIE-1:0] hold_valid_r;
-  logic       [     NDIE-1:0] hold_valid_nxt;
-  logic       [   SLOT_W-1:0] hold_slot_r                                              [NDIE];
-  logic       [     NDIE-1:0] refused_r;
-  logic       [     NDIE-1:0] refused_nxt;
-  logic       [     NDIE-1:0] end_pend_r;
-  logic       [     NDIE-1:0] end_pend_nxt;
-  status_e                    end_status_r                                             [NDIE];
-  status_e                    end_status_nxt                                           [NDIE];
-  logic       [  COUNT_W-1:0] end_from_r                                               [NDIE];
-  logic       [  COUNT_W-1:0] end_from_nxt                                             [NDIE];
-  logic       [     NDIE-1:0] rst_after_r;
-  logic       [     NDIE-1:0] rst_after_nxt;
-  logic       [     NDIE-1:0] dead_r;
-  logic       [     NDIE-1:0] dead_nxt;
-  logic       [     NDIE-1:0] pass_r;
-  logic       [     NDIE-1:0] pass_nxt;
+  phase_e phase_r[NDIE];
+  phase_e phase_nxt[NDIE];
+  phase_e phase_unstarted[NDIE];  // next phase without the start
+  disp_t job_r[NDIE];
+  logic [SECLEN_W-1:0] len_r[NDIE];
+  logic [COUNT_W-1:0] next_r[NDIE];
+  logic [COUNT_W-1:0] next_nxt[NDIE];
+  logic [COL_W-1:0] col_r[NDIE];
+  logic [COL_W-1:0] col_nxt[NDIE];
+  prog_e prog_r[NDIE];
+  prog_e prog_nxt[NDIE];
+  logic [UADDR_W-1:0] pc_r[NDIE];
+  logic [UADDR_W-1:0] pc_nxt[NDIE];
+  logic [BACKOFF_W-1:0] backoff_r[NDIE];
+  logic [BACKOFF_W-1:0] backoff_nxt[NDIE];
+  logic [NDIE-1:0] hold_valid_r;
+  logic [NDIE-1:0] hold_valid_nxt;
+  logic [SLOT_W-1:0] hold_slot_r[NDIE];
+  logic [NDIE-1:0] refused_r;
+  logic [NDIE-1:0] refused_nxt;
+  logic [NDIE-1:0] end_pend_r;
+  logic [NDIE-1:0] end_pend_nxt;
+  status_e end_status_r[NDIE];
+  status_e end_status_nxt[NDIE];
+  logic [COUNT_W-1:0] end_from_r[NDIE];
+  logic [COUNT_W-1:0] end_from_nxt[NDIE];
+  logic [NDIE-1:0] rst_after_r;
+  logic [NDIE-1:0] rst_after_nxt;
+  logic [NDIE-1:0] dead_r;
+  logic [NDIE-1:0] dead_nxt;
+  logic [NDIE-1:0] pass_r;
+  logic [NDIE-1:0] pass_nxt;
 
   // RE-READ STATE
-  logic       [     NDIE-1:0] rr_act_r;
-  logic       [     NDIE-1:0] rr_act_nxt;
-  reread_t                    rr_r                                                     [NDIE];
-  logic       [          2:0] rr_idx_r                                                 [NDIE];
-  logic       [          2:0] rr_idx_nxt                                               [NDIE];
-  logic       [    COL_W-1:0] rr_col_r                                                 [NDIE];
-  logic       [     NDIE-1:0] rr_fail_r;
-  logic       [     NDIE-1:0] rr_fail_nxt;
-  status_e                    rr_status_r                                              [NDIE];
-  status_e                    rr_status_nxt                                            [NDIE];
-  logic       [     NDIE-1:0] under_r;  // a parked job waits beneath the re-read
-  logic       [     NDIE-1:0] under_nxt;
-  logic       [     NDIE-1:0] reload_r;  // the parked job's page was overwritten
-  logic       [     NDIE-1:0] reload_nxt;
-  logic       [     NDIE-1:0] drop_pend_r;
-  logic       [     NDIE-1:0] drop_pend_nxt;
+  logic [NDIE-1:0] rr_act_r;
+  logic [NDIE-1:0] rr_act_nxt;
+  reread_t rr_r[NDIE];
+  logic [2:0] rr_idx_r[NDIE];
+  logic [2:0] rr_idx_nxt[NDIE];
+  logic [COL_W-1:0] rr_col_r[NDIE];
+  logic [NDIE-1:0] rr_fail_r;
+  logic [NDIE-1:0] rr_fail_nxt;
+  status_e rr_status_r[NDIE];
+  status_e rr_status_nxt[NDIE];
+  logic [NDIE-1:0] under_r;  // a parked job waits beneath the re-read
+  logic [NDIE-1:0] under_nxt;
+  logic [NDIE-1:0] reload_r;  // the parked job's page was overwritten
+  logic [NDIE-1:0] reload_nxt;
+  logic [NDIE-1:0] drop_pend_r;
+  logic [NDIE-1:0] drop_pend_nxt;
 
   // OFFSETS AND TIMERS
-  retry_row_t                 ofs_r                                                    [NDIE];
-  retry_row_t                 ofs_nxt                                                  [NDIE];
-  retry_row_t                 tgt_ofs_r                                                [NDIE];
-  logic       [         31:0] wait_cnt_r                                               [NDIE];
-  logic       [     NDIE-1:0] expired_r;
+  retry_row_t ofs_r[NDIE];
+  retry_row_t ofs_nxt[NDIE];
+  retry_row_t tgt_ofs_r[NDIE];
+  logic [31:0] wait_cnt_r[NDIE];
+  logic [NDIE-1:0] expired_r;
 
   // INPUT REGISTERS
-  logic       [     NDIE-1:0] rb_r;
-  logic       [     NDIE-1:0] rr_pend_r;
-  logic       [     NDIE-1:0] aborting_r;
-  logic       [     NDIE-1:0] rr_abort_r;
+  logic [NDIE-1:0] rb_r;
+  logic [NDIE-1:0] rr_pend_r;
+  logic [NDIE-1:0] aborting_r;
+  logic [NDIE-1:0] rr_abort_r;
 
   // DIE CONDITIONS
-  logic       [     NDIE-1:0] aborting;
-  logic       [     NDIE-1:0] rr_abort;
-  logic       [     NDIE-1:0] meta_job;
-  logic       [     NDIE-1:0] ready;
-  logic       [     NDIE-1:0] has_job;
-  logic       [     NDIE-1:0] keeps_hold;
-  logic       [     NDIE-1:0] alloc_here;
-  logic       [     NDIE-1:0] rr_done;
-  logic       [     NDIE-1:0] under_end;  // the job beneath ends for its queue's abort
-  logic       [     NDIE-1:0] under_stay;
+  logic [NDIE-1:0] aborting;
+  logic [NDIE-1:0] rr_abort;
+  logic [NDIE-1:0] meta_job;
+  logic [NDIE-1:0] ready;
+  logic [NDIE-1:0] has_job;
+  logic [NDIE-1:0] keeps_hold;
+  logic [NDIE-1:0] alloc_here;
+  logic [NDIE-1:0] rr_done;
+  logic [NDIE-1:0] under_end;  // the job beneath ends for its queue's abort
+  logic [NDIE-1:0] under_stay;
 
   // IDLE AND OPEN FLAGS
-  logic       [     NDIE-1:0] idle_r;
-  logic       [     NDIE-1:0] idle_nxt;
-  logic       [     NDIE-1:0] open_r;
-  logic       [     NDIE-1:0] open_nxt;
-  logic       [     NDIE-1:0] aborting_nxt;
-  logic       [     NDIE-1:0] park_ask;
-  logic       [     NDIE-1:0] steady;
+  logic [NDIE-1:0] idle_r;
+  logic [NDIE-1:0] idle_nxt;
+  logic [NDIE-1:0] open_r;
+  logic [NDIE-1:0] open_nxt;
+  logic [NDIE-1:0] aborting_nxt;
+  logic [NDIE-1:0] park_ask;
+  logic [NDIE-1:0] steady;
 
   // The abort of each die's own queue is registered per die, so no queue
   // lookup sits in front of the scheduler.
@@ -672,9 +672,10 @@ module ilc_seq_die
   // ASSERTIONS
 `ifndef SYNTHESIS
   for (genvar d = 0; d < NDIE; d++) begin : g_start_last
-    a_start_alone: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_start_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start_hot[d] |-> (phase_unstarted[d] == phase_r[d]))
-      else $error("ilc_seq_die: die %0d started in a cycle where another rule moves it", d);
+    else $error("ilc_seq_die: die %0d started in a cycle where another rule moves it", d);
   end
 
   logic [NDIE-1:0] idle_state;
