@@ -943,6 +943,28 @@ Sharing rules
   queue's count on a die reaches ``DIE_RCV_CAP`` (not zero), that queue's
   jobs on the die get no new slot and park, and other queues' jobs on the die
   go ahead.
+* A job that is refused a slot parks at that sector and gives its die back.
+  The die is free for dispatch as if it held no job, so another queue's job
+  can run on it. The parked job keeps its place in its own queue's order on
+  that die: later jobs of its queue on the die wait behind it, and other
+  queues' jobs pass it. Jobs of one die are otherwise dispatched in
+  admission order within a queue and round-robin over queues.
+* A parked job is offered to its die again only when the allocator would now
+  give it a slot: a reserved slot of its channel is free, or a shared slot
+  is free while its queue is under ``SHARED_CAP``, and its queue is under
+  ``DIE_RCV_CAP`` on the die. Only a free, a recovery end of its queue on
+  that die, or a write of ``SHARED_CAP`` or ``DIE_RCV_CAP`` can bring that
+  about, so a parked job never repeats an array read while nothing has
+  changed. When the condition holds, the allocator holds one such slot for
+  the job, and the slot counts as taken for every other request until the
+  job's next slot request, which is granted. The hold is given to one parked
+  job a cycle, round-robin over the parked jobs that can take a slot, and is
+  dropped when the job's queue aborts or its channel resets. The offered job
+  resumes from its next sector with an array read, as a new job would.
+* With the die otherwise idle, a parked job's die takes another waiting job
+  of another queue so that its array read starts on the PHY port at most
+  64 cycles after the parked job's last data-out step ends, when no other
+  program of the channel runs in that time.
 * Re-reads (retry and soft reads) have priority on their die over new and
   parked jobs. A job streaming on that die is parked at its next sector
   boundary and later resumes with an array read at row 0.
@@ -955,7 +977,8 @@ Sharing rules
   reserved slot and either no shared slot is free or the queue is at its
   cap. For this rule a slot freed in cycle n-3 or later still counts as
   held, and a shared slot freed in cycle n-4 still counts against its
-  queue's cap. Frees are registered where they enter the buffer, and the
+  queue's cap. A slot held for a parked job counts as held, and a held
+  shared slot counts against the parked job's queue. Frees are registered where they enter the buffer, and the
   count lags further because the freed slot's queue is looked up and
   registered before the count moves.
 * There are eight soft slots. Soft slot c is reserved for channel c, and the

@@ -76,14 +76,29 @@ Dispatch (``ilc_jobq`` to ``ilc_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``o_die_idle[c][d]``, from flops, is high while die d of channel c holds no
-job, parked or active, and runs no reset program. The bit falls in the cycle
+job, active or parked beneath a re-read, and runs no reset program. The bit falls in the cycle
 the die's state does. It rises in that cycle too, except at the end of a die
 reset program and after a slot answer, where it rises one cycle later.
 ``ilc_jobq`` raises ``o_disp_valid[c]`` only for a job whose die is idle.
 ``o_disp_ready`` is the idle bit of that die. A die takes one job at a time.
 
+A job that is refused a slot is handed back to ``ilc_jobq`` by a ``jobend``
+event with ``park`` set, ``status`` ``ST_OK``, ``unread`` zero and
+``resume`` naming the refused sector by index relative to the job's first
+sector. The die's idle bit rises in the cycle after that event is taken.
+``ilc_jobq`` links the job back at the head of its queue's list for that die
+and offers it again, with ``skip`` equal to ``resume``, once the allocator's
+``park_wait`` bit for that die and queue is low. A job offered with a
+non-zero ``skip`` is run as a new job that starts at sector ``first + skip``
+with ``count - skip`` sectors, with its array read first, and later
+``jobend`` events of the job never mark a sector below ``skip`` as unread.
+``ilc_jobq`` keeps one job list per die and queue. A channel offers the head
+of one of its idle dies, round-robin over the dies, and within a die
+round-robin over the queues whose head may be offered. A killed parked job
+counts only its sectors from ``skip`` on as unread.
+
 Every dispatched job is answered by exactly one ``jobend`` event when its die
-lets it go. ``unread`` marks, by index relative to the job's first sector,
+lets it go, a parking one or a final one. Only the final one ends the job. ``unread`` marks, by index relative to the job's first sector,
 the sectors that were never streamed into a slot, and ``status`` is their
 status (``ST_OK`` when ``unread`` is zero, else ``ST_NAND_TIMEOUT``,
 ``ST_ABORTED`` or ``ST_CHANNEL_RESET``). A sector that was streamed into a slot
@@ -108,13 +123,27 @@ Slot allocation (``ilc_seq`` to ``ilc_buf``)
 
 ``o_alloc_req`` holds with the sector's context until ``i_alloc_ack``.
 In the ack cycle ``i_alloc_ok`` says whether a slot was given and
-``i_alloc_slot`` names it. A refusal parks the job at that sector. The
+``i_alloc_slot`` names it. A refusal parks the job at that sector and hands
+it back to ``ilc_jobq``. The
 allocator takes a free reserved slot of the channel first, then a shared slot
 while the queue holds fewer shared slots than its ``SHARED_CAP``. It refuses
 when the queue's slots marked in recovery on the sector's die number
 ``DIE_RCV_CAP`` or more (non-zero). A mark reaches that count from the
 third cycle after it, and a free from the fourth. The slot table shows a new slot's context from the
 cycle after the answer.
+
+A refusal sets the allocator's ``o_park_wait[g][q]`` bit, from flops, for
+the sector's die g (channel times dies per channel plus die) and queue q,
+in the cycle after the answer. The allocator gives one hold a cycle,
+round-robin over the set bits whose die and queue could now take a slot
+(a free reserved slot of the channel, or a free shared slot with the queue
+under its cap, counting held slots as taken, and the queue under
+``DIE_RCV_CAP`` on the die). A hold clears the bit in the same cycle and
+reserves one slot of the kind found. The next request of that die and
+queue takes the held slot and is granted. A hold and its bit are dropped
+while the queue is aborting or the channel is in reset. At most one job of
+a queue is parked on a die, because later jobs of that queue on the die
+wait behind it, so a die and queue name their parked job.
 
 Slots are freed by pulses on ``i_free_valid[k]``: port 0 is the writer, 1 is
 ``ilc_rcv``, 2 to 5 the sequencers of channels 0 to 3 (a slot still filling at
@@ -195,12 +224,12 @@ Re-reads (``ilc_rcv`` to ``ilc_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``o_rr_pend[c][d]`` is high while ``ilc_rcv`` holds a re-read for die d of
-channel c. The die then takes no new job (its ``o_die_idle`` bit is low), a
-parked job asks for no slot, and a job streaming on the die parks at its next
-sector boundary. ``o_rr_open[c][d]``, from flops, is high while die d can
+channel c. The die then takes no new job (its ``o_die_idle`` bit is low), and a job
+streaming on the die parks beneath the re-read at its next sector boundary
+and asks for its next slot once the re-read has ended. ``o_rr_open[c][d]``, from flops, is high while die d can
 start a re-read. It falls and rises with the die's state, except that it
 rises one cycle later at the end of a die reset program, after a slot answer
-or a re-read drop, and on a parked job whose back-off has run out.
+or a re-read drop.
 ``ilc_rcv`` offers the head of one open die's list on ``rr_valid`` and ``rr``
 (registered, round-robin over open dies) and may change the offer in any
 cycle. The die pick reads the open bits of the previous cycle, so the first

@@ -367,6 +367,7 @@ module ilc_jobq
       row: adm_desc_r.row,
       first: adm_desc_r.first,
       count: adm_desc_r.count,
+      skip: '0,
       mode: adm_mode_r
     };
     segq = '{
