@@ -948,23 +948,37 @@ Sharing rules
   can run on it. The parked job keeps its place in its own queue's order on
   that die: later jobs of its queue on the die wait behind it, and other
   queues' jobs pass it. Jobs of one die are otherwise dispatched in
-  admission order within a queue and round-robin over queues.
+  admission order within a queue and round-robin over queues, and a parked
+  job that may be offered goes before the other queues' jobs of its die.
 * A parked job is offered to its die again only when the allocator would now
   give it a slot: a reserved slot of its channel is free, or a shared slot
   is free while its queue is under ``SHARED_CAP``, and its queue is under
   ``DIE_RCV_CAP`` on the die. Only a free, a recovery end of its queue on
   that die, or a write of ``SHARED_CAP`` or ``DIE_RCV_CAP`` can bring that
   about, so a parked job never repeats an array read while nothing has
-  changed. When the condition holds, the allocator holds one such slot for
-  the job, and the slot counts as taken for every other request until the
-  job's next slot request, which is granted. The hold is given to one parked
-  job a cycle, round-robin over the parked jobs that can take a slot, and is
-  dropped when the job's queue aborts or its channel resets. The offered job
-  resumes from its next sector with an array read, as a new job would.
-* With the die otherwise idle, a parked job's die takes another waiting job
-  of another queue so that its array read starts on the PHY port at most
-  64 cycles after the parked job's last data-out step ends, when no other
-  program of the channel runs in that time.
+  changed. When the condition holds, the allocator holds one slot for the
+  job. The held slot counts as taken for every other request and, if
+  shared, against the job's queue, from the cycle after the hold is given,
+  until the job's next slot request. That request is granted, with a
+  reserved slot of the channel when one is free and otherwise with the held
+  slot, even if the queue has since reached a cap. The allocator gives one
+  hold a cycle, round-robin over the parked jobs that can take a slot, so a
+  parked job waits for at most one hold per other parked job of its channel
+  once slots are freed.
+* A hold that its job does not use is dropped when the job ends (a die
+  timeout before its first slot request, for example), and a hold and a
+  parked job are dropped when the job's queue aborts or its channel resets.
+  A parked job of an aborting queue or of a channel in reset is never
+  offered again. It ends once with ``ABORTED`` or ``CHANNEL_RESET`` for its
+  sectors from the refused one on, and a refusal answered while the queue
+  aborts or the channel resets ends the job the same way instead of parking
+  it.
+* The offered job resumes from its refused sector with an array read, as a
+  new job would, and takes its first slot after that read.
+* A job of another queue waiting for a parked job's die is dispatched to it
+  so that its first program step on the die is sent on the PHY port at most
+  64 cycles after the parked job's last step on that die, when no program
+  of another die of the channel runs in that time.
 * Re-reads (retry and soft reads) have priority on their die over new and
   parked jobs. A job streaming on that die is parked at its next sector
   boundary and later resumes with an array read at row 0.
@@ -1152,8 +1166,8 @@ earliest:
   ends.
 
 Any other program starts at the earliest one cycle after the change of die
-state that allows it, for example a parked job's array read two cycles after
-its slot is granted.
+state that allows it, for example the array read of a job whose dispatch was
+just taken.
 
 The microcode store is empty after ``i_rst_n``, so the die reset pass that
 follows a block reset runs no step. Firmware loads the programs and then sets

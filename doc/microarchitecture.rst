@@ -134,15 +134,21 @@ cycle after the answer.
 
 A refusal sets the allocator's ``o_park_wait[g][q]`` bit, from flops, for
 the sector's die g (channel times dies per channel plus die) and queue q,
-in the cycle after the answer. The allocator gives one hold a cycle,
-round-robin over the set bits whose die and queue could now take a slot
-(a free reserved slot of the channel, or a free shared slot with the queue
-under its cap, counting held slots as taken, and the queue under
-``DIE_RCV_CAP`` on the die). A hold clears the bit in the same cycle and
-reserves one slot of the kind found. The next request of that die and
-queue takes the held slot and is granted. A hold and its bit are dropped
-while the queue is aborting or the channel is in reset. At most one job of
-a queue is parked on a die, because later jobs of that queue on the die
+in the answer cycle, so the bit is high before the parking ``jobend`` can
+be taken. The allocator gives at most one hold a cycle, round-robin over the
+set bits whose die and queue could now take a slot (a free reserved slot of
+the channel, or a free shared slot with the queue under its cap, counting
+held slots as taken, and the queue under ``DIE_RCV_CAP`` on the die). A hold
+clears the bit and reserves one slot of the kind found, and grants and
+holds in one cycle never count the same free slot. The next request of that
+die and queue is granted, with a free reserved slot of the channel if there
+is one and otherwise with the held slot, and the hold ends. A hold and its
+bit are dropped while the queue is aborting or the channel is in reset; a
+request of that die and queue answered in the same cycle still takes the
+held slot. ``ilc_jobq`` pulses ``o_park_end`` with the die and queue of a
+job that had parked when the job ends (its final ``jobend`` or a kill), and
+the allocator drops an unused hold of that die and queue. At most one job
+of a queue is parked on a die, because later jobs of that queue on the die
 wait behind it, so a die and queue name their parked job.
 
 Slots are freed by pulses on ``i_free_valid[k]``: port 0 is the writer, 1 is
