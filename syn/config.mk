@@ -21,6 +21,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(ILC_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO ?= 2 2
 
+# Macro pins are reached along M4 from outside the macro, never by a via from
+# above, which lands within spacing of the macro's own power straps.
+export POST_MACRO_PLACE_TCL = $(ILC_SYN_DIR)macro_pins.tcl
+
 # CORNERS
 export CORNER       = WC
 export CORNERS      = WC BC
