@@ -2,8 +2,8 @@
 # their own M4 power straps. A V4 via dropped onto such a pin from an M5 track
 # puts its M4 enclosure within spacing of the strap, and the router takes that
 # way in wherever an M5 track runs over the pin column. V4 is therefore
-# blocked along each pin column, from 0.1 um outside the macro to where its M4
-# obstruction starts, so every pin is reached along its M4 track from outside.
+# blocked over each pin column and 0.1 um either side of it, so every pin is
+# reached along its M4 track from outside.
 set pin_margin [ord::microns_to_dbu 0.1]
 set block [ord::get_db_block]
 set via_layer [[ord::get_db_tech] findLayer V4]
