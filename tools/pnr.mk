@@ -15,9 +15,9 @@ PNR_MAX_CELLS ?= 40000
 # (49,795), the recovery controller (109,907), the buffer (123,198) and the
 # pool (373,108) have no size parameter that brings them below that, so they
 # are laid out as their sub-units. The Berlekamp-Massey engine (70,823 cells
-# at full size) and the Chien search (110,123) are laid out at t up to 16, and
-# Chase at t up to 8, whose ports fit its edge. The data slot allocator
-# (52,701) is still refused.
+# at full size) and the Chien search (110,123) are laid out at t up to 16.
+# The data slot allocator (52,701) is laid out at 64 slots, 8 to a bank
+# (36,916).
 PNR_BLOCKS ?= ilc_synd ilc_seq ilc_wr ilc_csr \
               ilc_chien_fix ilc_chien_rc \
               ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
@@ -37,7 +37,6 @@ PNR_UTIL_ilc_buf_soft   ?= 25
 PNR_UTIL_ilc_mbx_regs   ?= 25
 PNR_UTIL_ilc_csr        ?= 30
 PNR_UTIL_ilc_wr         ?= 30
-PNR_UTIL_ilc_jobq_seg   ?= 30
 PNR_UTIL_ilc_jobq_tab   ?= 30
 PNR_UTIL_ilc_jobq_evt   ?= 30
 PNR_UTIL_ilc_jobq_cpl   ?= 30
@@ -48,6 +47,9 @@ PNR_UTIL_ilc_chien      ?= 30
 PNR_UTIL_ilc_mbx_share  ?= 20
 PNR_UTIL_ilc_rcv_rr     ?= 5
 PNR_UTIL_ilc_chase      ?= 20
+
+# Blocks whose register-file macros need the room of a wider pin-side halo
+PNR_UTIL_ilc_jobq_seg   ?= 20
 
 # Pin spacing in tracks
 PNR_PINS_DEFAULT  ?= 1
@@ -62,15 +64,18 @@ PNR_ASPECT_DEFAULT ?= 1
 # Synthesis and the equivalence reference take the same values.
 PNR_PARAMS_ilc_bm    ?= TMAX=16
 PNR_PARAMS_ilc_chien ?= TMAX=16
-PNR_PARAMS_ilc_chase ?= TMAX=8
+PNR_PARAMS_ilc_buf_alloc ?= SLOTS=64
 pnr_params = $(PNR_PARAMS_$(1))
 
-# Macro halo in um. The register-file macros of the mailbox registers left
-# over 2,000 spacing faults at their pins with 2 um, and 411 with 10 um
-# beside their pin edges.
+# Macro halo in um. The placer puts the x value on the pin side alone. Blocks
+# with many register files keep 10 um there for the M4 stubs of their pins.
+# The job manager's segment walk left about 2,900 faults at 30% with 2 um
+# and vias allowed over the pin columns, 639 at 30% with 10 um and the vias
+# blocked, and none at 20%.
 PNR_HALO_DEFAULT ?= 2 2
 PNR_HALO_ilc_mbx_regs ?= 10 2
 PNR_HALO_ilc_chase ?= 10 2
+PNR_HALO_ilc_jobq_seg ?= 10 2
 
 pnr_halo = $(or $(PNR_HALO_$(1)),$(PNR_HALO_DEFAULT))
 pnr_layers = $(or $(PNR_LAYERS_$(1)),$(PNR_LAYERS_DEFAULT))
