@@ -19,7 +19,7 @@ COV_OPT   = $(if $(COVERAGE),--coverage $(COV_DIR)/dat)
 
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH SIM_LINT
 
-.PHONY: all ci ci-test ci-mutants lint lint-verilator lint-slang elab test test-unit test-top coverage formal model-check mutants clean
+.PHONY: all ci ci-test ci-mutants lint lint-verilator lint-slang elab test test-unit test-top coverage formal model-check mutants planted clean
 
 all: lint elab test
 
@@ -27,7 +27,7 @@ all: lint elab test
 # run once, with coverage, and the coverage step only reports. The parts run
 # side by side and each to its end, and any failure fails the run. Each part's
 # output is printed whole when it ends.
-CI_PARTS := lint elab ci-test formal model-check ci-mutants
+CI_PARTS := lint elab ci-test formal model-check ci-mutants planted
 
 ci:
 	$(MAKE) --no-print-directory -k -j --output-sync=target COVERAGE=1 $(CI_PARTS)
@@ -81,6 +81,10 @@ model-check:
 
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT))
+
+# Each fault of dv/mutants/planted.tsv on a copy of the tree, which its test must fail
+planted:
+	python3 dv/mutants/run.py --planted --build $(BUILD)/planted
 
 # Every dv/formal/*/*.sby, three at a time
 FORMAL_JOBS ?= 3

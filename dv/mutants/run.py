@@ -7,6 +7,7 @@ not a kill. Only rows of the units listed in ci_units.txt run. A survivor
 passes only when waivers.txt waives it (two rows at most) or proved.txt names
 a proof of its equivalence that succeeds; any other survivor fails the run,
 unless known.txt lists it as a known issue still waiting for a test or proof.
+With --planted the rows of planted.tsv run instead, and each must be killed.
 """
 import argparse
 import concurrent.futures as cf
@@ -86,30 +87,36 @@ def main():
     ap.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     ap.add_argument("--all", action="store_true", help="run every row, not only the CI units")
     ap.add_argument("--id", action="append", default=[], help="run only these rows")
+    ap.add_argument("--planted", action="store_true", help="run the planted faults, none of which may survive")
     opts = ap.parse_args()
 
-    table = os.path.join(HERE, "table.tsv")
+    table = os.path.join(HERE, "planted.tsv" if opts.planted else "table.tsv")
     if not os.path.exists(table):
-        print("no mutant table")
+        print(f"no table {table}")
         return 1
-    rows = list(csv.DictReader(open(table), delimiter="\t"))
+    rows = list(csv.DictReader((line for line in open(table) if not line.startswith("#")), delimiter="\t"))
     units = read_list("ci_units.txt")
     waived = read_list("waivers.txt")
     proved = read_list("proved.txt")
     known = read_list("known.txt")
+    kind = "mutant"
+    if opts.planted:
+        kind = "planted fault"
+        waived, proved, known = {}, {}, {}
     if len(waived) > 2:
         print(f"{len(waived)} waivers: at most two are allowed")
         return 1
     if not all(os.environ.get(name) for name in ("SIM_BATCH", "SIM_LINT")):
         print("SIM_BATCH or SIM_LINT is not set: run through make, which takes them from tools/")
         return 2
-    chosen = [r for r in rows if opts.all or opts.id or r["unit"] in units]
+    chosen = [r for r in rows if opts.planted or opts.all or opts.id or r["unit"] in units]
     if opts.id:
         chosen = [r for r in chosen if r["id"] in opts.id]
     if not chosen:
-        print("no mutant row belongs to a unit listed in ci_units.txt")
+        print("no planted fault chosen" if opts.planted else "no mutant row belongs to a unit listed in ci_units.txt")
         return 1
 
+    opts.build = os.path.abspath(opts.build)
     os.makedirs(opts.build, exist_ok=True)
     bad = gone = known_left = 0
     counts = {"killed": 0, "proved": 0, "waived": 0}
@@ -120,7 +127,7 @@ def main():
         futs = [pool.submit(run_mutant, r, opts.build, opts.timeout) for r in chosen]
         for fut in cf.as_completed(futs):
             row, verdict, detail = fut.result()
-            label = f"mutant {row['id']} {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}'"
+            label = f"{kind} {row['id']} {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}'"
             if verdict == "killed":
                 counts["killed"] += 1
                 print(f"KILLED {label}")
@@ -152,9 +159,9 @@ def main():
         print(f"{known_left} survivors listed as known issues in known.txt")
     if gone:
         print(f"{gone} rows whose line is gone or that do not build")
-    print(f"mutants: {len(chosen)} rows, {counts['killed']} killed, {counts['proved']} proved equivalent, "
+    print(f"{kind}s: {len(chosen)} rows, {counts['killed']} killed, {counts['proved']} proved equivalent, "
           f"{counts['waived']} waived")
-    print(f"mutants: {passed} passed, {bad + gone} failed")
+    print(f"{kind}s: {passed} passed, {bad + gone} failed")
     return 0 if bad == 0 and gone == 0 else 1
 
 
