@@ -17,6 +17,7 @@ module tb;
   localparam int FG_SLOTS = NUM_SLOTS - 1;
   localparam int NUM_BG_SETS = 8;
   localparam int WINDOW = 4096;
+  localparam int FAIR_ROUNDS = 2000;  // round-robin rounds of the fair test
   localparam int LANES = 32;
 
   // DUT SIGNALS
@@ -1290,6 +1291,8 @@ module tb;
     case (test)
       // Four saturating queues weighted 4:2:1:1
       "fair": begin
+        int round_grants;
+        int run_grants;
         weights[0] = 8'd4;
         weights[1] = 8'd2;
         active_q = 8'b0000_1111;
@@ -1298,8 +1301,18 @@ module tb;
         depth = 8;
         rand_modes = 1'b0;
         fixed_mode.tsel = TSEL_8;
+
+        // The run is counted in rounds, one turn of every queue, so each
+        // queue gets the same number of turns whatever the weights.
+        round_grants = 0;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (active_q[q]) round_grants += (weights[q] == 0) ? 1 : int'(weights[q]);
+        end
+        run_grants = FAIR_ROUNDS * round_grants;
+        $display("fair: %0d rounds of %0d grants", FAIR_ROUNDS, round_grants);
+
         produce = 1'b1;
-        while (granted < 3 * WINDOW + WINDOW / 2) @(posedge clk);
+        while (granted < run_grants) @(posedge clk);
         produce = 1'b0;
         wait_drain(200_000);
         check_fairness("pool_fairness_4211");
