@@ -208,7 +208,7 @@ README listed. The findings and the gaps in the tests:
    * - 2
      - Reads of the recovery lists, the per-slot arrays, Chase's position and flip arrays, the mailbox's slot context and the writer's sources can pass their array ends, and no check stands behind them.
      - minor
-     - Every index that the synthesis lint flags has a range assertion, or an existing one covers it.
+     - Every index that the synthesis lint flagged has a range assertion, or an existing one covers it. The synthesis lint (``make elab``) now reports no read past an array end.
      - ``unit.rcv.*``, ``unit.chase.*``, ``unit.mbx.*``, ``unit.wr.*`` and every top-level test
    * - 3
      - Nothing checks that the least reliable positions of a soft slot are distinct, and no test puts a channel reset in the last cycles of the selection after a centre read.
