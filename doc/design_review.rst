@@ -229,4 +229,4 @@ README listed. The findings and the gaps in the tests:
      - Decoder grant order was checked only by its effect on rates. A passive reference of the weighted round-robin now follows every foreground grant, and under saturating hard decodes it sees a queue with credit left passed over and a requesting queue skipped.
      - minor (fairness within the measured 5% target, no data effect)
      - Not fixed. The specification does not state whether a queue's turn ends on a one-cycle gap in its requests, and the reference reads requests only at grants.
-     - ``top.dec_grant_order`` and ``top.mbx_grant_order`` (both known failures)
+     - ``top.dec_grant`` and ``top.mbx_random`` with ``+grant_check`` (both known failures)
