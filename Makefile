@@ -14,19 +14,26 @@ COVERAGE ?=
 COV_DIR  := $(BUILD)/coverage
 COVER_MISSES ?= dv/top/cover_misses.txt
 
-# With COVERAGE set, the Verilator runs of make test write coverage data.
+# With COVERAGE set, the first-seed Verilator runs of make test write
+# coverage data.
 COV_OPT   = $(if $(COVERAGE),--coverage $(COV_DIR)/dat)
+
+# A test's further seeds run only where 8 or more cores may be used (taskset
+# counts), and each run left out is printed. make test-full runs them anywhere.
+SEEDS    ?= auto
+SEED_OPT  = --seeds $(SEEDS)
 
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH SIM_LINT
 
-.PHONY: all ci ci-test ci-mutants lint lint-verilator lint-slang elab test test-unit test-top coverage formal model-check mutants clean
+.PHONY: all ci ci-test ci-mutants lint lint-verilator lint-slang elab test test-full test-list test-unit test-top coverage formal model-check mutants clean
 
 all: lint elab test
 
 # The test command of the README and of continuous integration. The tests
-# run once, with coverage, and the coverage step only reports. The parts run
-# side by side and each to its end, and any failure fails the run. Each part's
-# output is printed whole when it ends.
+# run once, with coverage, and the coverage step only reports. Coverage is
+# merged over the first-seed runs, so its figures do not depend on the
+# cores. The parts run side by side and each to its end, and any failure
+# fails the run. Each part's output is printed whole when it ends.
 CI_PARTS := lint elab ci-test formal model-check ci-mutants
 
 ci:
@@ -57,17 +64,24 @@ elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
 
 test:
-	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(COV_OPT)
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT) $(COV_OPT)
+
+test-full:
+	$(MAKE) --no-print-directory test SEEDS=all
+
+# The runs make test would start here, and those it leaves out
+test-list:
+	python3 dv/regress.py --list --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT)
 
 test-unit:
-	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^unit\.$(FILTER)' $(COV_OPT)
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^unit\.$(FILTER)' $(SEED_OPT) $(COV_OPT)
 
 test-top:
-	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^top\.$(FILTER)' $(COV_OPT)
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^top\.$(FILTER)' $(SEED_OPT) $(COV_OPT)
 
-# Without COVERAGE the Verilator side of the regression is run here first.
+# Without COVERAGE the first-seed Verilator runs are made here first.
 coverage:
-	$(if $(COVERAGE),,python3 dv/regress.py --sims v --jobs $(JOBS) --build $(BUILD)/regress --coverage $(COV_DIR)/dat)
+	$(if $(COVERAGE),,python3 dv/regress.py --sims v --seeds first --jobs $(JOBS) --build $(BUILD)/regress --coverage $(COV_DIR)/dat)
 	python3 dv/coverage/report.py --dat-dir $(COV_DIR)/dat --out $(COV_DIR)
 	python3 dv/top/cover_points.py --dat $(COV_DIR)/merged.dat --misses $(COVER_MISSES)
 
@@ -95,7 +109,7 @@ synth:
 # RAM wrappers on flops and on the macro models, each checked against a word model
 .PHONY: ram-check
 ram-check:
-	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^unit\.ram\.'
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^unit\.ram\.' --seeds all
 
 clean:
 	rm -rf $(BUILD)

@@ -4,8 +4,12 @@
 A tests.txt line is: NAME FILELIST TOP SIMS SEEDS [PLUSARGS...]
 SIMS is p (the team's simulator), v (Verilator) or pv. SEEDS is a comma list.
 The word @randinit=MODULE starts MODULE from a random state, seeded per run.
+A test's first seed always runs. Its further seeds run with --seeds all, or
+by default (--seeds auto) only when this process may use FULL_SEED_CORES
+cores or more, and every run left out is printed with the reason.
 With --coverage DIR the Verilator builds count line, branch and covergroup
-coverage, and each Verilator run writes DIR/NAME.SEED.dat.
+coverage, and the first-seed run of each test writes DIR/NAME.SEED.dat. The
+further seeds write none, so the figures do not depend on the machine.
 Tests named in dv/known_failures.txt are reported but do not fail the run.
 The simulator command comes from the environment (SIM_BATCH), which the
 Makefile takes from tools/.
@@ -32,6 +36,7 @@ LOG_TAIL = 1 << 20
 LOG_KEEP = 64 << 20
 TIMES = os.path.join(ROOT, "dv", "run_times.txt")
 BUILD_THREADS = 4
+FULL_SEED_CORES = 8
 # A testbench whose runs take less than this in the simulator is built with
 # the C++ compiler's optimization off, because its build would far outlast
 # its runs.
@@ -55,9 +60,9 @@ def load_tests(pattern):
             for sim in sims:
                 if sim not in "pv":
                     sys.exit(f"{path}: unknown simulator letter in '{line}'")
-                for seed in seeds.split(","):
+                for number, seed in enumerate(seeds.split(",")):
                     tests.append(dict(name=name, flist=flist, top=top, sim=sim,
-                                      seed=int(seed), args=words[5:]))
+                                      seed=int(seed), first=number == 0, args=words[5:]))
     return tests
 
 
@@ -70,6 +75,26 @@ def known_failures():
             if line:
                 names.add(line.split()[0])
     return names
+
+
+def usable_cores():
+    return len(os.sched_getaffinity(0))
+
+
+def select_seeds(tests, mode):
+    """Split the runs into those to start and those left out, with the reason."""
+    cores = usable_cores()
+    if mode == "all" or (mode == "auto" and cores >= FULL_SEED_CORES):
+        return tests, []
+    if mode == "first":
+        why = "further seeds not asked for"
+    else:
+        why = f"not run on {cores} cores (further seeds need {FULL_SEED_CORES})"
+    return [t for t in tests if t["first"]], [(t, why) for t in tests if not t["first"]]
+
+
+def label(test):
+    return f"{test['name']} seed {test['seed']} [{'sim' if test['sim'] == 'p' else 'verilator'}]"
 
 
 def build_key(flist, top):
@@ -254,8 +279,10 @@ def run_verilator(test, build_root, timeout, build_task, cov_dir):
     # Verilator always starts from a random state here.
     cmd = [exe, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2", f"+seed={test['seed']}"]
     cmd += [a for a in test["args"] if not a.startswith("@randinit=")]
+    # A coverage build always writes its data at the end, so a further seed
+    # writes to the null device rather than to the working folder.
     if cov_dir:
-        cmd.append("+verilator+coverage+file+" + coverage_file(cov_dir, test))
+        cmd.append("+verilator+coverage+file+" + (coverage_file(cov_dir, test) if test["first"] else os.devnull))
     # Output goes straight to the log, because a broken design can print
     # gigabytes of errors. The pass line is looked for in the log's end.
     start = time.time()
@@ -324,7 +351,7 @@ def run_batch(tests, lanes, build_root, folder, timeout, stop):
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--filter", default="")
-    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--jobs", type=int, default=usable_cores())
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "regress"))
     ap.add_argument("--timeout", type=int, default=2400)
     ap.add_argument("--sims", default="pv")
@@ -334,11 +361,23 @@ def main():
                     help="build Verilator with coverage and write one .dat per run to DIR")
     ap.add_argument("--times", metavar="FILE", default="",
                     help="write the measured seconds of each run and build to FILE")
+    ap.add_argument("--seeds", choices=("auto", "first", "all"), default="auto",
+                    help=f"further seeds: all, none, or (auto) all on {FULL_SEED_CORES} cores or more")
+    ap.add_argument("--list", action="store_true", help="print the runs and those left out, run nothing")
     opts = ap.parse_args()
     cov_dir = os.path.abspath(opts.coverage) if opts.coverage else None
     build_root = os.path.abspath(opts.build)
 
     tests = [t for t in load_tests(opts.filter) if t["sim"] in opts.sims]
+    tests, left_out = select_seeds(tests, opts.seeds)
+    if opts.list:
+        for t in tests:
+            print(f"run {label(t)}")
+    for t, why in left_out:
+        print(f"{why}: {label(t)}", flush=True)
+    if opts.list:
+        print(f"{len(tests)} runs, {len(left_out)} left out, {usable_cores()} cores, {opts.jobs} jobs")
+        return 0 if tests else 1
     if any(t["sim"] == "p" for t in tests) and not os.environ.get("SIM_BATCH"):
         print("SIM_BATCH is not set: run through make, which takes it from tools/")
         return 2
@@ -353,7 +392,7 @@ def main():
     if cov_dir:
         os.makedirs(cov_dir, exist_ok=True)
         for t in tests:
-            if t["sim"] == "v" and os.path.exists(coverage_file(cov_dir, t)):
+            if t["sim"] == "v" and t["first"] and os.path.exists(coverage_file(cov_dir, t)):
                 os.remove(coverage_file(cov_dir, t))
 
     sched = Scheduler(opts.jobs)
@@ -426,17 +465,17 @@ def main():
             test, ok, why, secs, cpu = item
             measured[(test["sim"], test["name"], str(test["seed"]))] = cpu
             logs.append(log_file(build_root, test))
-            label = f"{test['name']} [{'sim' if test['sim'] == 'p' else 'verilator'} seed {test['seed']}]"
+            run = label(test)
             if ok:
                 passed += 1
                 note = "  (listed as a known failure: remove it from the list)" if test["name"] in known else ""
-                print(f"PASS {label} {max(secs, 0.0):.0f}s{note}", flush=True)
+                print(f"PASS {run} {max(secs, 0.0):.0f}s{note}", flush=True)
             elif test["name"] in known:
                 known_failed += 1
-                print(f"KNOWN FAILURE {label}: {why}", flush=True)
+                print(f"KNOWN FAILURE {run}: {why}", flush=True)
             else:
                 failed += 1
-                print(f"FAIL {label}: {why}", flush=True)
+                print(f"FAIL {run}: {why}", flush=True)
                 # Time-outs, build failures and signals decide nothing, so
                 # the run goes on after them.
                 decided = not any(w in why for w in ("wall-clock", "build failed", "exit -", "no exit status"))
@@ -472,6 +511,8 @@ def main():
 
     if known_failed:
         print(f"{known_failed} known failures, listed in the README's known issues")
+    if left_out:
+        print(f"{len(left_out)} runs left out, listed above")
     print(f"{passed} passed, {failed} failed")
     if not_run and not stop.is_set():
         print(f"FAIL {not_run} runs gave no result")

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Merge the Verilator coverage of the regression and check it against the targets.
 
-Every Verilator run of dv/**/tests.txt must have left DIR/NAME.SEED.dat, newer
-than the RTL and testbench sources. The merged data goes to OUT/merged.dat and
+The first-seed Verilator run of every test of dv/**/tests.txt must have left
+DIR/NAME.SEED.dat, newer than the RTL and testbench sources. Further seeds are
+not merged, so the figures are the same on every machine. The merged data goes to OUT/merged.dat and
 OUT/merged.info, the figures per file to OUT/files.tsv and OUT/files.rst, and
 every point left uncovered to OUT/uncovered.txt.
 """
@@ -127,7 +128,7 @@ def main():
 
     # EXPECTED DATA
     regress = load_regress()
-    runs = [t for t in regress.load_tests(opts.filter) if t["sim"] == "v"]
+    runs = [t for t in regress.load_tests(opts.filter) if t["sim"] == "v" and t["first"]]
     if not runs:
         print("FAIL no Verilator run in the test lists")
         return 1

@@ -57,7 +57,7 @@ def run_mutant(row, build, timeout):
         return row, "does not build", (lint.stdout + lint.stderr)[-2000:]
 
     proc = subprocess.run([sys.executable, "dv/regress.py", "--filter", row["test"], "--sims", "p",
-                           "--first-fail", "--jobs", "2", "--timeout", str(timeout), "--build", os.path.join(work, "build")],
+                           "--seeds", "all", "--first-fail", "--jobs", "2", "--timeout", str(timeout), "--build", os.path.join(work, "build")],
                           cwd=work, capture_output=True, text=True)
     out = proc.stdout
     # A test that ended with a failed check is a kill even when the runner
