@@ -166,9 +166,9 @@ class Estimates:
 # SCHEDULER
 
 class Task:
-    def __init__(self, name, weight, estimate, action, after=None):
+    def __init__(self, name, weight, estimate, action, after=None, flexible=False):
         self.name, self.weight, self.estimate = name, weight, estimate
-        self.action, self.after = action, after
+        self.action, self.after, self.flexible = action, after, flexible
         self.priority = estimate
         self.done = threading.Event()
         self.result = None
@@ -178,9 +178,11 @@ class Task:
 class Scheduler:
     """Greedy list scheduling on a number of slots, highest priority first.
 
-    A task takes weight slots while it runs. A task that waits for another
-    starts only after it, and its priority is its own estimate, while the
-    task it waits for carries the longest chain behind it.
+    A task takes weight slots while it runs. A flexible task (a build) takes
+    the free slots up to its weight when it starts, and its action reads the
+    weight it got. A task that waits for another starts only after it, and
+    its priority is its own estimate, while the task it waits for carries the
+    longest chain behind it.
     """
 
     def __init__(self, slots):
@@ -217,8 +219,12 @@ class Scheduler:
                 ready = [t for t in waiting if t.after is None or t.after.done.is_set()]
                 ready.sort(key=lambda t: -t.priority)
                 for task in ready:
-                    # The first ready task that does not fit holds the
-                    # slots it needs, so a build is not starved by runs.
+                    if self.free == 0:
+                        break
+                    if task.flexible:
+                        task.weight = min(task.weight, self.free)
+                    # A batch of the simulator that does not fit holds the
+                    # slots it needs, so that it is not starved by runs.
                     if task.weight > self.free:
                         break
                     self.free -= task.weight
@@ -415,11 +421,11 @@ def main():
     for (sim, key), runs in sorted(groups.items()):
         if sim == "v":
             flist, top = runs[0]["flist"], runs[0]["top"]
-            threads = min(BUILD_THREADS, opts.jobs)
             optimize = sim_seconds.get(key, QUICK_BENCH_SECONDS) >= QUICK_BENCH_SECONDS
-            build = sched.add(Task(("vbuild", key), threads, estimates.build("v", key),
-                                   lambda f=flist, t=top, k=key, n=threads, o=optimize:
-                                   build_verilator(f, t, os.path.join(vdir, k), bool(cov_dir), n, o)))
+            build = sched.add(Task(("vbuild", key), BUILD_THREADS, estimates.build("v", key), None,
+                                   flexible=True))
+            build.action = (lambda f=flist, t=top, k=key, b=build, o=optimize:
+                            build_verilator(f, t, os.path.join(vdir, k), bool(cov_dir), b.weight, o))
             for t in runs:
                 sched.add(Task(("v", t), 1, estimates.run(t),
                                lambda t=t, b=build: run_verilator(t, build_root, opts.timeout, b, cov_dir),
