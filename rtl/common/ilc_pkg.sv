@@ -91,6 +91,7 @@ package ilc_pkg;
   localparam int SOFT_ADDR_W = $clog2(SOFT_WORDS);
   localparam int POS_W = GF_M;
   localparam int TAG_W = $clog2(CHASE_PATTERNS);
+  localparam int RR_W = 8;                       // widest round-robin, eight queues or dies
 
   // STATUS CODES
   // Higher code wins when a job collects several.
@@ -534,6 +535,39 @@ package ilc_pkg;
     logic [SLOT_W-1:0] idx;
     idx = slot - SLOT_W'(slot_bank(slot)) * SLOT_W'(SLOTS_PER_BANK);
     return idx < SLOT_W'(RSV_PER_BANK);
+  endfunction
+
+  // Round-robin pick as a one-hot vector: the lowest request after the last
+  // pick, else the lowest request, and none without a request. A narrower
+  // requester set is zero-extended and keeps the low bits of the result.
+  function automatic logic [RR_W-1:0] rr_onehot(logic [RR_W-1:0] req, logic [RR_W-1:0] after);
+    logic [RR_W-1:0] upper;
+    logic [RR_W-1:0] hot_upper;
+    logic [RR_W-1:0] hot_any;
+    logic            seen_upper;
+    logic            seen_any;
+    upper = req & after;
+    seen_upper = 1'b0;
+    seen_any = 1'b0;
+    for (int i = 0; i < RR_W; i++) begin
+      hot_upper[i] = upper[i] && !seen_upper;
+      hot_any[i] = req[i] && !seen_any;
+      seen_upper = seen_upper || upper[i];
+      seen_any = seen_any || req[i];
+    end
+    return seen_upper ? hot_upper : hot_any;
+  endfunction
+
+  // Requesters above a one-hot pick, the next mask for rr_onehot.
+  function automatic logic [RR_W-1:0] rr_after(logic [RR_W-1:0] hot);
+    logic [RR_W-1:0] after;
+    logic            seen;
+    seen = 1'b0;
+    for (int i = 0; i < RR_W; i++) begin
+      after[i] = seen;
+      seen = seen || hot[i];
+    end
+    return after;
   endfunction
 
   // GF(2^14) multiply, polynomial basis.

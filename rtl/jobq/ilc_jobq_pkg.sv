@@ -199,38 +199,6 @@ package ilc_jobq_pkg;
     return idx;
   endfunction
 
-  // Round-robin pick as a one-hot vector, eight requesters at most: the
-  // lowest request after the last pick, else the lowest request.
-  function automatic logic [7:0] rr_onehot(logic [7:0] req, logic [7:0] after);
-    logic [7:0] upper;
-    logic [7:0] hot_upper;
-    logic [7:0] hot_any;
-    logic       seen_upper;
-    logic       seen_any;
-    upper = req & after;
-    seen_upper = 1'b0;
-    seen_any = 1'b0;
-    for (int i = 0; i < 8; i++) begin
-      hot_upper[i] = upper[i] && !seen_upper;
-      hot_any[i] = req[i] && !seen_any;
-      seen_upper = seen_upper || upper[i];
-      seen_any = seen_any || req[i];
-    end
-    return seen_upper ? hot_upper : hot_any;
-  endfunction
-
-  // Requesters after a one-hot pick, the next mask for rr_onehot.
-  function automatic logic [7:0] rr_after(logic [7:0] hot);
-    logic [7:0] after;
-    logic       seen;
-    seen = 1'b0;
-    for (int i = 0; i < 8; i++) begin
-      after[i] = seen;
-      seen = seen || hot[i];
-    end
-    return after;
-  endfunction
-
   // Descriptor checks that need no mode word.
   function automatic desc_chk_t desc_check(logic [SECT_W-1:0] first, logic [COUNT_W-1:0] count,
                                            logic [SEGS_W-1:0] segs, logic [2:0] seg_addr_low,

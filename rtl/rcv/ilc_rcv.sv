@@ -118,7 +118,7 @@ module ilc_rcv
 
   // RE-READ OFFERS
   logic [DIE_W-1:0]     rr_die [NUM_CHAN];
-  logic [NUM_SLOTS-1:0] rr_onehot [NUM_CHAN];
+  logic [NUM_SLOTS-1:0] rr_offer_hot [NUM_CHAN];
 
   // POPS BY SLOT
   logic [NUM_SLOTS-1:0] dec_onehot;
@@ -576,7 +576,7 @@ module ilc_rcv
       .o_valid       (o_rr_valid[c]),
       .o_rr          (o_rr[c]),
       .o_die         (rr_die[c]),
-      .o_onehot      (rr_onehot[c]),
+      .o_onehot      (rr_offer_hot[c]),
       .i_take        (i_rr_take[c])
     );
   end
@@ -647,7 +647,7 @@ module ilc_rcv
       end
     end
     for (int c = 0; c < NUM_CHAN; c++) begin
-      if (i_rr_take[c]) take_onehot = take_onehot | rr_onehot[c];
+      if (i_rr_take[c]) take_onehot = take_onehot | rr_offer_hot[c];
     end
     for (int l = 0; l < NUM_LISTS; l++) begin
       if (drop_pop && drop_first[l]) drop_onehot = drop_onehot | list_head_onehot[l];

@@ -61,30 +61,13 @@ module ilc_rcv_rr
   // sits between the pointer and the candidate.
   assign want = i_pend & open_r;
 
-  always_comb begin
-    logic [DIES_PER_CHAN-1:0] upper;
-    logic [DIES_PER_CHAN-1:0] hot_upper;
-    logic [DIES_PER_CHAN-1:0] hot_any;
-    logic                     seen_upper;
-    logic                     seen_any;
-    logic                     seen;
-    upper = want & after_r;
-    seen_upper = 1'b0;
-    seen_any = 1'b0;
-    for (int d = 0; d < DIES_PER_CHAN; d++) begin
-      hot_upper[d] = upper[d] && !seen_upper;
-      hot_any[d] = want[d] && !seen_any;
-      seen_upper = seen_upper || upper[d];
-      seen_any = seen_any || want[d];
-    end
-    hot  = seen_upper ? hot_upper : hot_any;
+  assign hot = DIES_PER_CHAN'(rr_onehot(RR_W'(want), RR_W'(after_r)));
+  assign hot_after = DIES_PER_CHAN'(rr_after(RR_W'(hot)));
 
-    die  = '0;
-    seen = 1'b0;
+  always_comb begin
+    die = '0;
     for (int d = 0; d < DIES_PER_CHAN; d++) begin
       if (hot[d]) die = die | DIE_W'(d);
-      hot_after[d] = seen;
-      seen = seen || hot[d];
     end
   end
 

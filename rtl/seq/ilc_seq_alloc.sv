@@ -72,7 +72,7 @@ module ilc_seq_alloc
       end
     end
     alloc_new = 1'b0;
-    new_hot   = pick_hot(wait_req, '0);
+    new_hot   = NDIE'(rr_onehot(RR_W'(wait_req), '0));
     new_die   = die_index(new_hot);
     if (!busy_r && !i_chan_rst) begin
       if (i_eng_run && i_run_job && i_run_prog == PG_DOUT && i_run_more && run_asks) begin

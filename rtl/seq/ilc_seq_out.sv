@@ -83,7 +83,7 @@ module ilc_seq_out
   // The die is picked one-hot and steers AND-OR muxes, with the round-robin
   // pointer kept as the mask of the dies after the last pick.
   assign jobend_load  = (!jobend_valid_r || i_jobend_ready) && |i_end_pend;
-  assign jobend_pick  = pick_hot(i_end_pend, jobend_after_r);
+  assign jobend_pick  = NDIE'(rr_onehot(RR_W'(i_end_pend), RR_W'(jobend_after_r)));
   assign o_jobend_hot = jobend_load ? jobend_pick : '0;
 
   always_ff @(posedge i_clk) begin
@@ -92,7 +92,7 @@ module ilc_seq_out
       jobend_after_r <= '1;
     end else if (jobend_load) begin
       jobend_valid_r <= 1'b1;
-      jobend_after_r <= dies_after(jobend_pick);
+      jobend_after_r <= NDIE'(rr_after(RR_W'(jobend_pick)));
     end else if (i_jobend_ready) begin
       jobend_valid_r <= 1'b0;
     end
@@ -121,7 +121,7 @@ module ilc_seq_out
 
   // RE-READ DROP
   assign drop_load = (!drop_valid_r || i_drop_ready) && |i_drop_pend;
-  assign drop_pick = pick_hot(i_drop_pend, drop_after_r);
+  assign drop_pick = NDIE'(rr_onehot(RR_W'(i_drop_pend), RR_W'(drop_after_r)));
   assign o_drop_hot = drop_load ? drop_pick : '0;
 
   always_ff @(posedge i_clk) begin
@@ -131,7 +131,7 @@ module ilc_seq_out
       drop_hot_r   <= '0;
     end else if (drop_load) begin
       drop_valid_r <= 1'b1;
-      drop_after_r <= dies_after(drop_pick);
+      drop_after_r <= NDIE'(rr_after(RR_W'(drop_pick)));
       drop_hot_r   <= drop_pick;
     end else if (i_drop_ready) begin
       drop_valid_r <= 1'b0;
@@ -170,7 +170,7 @@ module ilc_seq_out
   assign free_cut[1] = !cut_valid_r[0] && cut_valid_r[1];
   assign free_cut[2] = cut_valid_r[2:0] == 3'b100;
   assign free_hold = cut_valid_r == '0 && |i_hold_drop;
-  assign free_pick = pick_hot(i_hold_drop, '0);
+  assign free_pick = NDIE'(rr_onehot(RR_W'(i_hold_drop), '0));
   assign o_free_hot = free_hold ? free_pick : '0;
 
   always_comb begin

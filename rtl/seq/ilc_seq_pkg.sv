@@ -35,39 +35,6 @@ package ilc_seq_pkg;
     PK_DOUT     // data-out
   } pick_e;
 
-  // Round-robin pick as a one-hot vector: the lowest request among the dies
-  // after the last pick, else the lowest request.
-  function automatic logic [DIES_PER_CHAN-1:0] pick_hot(logic [DIES_PER_CHAN-1:0] req,
-                                                        logic [DIES_PER_CHAN-1:0] after);
-    logic [DIES_PER_CHAN-1:0] upper;
-    logic [DIES_PER_CHAN-1:0] hot_upper;
-    logic [DIES_PER_CHAN-1:0] hot_any;
-    logic                     seen_upper;
-    logic                     seen_any;
-    upper = req & after;
-    seen_upper = 1'b0;
-    seen_any = 1'b0;
-    for (int i = 0; i < DIES_PER_CHAN; i++) begin
-      hot_upper[i] = upper[i] && !seen_upper;
-      hot_any[i] = req[i] && !seen_any;
-      seen_upper = seen_upper || upper[i];
-      seen_any = seen_any || req[i];
-    end
-    return seen_upper ? hot_upper : hot_any;
-  endfunction
-
-  // Dies above a one-hot die
-  function automatic logic [DIES_PER_CHAN-1:0] dies_after(logic [DIES_PER_CHAN-1:0] hot);
-    logic [DIES_PER_CHAN-1:0] after;
-    logic                     seen;
-    seen = 1'b0;
-    for (int i = 0; i < DIES_PER_CHAN; i++) begin
-      after[i] = seen;
-      seen = seen || hot[i];
-    end
-    return after;
-  endfunction
-
   function automatic logic [DIE_W-1:0] die_index(logic [DIES_PER_CHAN-1:0] hot);
     logic [DIE_W-1:0] idx;
     idx = '0;

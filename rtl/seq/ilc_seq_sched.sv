@@ -148,7 +148,7 @@ module ilc_seq_sched
     end
   end
 
-  assign chosen = pick_hot(cand, after_r);
+  assign chosen = NDIE'(rr_onehot(RR_W'(cand), RR_W'(after_r)));
 
   // The data-out length of each die follows from its own state, ahead of
   // the choice of die.
@@ -230,7 +230,7 @@ module ilc_seq_sched
       run_resumed_r <= 1'b0;
     end else begin
       run_started_r <= o_start;
-      if (o_start) after_r <= dies_after(pick_hot_r);
+      if (o_start) after_r <= NDIE'(rr_after(RR_W'(pick_hot_r)));
       if (load_run) begin
         run_die_r <= pick_die_r;
         run_hot_r <= pick_hot_r;
