@@ -62,33 +62,14 @@ module ilc_ram_1r1w #(
     logic [WIDTH-1:0] mem [DEPTH];
     logic [WIDTH-1:0] rdata;
 
-    if (DEPTH == 1 << ADDR_W) begin : g_full
-      assign rdata = mem[i_raddr];
-    end else begin : g_rows
-      // Rows hold the largest power of two of words that divides DEPTH. The
-      // address picks a word in every row and then a row, and the rows past
-      // DEPTH read as zero, so every address reads a defined word without a
-      // compare. A zero-padded copy of the whole array would give the same
-      // mux but slow the simulators, which copy every word each cycle.
-      localparam int ROW_WORDS = DEPTH & -DEPTH;
-      localparam int ROW_W     = $clog2(ROW_WORDS);
-      localparam int ROWS      = DEPTH / ROW_WORDS;
-      localparam int ROW_SEL_W = ADDR_W - ROW_W;
-
-      logic [WIDTH-1:0] row_word [1 << ROW_SEL_W];
-
-      for (genvar r = 0; r < 1 << ROW_SEL_W; r++) begin : g_row
-        if (r >= ROWS) begin : g_spare
-          assign row_word[r] = '0;
-        end else if (ROW_W == 0) begin : g_one
-          assign row_word[r] = mem[r];
-        end else begin : g_used
-          assign row_word[r] = mem[{ROW_SEL_W'(r), i_raddr[ROW_W-1:0]}];
-        end
-      end
-
-      assign rdata = row_word[i_raddr[ADDR_W-1-:ROW_SEL_W]];
-    end
+    ilc_ram_rdmux #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH)
+    ) u_rdmux (
+      .i_mem   (mem),
+      .i_addr  (i_raddr),
+      .o_rdata (rdata)
+    );
 
     always_ff @(posedge i_clk) begin
       if (i_we) mem[i_waddr] <= i_wdata;

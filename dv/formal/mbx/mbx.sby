@@ -12,7 +12,7 @@ reach: depth 14
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D ILC_FORMAL_SMALL ilc_pkg.sv ilc_fifo.sv ilc_ram_1r1w.sv ilc_mbx_pkg.sv ilc_mbx_copy.sv ilc_mbx_apply.sv ilc_mbx_regs.sv ilc_mbx_id.sv ilc_mbx_loc.sv ilc_mbx.sv ilc_mbx_props.sv ilc_mbx_regs_props.sv --top ilc_mbx
+read_slang -D FORMAL -D ILC_FORMAL_SMALL ilc_pkg.sv ilc_fifo.sv ilc_ram_rdmux.sv ilc_ram_1r1w.sv ilc_mbx_pkg.sv ilc_mbx_copy.sv ilc_mbx_apply.sv ilc_mbx_regs.sv ilc_mbx_id.sv ilc_mbx_loc.sv ilc_mbx.sv ilc_mbx_props.sv ilc_mbx_regs_props.sv --top ilc_mbx
 hierarchy -top ilc_mbx
 # The data stores, the map copy and the apply stream carry no state the
 # properties depend on. Their outputs are cut by wire name, because the
@@ -25,6 +25,7 @@ prep -top ilc_mbx
 [files]
 ../../../rtl/common/ilc_pkg.sv
 ../../../rtl/common/ilc_fifo.sv
+../../../rtl/common/ilc_ram_rdmux.sv
 ../../../rtl/common/ilc_ram_1r1w.sv
 ../../../rtl/mbx/ilc_mbx_pkg.sv
 ../../../rtl/mbx/ilc_mbx_copy.sv

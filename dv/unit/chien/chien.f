@@ -1,5 +1,6 @@
 rtl/common/ilc_pkg.sv
 rtl/common/ilc_fifo.sv
+rtl/common/ilc_ram_rdmux.sv
 rtl/common/ilc_ram_1r1w.sv
 rtl/common/ilc_synd_core.sv
 rtl/pool/ilc_chien_pkg.sv
