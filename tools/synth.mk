@@ -30,7 +30,7 @@ SYNTH_CMD = mkdir -p $(SYN_OUT) && rm -f $(SYN_OUT)/summary.txt && \
 
 # The RAM wrappers with and without ILC_MACROS must give the same trace.
 SYN_RAM_CHECK_OUT  = $(BUILD)/synth/ram_check
-SYN_RAM_CHECK_SRC  = rtl/common/ilc_ram_1p.sv rtl/common/ilc_ram_1r1w.sv \
+SYN_RAM_CHECK_SRC  = rtl/common/ilc_ram_rdmux.sv rtl/common/ilc_ram_1p.sv rtl/common/ilc_ram_1r1w.sv \
                      -F rtl/macros/macros.f dv/unit/ram/tb_ram.sv
 
 .PHONY: synth-ram-check
