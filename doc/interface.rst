@@ -838,6 +838,12 @@ goes on to the mailbox or ends ``UNCORRECTABLE``. Chase never writes the
 syndrome store. It works on one sector at a time and takes sectors from the
 queues round-robin.
 
+The recovery controller registers ``CHASE_SHARE`` and decides on Chase in the
+cycle after it takes the centre read's hard-decode result from the pool. A
+write of ``CHASE_SHARE`` therefore takes effect for this decision from the
+cycle after the first cycle in which the register holds the written value,
+and the decision follows the value held in the cycle the result was taken.
+
 Mailbox
 ~~~~~~~
 

@@ -180,6 +180,7 @@ module ilc_rcv
   logic                 p2_dbl;
   logic                 p2_mbx;
   logic [SOFT_W-1:0]    p2_soft_slot;
+  logic                 chase_on_r;             // CHASE_SHARE above zero
 
   // LIST STAGE
   logic                 p3_valid_r;
@@ -321,6 +322,13 @@ module ilc_rcv
 
 
   // DECIDE
+  // CHASE_SHARE is registered to keep the register's wires off the decision,
+  // so a written value counts from the second cycle in which the register holds it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chase_on_r <= 1'b0;
+    else chase_on_r <= i_chase_share != '0;
+  end
+
   // A slot number past the slot table reads zeros.
   always_comb begin
     p2_ctx = '0;
@@ -353,7 +361,7 @@ module ilc_rcv
     .i_ok          (p2_ok_r),
     .i_bits        (p2_bits_r),
     .i_status      (p2_status_r),
-    .i_chase_share (i_chase_share),
+    .i_chase_on    (chase_on_r),
     .i_mdn         (p2_mdn_r),
     .i_ctx         (p2_ctx),
     .i_disc        (p2_disc),

@@ -14,7 +14,7 @@ module ilc_rcv_step
     input logic          i_ok,
     input logic    [7:0] i_bits,
     input status_e       i_status,
-    input logic    [4:0] i_chase_share,
+    input logic          i_chase_on,
     input mdn_e          i_mdn,
 
     // SECTOR
@@ -60,7 +60,7 @@ module ilc_rcv_step
   // Next step after a failed decode of a normal read.
   assign retry_ok = (i_step != STEP_CENTRE) && ({1'b0, i_row} + 1'b1 <= {1'b0, i_ctx.mode.retries});
   assign soft_ok = (i_step != STEP_CENTRE) && (i_ctx.mode.soft_base != '0);
-  assign chase_ok = (i_step == STEP_CENTRE) && (i_ctx.mode.chase_l != '0) && (i_chase_share != '0);
+  assign chase_ok = (i_step == STEP_CENTRE) && (i_ctx.mode.chase_l != '0) && i_chase_on;
   assign mbx_ok = i_ctx.mode.mbx_en && (i_ctx.mode.soft_base != '0);
 
   always_comb begin
