@@ -55,16 +55,20 @@ Units
      - AXI write master: host data, metadata and completions
 
 Shared helpers: ``ilc_fifo`` (flop FIFO), ``ilc_ram_1p`` and
-``ilc_ram_1r1w`` (RAM wrappers with behavioural models), ``ilc_synd_core``
-(odd syndromes of a W-bit-parallel stream) and ``ilc_wdrr`` (weighted deficit
-round-robin).
+``ilc_ram_1r1w`` (RAM wrappers with behavioural models, which share the flop
+array's read mux ``ilc_ram_rdmux``), ``ilc_synd_core`` (odd syndromes of a
+W-bit-parallel stream) and ``ilc_wdrr`` (weighted deficit round-robin). The
+one-hot round-robin pick and its after-mask (``rr_onehot`` and ``rr_after``)
+are functions of ``ilc_pkg``, used by the job manager, the sequencers and the
+recovery controller's re-read offers.
 
 Inside ``ilc_pool``, ``ilc_pool_grant`` holds the foreground arbiter and the
 syndrome fetch, ``ilc_pool_share`` the background grant and the share credit,
 ``ilc_pool_apply`` the apply stage and ``ilc_pool_res`` the result queues. The
 engine records, the Chien assignment and the four engines stay in
 ``ilc_pool`` itself. ``ilc_pool_share`` registers ``CHASE_SHARE`` at its
-input, which keeps the register's wires off the background grant.
+input, which keeps the register's wires off the background grant. The
+recovery controller registers a copy of its own for the Chase decision.
 
 Unit interfaces
 ---------------
