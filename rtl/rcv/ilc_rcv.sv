@@ -118,7 +118,7 @@ module ilc_rcv
 
   // RE-READ OFFERS
   logic [DIE_W-1:0]     rr_die [NUM_CHAN];
-  logic [NUM_SLOTS-1:0] rr_onehot [NUM_CHAN];
+  logic [NUM_SLOTS-1:0] rr_offer_hot [NUM_CHAN];
 
   // POPS BY SLOT
   logic [NUM_SLOTS-1:0] dec_onehot;
@@ -180,6 +180,7 @@ module ilc_rcv
   logic                 p2_dbl;
   logic                 p2_mbx;
   logic [SOFT_W-1:0]    p2_soft_slot;
+  logic                 chase_on_r;             // CHASE_SHARE above zero
 
   // LIST STAGE
   logic                 p3_valid_r;
@@ -321,6 +322,13 @@ module ilc_rcv
 
 
   // DECIDE
+  // CHASE_SHARE is registered to keep the register's wires off the decision,
+  // so a written value counts from the second cycle in which the register holds it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chase_on_r <= 1'b0;
+    else chase_on_r <= i_chase_share != '0;
+  end
+
   // A slot number past the slot table reads zeros.
   always_comb begin
     p2_ctx = '0;
@@ -353,7 +361,7 @@ module ilc_rcv
     .i_ok          (p2_ok_r),
     .i_bits        (p2_bits_r),
     .i_status      (p2_status_r),
-    .i_chase_share (i_chase_share),
+    .i_chase_on    (chase_on_r),
     .i_mdn         (p2_mdn_r),
     .i_ctx         (p2_ctx),
     .i_disc        (p2_disc),
@@ -576,7 +584,7 @@ module ilc_rcv
       .o_valid       (o_rr_valid[c]),
       .o_rr          (o_rr[c]),
       .o_die         (rr_die[c]),
-      .o_onehot      (rr_onehot[c]),
+      .o_onehot      (rr_offer_hot[c]),
       .i_take        (i_rr_take[c])
     );
   end
@@ -647,7 +655,7 @@ module ilc_rcv
       end
     end
     for (int c = 0; c < NUM_CHAN; c++) begin
-      if (i_rr_take[c]) take_onehot = take_onehot | rr_onehot[c];
+      if (i_rr_take[c]) take_onehot = take_onehot | rr_offer_hot[c];
     end
     for (int l = 0; l < NUM_LISTS; l++) begin
       if (drop_pop && drop_first[l]) drop_onehot = drop_onehot | list_head_onehot[l];
