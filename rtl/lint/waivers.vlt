@@ -19,3 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*i_m_rid*"
 lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'gcfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'slot_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'bg_*"
+
+// The park wait bits go to the job manager, which does not take them yet.
+lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'park_wait'*"

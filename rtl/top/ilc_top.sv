@@ -104,6 +104,7 @@ module ilc_top
   logic [NUM_QUEUES-1:0][5:0]         shared_caps;
   logic [NUM_QUEUES-1:0][2:0]         soft_caps;
   logic [NUM_QUEUES-1:0][2:0]         mbx_caps;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0] park_wait;
 
   // DISPATCH AND JOB EVENTS
   logic [NUM_CHAN-1:0]                disp_valid;
@@ -513,6 +514,7 @@ module ilc_top
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_chan_rst     (gcfg.chan_reset),
+    .i_q_aborting   (q_aborting),
     .i_shared_cap   (shared_caps),
     .i_die_rcv_cap  (gcfg.die_rcv_cap),
     .i_alloc_req    (alloc_req),
@@ -526,6 +528,7 @@ module ilc_top
     .i_rcvmark_slot (rcvmark_slot),
     .o_slot_ctx     (slot_ctx),
     .o_slot_busy    (slot_busy),
+    .o_park_wait    (park_wait),
     .i_strm         (strm),
     .i_snap_valid   (snap_valid),
     .o_snap_ready   (snap_ready),
