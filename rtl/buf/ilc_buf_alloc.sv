@@ -289,8 +289,9 @@ module ilc_buf_alloc
   logic [NUM_DQ-1:0]                   hold_r;
   logic [NUM_DQ-1:0]                   hold_sh_r;      // kind of each hold, shared when set
   logic [NUM_DQ-1:0]                   elig_r;
+  logic                                elig_any_r;
 
-  assign want_hold = elig_r != '0;
+  assign want_hold = elig_any_r;
   assign decide = !decided_r && !gave_r && (i_alloc_req != '0) && (!want_hold || gave_last_r);
   assign give = !decided_r && !gave_r && want_hold && !decide;
 
@@ -455,6 +456,7 @@ module ilc_buf_alloc
       hold_sh_r <= '0;
       drop_r <= '0;
       elig_r <= '0;
+      elig_any_r <= 1'b0;
       hold_ptr_r <= '0;
       rsv_hold_r <= '0;
       sh_hold_r <= '0;
@@ -466,6 +468,7 @@ module ilc_buf_alloc
         if (give && pick[i]) hold_sh_r[i] <= !rsv_room_r[chan_of_dq(i)];
       end
       elig_r <= elig;
+      elig_any_r <= elig != '0;
       if (give) hold_ptr_r <= pick_idx + 1'b1;
       for (int c = 0; c < NUM_CHAN; c++) begin
         rsv_hold_r[c] <= rsv_hold_r[c] + HCNT_W'(give_rsv_chan[c])
