@@ -972,15 +972,19 @@ Sharing rules
   six slots of banks 2c and 2c+1 as its reserved slots, and the other 48
   slots are shared. A sector takes a free reserved slot of its channel
   first, otherwise a shared one while its queue holds fewer shared slots
-  than ``SHARED_CAP``. A refusal that the ``DIE_RCV_CAP`` rule does not
-  cause, answered in cycle n, is allowed only when the channel has no free
-  reserved slot and either no shared slot is free or the queue is at its
-  cap. For this rule a slot freed in cycle n-3 or later still counts as
-  held, and a shared slot freed in cycle n-4 still counts against its
-  queue's cap. A slot held for a parked job counts as held, and a held
-  shared slot counts against the parked job's queue. Frees are registered where they enter the buffer, and the
-  count lags further because the freed slot's queue is looked up and
-  registered before the count moves.
+  than ``SHARED_CAP``. A slot held for a parked job counts as taken for
+  every other request, and a held shared slot counts against the parked
+  job's queue. A request of a die and queue that holds a slot is always
+  granted a slot of the held kind. Any other refusal that the
+  ``DIE_RCV_CAP`` rule does not cause, answered in cycle n, is allowed only
+  when the channel has no free reserved slot beyond its reserved holds and
+  either no shared slot is free beyond the shared holds or the queue's
+  shared slots and shared holds reach its cap. For this rule a slot freed in
+  cycle n-3 or later still counts as held, a shared slot freed in cycle n-4
+  still counts against its queue's cap, and a hold dropped in cycle n-3 or
+  later still counts as held. Frees are registered where they enter the
+  buffer, and the count lags further because the freed slot's queue is
+  looked up and registered before the count moves.
 * There are eight soft slots. Soft slot c is reserved for channel c, and the
   other four are shared. A sector takes its channel's reserved soft slot when
   it is free, otherwise a shared one while its queue holds fewer shared soft

@@ -132,18 +132,42 @@ when the queue's slots marked in recovery on the sector's die number
 third cycle after it, and a free from the fourth. The slot table shows a new slot's context from the
 cycle after the answer.
 
-A refusal sets the allocator's ``o_park_wait[g][q]`` bit, from flops, for
-the sector's die g (channel times dies per channel plus die) and queue q,
-in the cycle after the answer. The allocator gives one hold a cycle,
-round-robin over the set bits whose die and queue could now take a slot
-(a free reserved slot of the channel, or a free shared slot with the queue
-under its cap, counting held slots as taken, and the queue under
-``DIE_RCV_CAP`` on the die). A hold clears the bit in the same cycle and
-reserves one slot of the kind found. The next request of that die and
-queue takes the held slot and is granted. A hold and its bit are dropped
-while the queue is aborting or the channel is in reset. At most one job of
-a queue is parked on a die, because later jobs of that queue on the die
-wait behind it, so a die and queue name their parked job.
+The allocator decides in the cycle before the answer, from candidates
+registered in the cycle before the decision. It makes a decision or gives a
+hold only in a cycle that follows one with neither, and when requests and an
+eligible hold both wait in such a cycle, the one that did not act last goes
+first. A request held in cycle n is therefore answered at the latest in
+cycle n + 4.
+
+A refusal answered in cycle n sets the allocator's ``o_park_wait[g][q]``
+bit, from flops, for the sector's die g (channel times dies per channel
+plus die) and queue q. The bit is high from cycle n + 1. A die and queue is
+eligible for a hold in cycle m when, in cycle m - 1, its bit was high, its
+queue was not aborting, its channel was not in reset, the queue was under
+``DIE_RCV_CAP`` on the die, and either the channel had more free reserved
+slots than reserved holds or the shared pool had more free slots than shared
+holds while the queue's shared slots and shared holds together were fewer
+than its ``SHARED_CAP``. Free slots and a queue's shared slots are counted
+with the lags of the refusal rule (Sharing rules in the interface
+specification). The
+allocator gives at most one hold a cycle, in a cycle it may act in,
+round-robin over the eligible pairs in the order of g times the number of
+queues plus q, starting after the pair that had the last hold. The hold is
+of the reserved kind when the channel had a reserved slot to spare, and
+shared otherwise. A hold given in cycle m clears the bit from cycle m + 1.
+So a bit set from cycle n + 1 takes its hold at the earliest in cycle n + 2,
+and falls in cycle n + 3.
+
+A hold is a count, not a slot number. Every other request sees one slot of
+that kind as taken, and a shared hold counts against its queue's
+``SHARED_CAP``. The next request of that die and queue is granted a slot of
+the held kind whatever the caps and the recovery count are, and the hold
+ends with that decision. A wait bit or a hold whose queue is aborting or
+whose channel is in reset in cycle m is cleared from cycle m + 1. The
+allocator's counts still include a dropped hold in cycle m + 1. A hold that
+is taken in the cycle its queue starts aborting is taken, not dropped. At
+most one job of a queue is parked on a die, because later jobs of that
+queue on the die wait behind it, so a die and queue name their parked job.
 
 Slots are freed by pulses on ``i_free_valid[k]``: port 0 is the writer, 1 is
 ``ilc_rcv``, 2 to 5 the sequencers of channels 0 to 3 (a slot still filling at
