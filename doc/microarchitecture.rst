@@ -136,8 +136,8 @@ The allocator decides in the cycle before the answer, from candidates
 registered in the cycle before the decision. It makes a decision or gives a
 hold only in a cycle that follows one with neither, and when requests and an
 eligible hold both wait in such a cycle, the one that did not act last goes
-first. A request held in cycle n is therefore answered at the latest in
-cycle n + 4.
+first. A request first held in cycle n is therefore answered at the latest
+in cycle n + 4.
 
 A refusal answered in cycle n sets the allocator's ``o_park_wait[g][q]``
 bit, from flops, for the sector's die g (channel times dies per channel
@@ -149,10 +149,9 @@ slots than reserved holds or the shared pool had more free slots than shared
 holds while the queue's shared slots and shared holds together were fewer
 than its ``SHARED_CAP``. Free slots and a queue's shared slots are counted
 with the lags of the refusal rule (Sharing rules in the interface
-specification). The
-allocator gives at most one hold a cycle, in a cycle it may act in,
-round-robin over the eligible pairs in the order of g times the number of
-queues plus q, starting after the pair that had the last hold. The hold is
+specification). The allocator gives at most one hold a cycle, in a cycle it
+may act in, round-robin over the eligible pairs in the order of g times the
+number of queues plus q, starting after the pair that had the last hold. The hold is
 of the reserved kind when the channel had a reserved slot to spare, and
 shared otherwise. A hold given in cycle m clears the bit from cycle m + 1.
 So a bit set from cycle n + 1 takes its hold at the earliest in cycle n + 2,
@@ -164,8 +163,9 @@ that kind as taken, and a shared hold counts against its queue's
 the held kind whatever the caps and the recovery count are, and the hold
 ends with that decision. A wait bit or a hold whose queue is aborting or
 whose channel is in reset in cycle m is cleared from cycle m + 1. The
-allocator's counts still include a dropped hold in cycle m + 1. A hold that
-is taken in the cycle its queue starts aborting is taken, not dropped. At
+allocator's counts still include a dropped hold in cycle m + 1. A hold
+whose request is decided in a cycle where the hold would be dropped is
+taken, not dropped. At
 most one job of a queue is parked on a die, because later jobs of that
 queue on the die wait behind it, so a die and queue name their parked job.
 
