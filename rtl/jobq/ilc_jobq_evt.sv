@@ -30,7 +30,13 @@ module ilc_jobq_evt
   input  logic [NUM_JOBS-1:0][COUNT_W-1:0]    i_job_count,
   input  logic [NUM_JOBS-1:0]                 i_job_crhit,
   input  logic [NUM_JOBS-1:0]                 i_job_alloc,
+  input  logic [NUM_JOBS-1:0][SECT_W-1:0]     i_job_skip,
   input  logic [NUM_QUEUES-1:0]               i_aborting,
+
+  // PARKED JOBS
+  output logic                                o_park,
+  output logic [JOB_W-1:0]                    o_park_job,
+  output logic [SECT_W-1:0]                   o_park_resume,
 
   // FINISHED JOBS
   output logic                                o_fin,
@@ -56,6 +62,8 @@ module ilc_jobq_evt
   logic [7:0]                        after_r;           // sources after the last pick
   logic                              grant;
   logic [NUM_CHAN-1:0][COUNT_W-1:0]  unread_cnt;        // per sequencer, ahead of the pick
+  logic [COUNT_W-1:0]                kill_count;
+  logic [SECT_W-1:0]                 kill_skip;
   job_ev_t                           src_ev [NUM_SRC];
   job_ev_t                           ev;
 
@@ -114,9 +122,13 @@ module ilc_jobq_evt
   end
 
   // The unread counts are formed for every sequencer before the pick, which
-  // keeps the population count off the round-robin.
+  // keeps the population count off the round-robin. A killed job that parked
+  // earlier had its sectors below skip streamed, and they end on their own,
+  // so only the sectors from skip on count as unread.
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) unread_cnt[c] = popcount(i_jobend[c].unread);
+    kill_count = i_job_count[i_kill_job];
+    kill_skip = i_job_skip[i_kill_job];
   end
 
   function automatic job_ev_t sect_ev(sect_end_t se);
@@ -142,11 +154,15 @@ module ilc_jobq_evt
       src_ev[SRC_JOBEND+c].status = i_jobend[c].status;
       src_ev[SRC_JOBEND+c].unread = i_jobend[c].unread;
       src_ev[SRC_JOBEND+c].unread_cnt = unread_cnt[c];
+      src_ev[SRC_JOBEND+c].park = i_jobend[c].park;
+      src_ev[SRC_JOBEND+c].rel = i_jobend[c].resume;
     end
     src_ev[SRC_KILL] = '0;
     src_ev[SRC_KILL].kind = EV_KILL;
     src_ev[SRC_KILL].job = i_kill_job;
     src_ev[SRC_KILL].status = i_kill_status;
+    src_ev[SRC_KILL].unread = sector_mask(kill_count) & ~sector_mask(COUNT_W'(kill_skip));
+    src_ev[SRC_KILL].unread_cnt = kill_count - COUNT_W'(kill_skip);
     ev = '0;
     for (int s = 0; s < NUM_SRC; s++) begin
       if (hot[s]) ev = ev | src_ev[s];
@@ -225,15 +241,13 @@ module ilc_jobq_evt
                        acc_in.bits + 16'(s1_ev_r.bits);
         if (s1_ev_r.bits > acc_in.max_bits) acc_out.max_bits = s1_ev_r.bits;
       end
-      EV_JOBEND: begin
-        acc_out.live = acc_in.live - s1_ev_r.unread_cnt;
-        acc_out.ended = 1'b1;
-        acc_out.fail = acc_in.fail | s1_ev_r.unread;
-      end
+      // Job end or kill. A parking job end counts nothing.
       default: begin
-        acc_out.live = '0;
-        acc_out.ended = 1'b1;
-        acc_out.fail = acc_in.fail | sector_mask(s1_count_r);
+        if (!s1_ev_r.park) begin
+          acc_out.live = acc_in.live - s1_ev_r.unread_cnt;
+          acc_out.ended = 1'b1;
+          acc_out.fail = acc_in.fail | s1_ev_r.unread;
+        end
       end
     endcase
 
@@ -265,6 +279,11 @@ module ilc_jobq_evt
 
   assign o_fin = fin_r;
   assign o_fin_job = fin_job_r;
+
+  // A parking job end hands its job back to the table and changes no count.
+  assign o_park = s1_r && (s1_ev_r.kind == EV_JOBEND) && s1_ev_r.park;
+  assign o_park_job = s1_ev_r.job;
+  assign o_park_resume = s1_ev_r.rel;
 
   // FINISHED LISTS
   // Jobs join their queue's list in the order they finish.
@@ -316,8 +335,17 @@ module ilc_jobq_evt
     s1_r && (s1_ev_r.kind == EV_SECT) |-> (acc_in.live != '0))
     else $error("ilc_jobq_evt: live count underflow on a sector end");
   a_live_jobend: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_r && (s1_ev_r.kind == EV_JOBEND) |-> (acc_in.live >= s1_ev_r.unread_cnt))
-    else $error("ilc_jobq_evt: live count underflow on a job end");
+    s1_r && (s1_ev_r.kind != EV_SECT) |-> (acc_in.live >= s1_ev_r.unread_cnt))
+    else $error("ilc_jobq_evt: live count underflow on a job end or kill");
+  a_park_clean: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_park |-> (s1_ev_r.status == ST_OK) && (s1_ev_r.unread == '0))
+    else $error("ilc_jobq_evt: parking job end with unread sectors");
+  a_unread_skip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_r && (s1_ev_r.kind == EV_JOBEND) |-> (s1_ev_r.unread & sector_mask(COUNT_W'(i_job_skip[s1_ev_r.job]))) == '0)
+    else $error("ilc_jobq_evt: job end marks a sector below its skip as unread");
+  a_kill_skip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_kill_valid |-> COUNT_W'(kill_skip) < kill_count)
+    else $error("ilc_jobq_evt: killed job skips all its sectors");
   a_one_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_r && (s1_ev_r.kind != EV_SECT) |-> !acc_in.ended)
     else $error("ilc_jobq_evt: second job end or kill for one job");

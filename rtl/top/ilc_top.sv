@@ -110,6 +110,8 @@ module ilc_top
   logic [NUM_CHAN-1:0]                disp_ready;
   disp_t                              disp [NUM_CHAN];
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_idle;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0] park_wait;
+  assign park_wait = '0;
   logic [NUM_CHAN-1:0]                jobend_valid;
   logic [NUM_CHAN-1:0]                jobend_ready;
   jobend_t                            jobend [NUM_CHAN];
@@ -397,6 +399,7 @@ module ilc_top
     .i_disp_ready     (disp_ready),
     .o_disp           (disp),
     .i_die_idle       (die_idle),
+    .i_park_wait      (park_wait),
     .i_jobend_valid   (jobend_valid),
     .o_jobend_ready   (jobend_ready),
     .i_jobend         (jobend),
