@@ -92,10 +92,15 @@ and offers it again, with ``skip`` equal to ``resume``, once the allocator's
 non-zero ``skip`` is run as a new job that starts at sector ``first + skip``
 with ``count - skip`` sectors, with its array read first, and later
 ``jobend`` events of the job never mark a sector below ``skip`` as unread.
-``ilc_jobq`` keeps one job list per die and queue. A channel offers the head
-of one of its idle dies, round-robin over the dies, and within a die
-round-robin over the queues whose head may be offered. A killed parked job
-counts only its sectors from ``skip`` on as unread.
+``ilc_jobq`` keeps one job list per die and queue, in admission order. A
+channel offers the head of one of its idle dies, round-robin over the dies,
+and within a die round-robin over the queues whose head may be offered. A
+head may be offered when it is not cancelled and the queue's ``park_wait``
+bit for the die is low, so no job of a queue runs on a die while that
+queue's parked job there waits for a slot. A queue's turn on a die passes
+each time the die is picked for it, whether or not the offer is taken. A
+parked job counts as waiting again, so an abort of its queue or a reset of
+its channel cancels it as it would a job never dispatched.
 
 Every dispatched job is answered by exactly one ``jobend`` event when its die
 lets it go, a parking one or a final one. Only the final one ends the job. ``unread`` marks, by index relative to the job's first sector,
@@ -113,10 +118,14 @@ from ``ilc_wr`` when all its writes have responses (``ST_OK`` or
 the sector ends without a host write (uncorrectable, scrub, discarded in
 recovery). ``ilc_jobq`` keeps a live count per job, set to ``COUNT`` at
 admission, lowered by one per sector end and by the population of
-``unread`` at the job end. The completion is requested once the count is zero
-and the job end has arrived. Job-level causes (abort, channel reset, a
-segment-list read error) are applied by ``ilc_jobq``, and the status of the
-completion is the highest code seen.
+``unread`` at the job end. A parking ``jobend`` changes neither the count
+nor the status. A job cancelled while it waits, never dispatched or parked,
+takes its job end in ``ilc_jobq``. Its sectors from ``skip`` on count as
+unread and get their ``FAIL`` bits, and the sectors below ``skip``, which
+were streamed, end on their own. The completion is requested once the count
+is zero and the job end has arrived. Job-level causes (abort, channel reset,
+a segment-list read error) are applied by ``ilc_jobq``, and the status of
+the completion is the highest code seen.
 
 Slot allocation (``ilc_seq`` to ``ilc_buf``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
