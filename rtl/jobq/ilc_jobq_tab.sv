@@ -96,7 +96,7 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0][JOB_W-1:0]                 next_r;
   logic                                           list_ok_r;      // clean list result of the last cycle
   logic [JOB_W-1:0]                               list_job_r;
-  logic [NUM_JOBS-1:0]                            list_onehot_r;
+  logic                                           list_bad_r;     // job doomed or killed by the push
   logic [GDIE_W-1:0]                              list_die_r;
   logic [QUEUE_W-1:0]                             list_queue_r;
   logic [NUM_DIES-1:0]                            list_die_onehot_r;
@@ -106,14 +106,19 @@ module ilc_jobq_tab
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            pop_list;
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            single;         // one job listed
   logic [NUM_CHAN-1:0]                            pop;
-  logic [NUM_CHAN-1:0][DIE_W-1:0]                 pop_die;
-  logic [NUM_CHAN-1:0][QUEUE_W-1:0]               pop_queue;
   logic [NUM_CHAN-1:0][JOB_W-1:0]                 pop_job;
   logic [NUM_CHAN-1:0][JOB_W-1:0]                 pop_next;
-  logic [NUM_CHAN-1:0][DIE_W-1:0]                 dead_die;       // lowest list with a doomed head
-  logic [NUM_CHAN-1:0][QUEUE_W-1:0]               dead_queue;
-  logic [NUM_CHAN-1:0][JOB_W-1:0]                 dead_job;
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            dead_head;
+  logic [NUM_CHAN-1:0]                            dead_r;         // dead head picked in the last cycle
+  logic [NUM_CHAN-1:0][DIE_W-1:0]                 dead_die_r;
+  logic [NUM_CHAN-1:0][QUEUE_W-1:0]               dead_queue_r;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]                 dead_job_r;
+  logic [NUM_CHAN-1:0]                            dead_pop;       // that pick still names its list's head
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            dead_list;      // list of each dead pop, one-hot
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            disp_list;      // per channel, list of the offered job
+  logic [NUM_CHAN-1:0]                            disp_last;      // offered job is alone in the pushed list
+  logic [NUM_CHAN-1:0]                            dead_last;
+  logic                                           push_last;      // push meets the pop of its list's only job
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_bad_r;     // head doomed or killed, as of the last cycle
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_moved_r;   // head written in the last cycle
 
@@ -121,11 +126,14 @@ module ilc_jobq_tab
   logic                                           park_r;         // parked job linked back in this cycle
   logic [JOB_W-1:0]                               park_job_r;
   logic [SECT_W-1:0]                              park_resume_r;
-  logic [NUM_DIES-1:0]                            park_die_onehot_r;
+  logic [NUM_DIES-1:0]                            park_die_onehot_r;  // zero without a link
   logic [NUM_QUEUES-1:0]                          park_queue_onehot_r;
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            park_list;      // list taking the parked job, one-hot
   logic                                           park_ne;        // that list not empty
   logic [JOB_W-1:0]                               park_head;      // and its head
+  logic                                           park_link_r;    // successor of the last linked job due
+  logic [JOB_W-1:0]                               park_link_job_r;
+  logic [JOB_W-1:0]                               park_next_r;
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            park_wait_r;
 
   // DISPATCH
@@ -158,6 +166,7 @@ module ilc_jobq_tab
   disp_t                                  disp_r [NUM_CHAN];
   logic [NUM_CHAN-1:0]                    disp_bad_r;     // offered job doomed or killed
   logic [NUM_CHAN-1:0]                    disp_take;
+  logic [NUM_CHAN-1:0]                    take_r;         // offer taken in the last cycle, its pop due
 
   // KILLS
   logic                                   kill_valid_r;
@@ -319,9 +328,9 @@ module ilc_jobq_tab
       for (int c = 0; c < NUM_CHAN; c++) begin
         if (pop[c]) listed_r[pop_job[c]] <= 1'b0;
         if (disp_take[c]) begin
-          wait_r[pop_job[c]] <= 1'b0;
-          doomed_r[pop_job[c]] <= 1'b0;
-          parked_r[pop_job[c]] <= 1'b0;
+          wait_r[disp_r[c].job] <= 1'b0;
+          doomed_r[disp_r[c].job] <= 1'b0;
+          parked_r[disp_r[c].job] <= 1'b0;
         end
       end
       if (i_fin) fin_r[i_fin_job] <= 1'b1;
@@ -384,19 +393,21 @@ module ilc_jobq_tab
     end
   end
 
-  // The list taking a parked job is left out of the pops and the picks of the
-  // link cycle, so the link never meets a pop of its list.
+  // The die taking a parked job is left out of the pops and the picks of the
+  // link cycle, so the link never meets a pop of its list. The die's one-hot
+  // flop masks them directly, which keeps the link strobe's fan-out off the
+  // pop and pick paths.
   always_comb begin
     for (int g = 0; g < NUM_DIES; g++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        park_list[g][q] = park_r && park_die_onehot_r[g] && park_queue_onehot_r[q];
-        dead_head[g][q] = head_bad_r[g][q] && !head_moved_r[g][q] && !park_list[g][q];
-        queue_cand[g][q] = ne_r[g][q] && !dead_head[g][q] && !park_wait_r[g][q] && !park_list[g][q];
+        park_list[g][q] = park_die_onehot_r[g] && park_queue_onehot_r[q];
+        dead_head[g][q] = head_bad_r[g][q] && !head_moved_r[g][q];
+        queue_cand[g][q] = ne_r[g][q] && !dead_head[g][q] && !park_wait_r[g][q];
       end
     end
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
-        cand[c][d] = (|queue_cand[c*DIES_PER_CHAN+d]) && die_idle_r[c][d];
+        cand[c][d] = (|queue_cand[c*DIES_PER_CHAN+d]) && die_idle_r[c][d] && !park_die_onehot_r[c*DIES_PER_CHAN+d];
       end
     end
   end
@@ -404,36 +415,59 @@ module ilc_jobq_tab
   // LIST POPS
   // A channel pops one head a cycle: its dispatched job, else a doomed or
   // killed job. Those heads leave even while the die is busy, and their kill
-  // may come later. Both candidates and their successors are looked up from
-  // registers, and the take, which depends on the sequencer's live idle flag,
-  // only picks between them. The offered job is the head of its list.
-  always_comb begin
+  // may come later. The lowest list with such a head is picked and its head
+  // looked up a cycle ahead, and the pop is dropped if the list was written
+  // since or takes a parked job.
+  // The dispatched job is popped in the cycle after the take, which depends
+  // on the sequencer's live idle flag and would otherwise reach every list
+  // write. The offer registers hold it until then, because its channel is not
+  // selected again in the take cycle. A pick of the job in that cycle is not
+  // offered, because the job no longer waits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dead_r <= '0;
+      take_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHAN; c++) dead_r[c] <= |dead_head[c*DIES_PER_CHAN+:DIES_PER_CHAN];
+      take_r <= disp_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      disp_take[c] = o_disp_valid[c] && i_disp_ready[c];
-      pop[c] = disp_take[c];
-      dead_die[c] = '0;
-      dead_queue[c] = '0;
+      logic [DIE_W-1:0]   low_die;
+      logic [QUEUE_W-1:0] low_queue;
+      low_die = '0;
+      low_queue = '0;
       for (int d = DIES_PER_CHAN - 1; d >= 0; d--) begin
         for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
           if (dead_head[c*DIES_PER_CHAN+d][q]) begin
-            pop[c] = 1'b1;
-            dead_die[c] = DIE_W'(d);
-            dead_queue[c] = QUEUE_W'(q);
+            low_die = DIE_W'(d);
+            low_queue = QUEUE_W'(q);
           end
         end
       end
-      dead_job[c] = head_r[{CHAN_W'(c), dead_die[c]}][dead_queue[c]];
-      if (disp_take[c]) begin
-        pop_die[c] = pend_die_r[c];
-        pop_queue[c] = disp_r[c].queue;
-        pop_job[c] = disp_r[c].job;
-        pop_next[c] = next_r[disp_r[c].job];
-      end else begin
-        pop_die[c] = dead_die[c];
-        pop_queue[c] = dead_queue[c];
-        pop_job[c] = dead_job[c];
-        pop_next[c] = next_r[dead_job[c]];
+      dead_die_r[c] <= low_die;
+      dead_queue_r[c] <= low_queue;
+      dead_job_r[c] <= head_r[{CHAN_W'(c), low_die}][low_queue];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      disp_take[c] = o_disp_valid[c] && i_disp_ready[c];
+      dead_pop[c] = dead_r[c] && !head_moved_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] &&
+                    !park_die_onehot_r[{CHAN_W'(c), dead_die_r[c]}];
+      for (int d = 0; d < DIES_PER_CHAN; d++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          dead_list[c*DIES_PER_CHAN+d][q] = dead_pop[c] && (dead_die_r[c] == DIE_W'(d)) &&
+                                            (dead_queue_r[c] == QUEUE_W'(q));
+          disp_list[c*DIES_PER_CHAN+d][q] = (pend_die_r[c] == DIE_W'(d)) && (disp_r[c].queue == QUEUE_W'(q));
+        end
       end
+      pop[c] = take_r[c] || dead_pop[c];
+      pop_job[c] = take_r[c] ? disp_r[c].job : dead_job_r[c];
+      pop_next[c] = take_r[c] ? next_r[disp_r[c].job] : next_r[dead_job_r[c]];
     end
   end
 
@@ -447,31 +481,42 @@ module ilc_jobq_tab
     else list_ok_r <= i_seg_done && (i_seg_res == SR_OK);
   end
 
+  // A job that is doomed or killed in the cycle of the push was doomed or
+  // about to be in the cycle before, so the check is registered with the
+  // result, which keeps the 64 entries' flags off the list writes.
   always_ff @(posedge i_clk) begin
     if (i_seg_done) begin
+      list_bad_r <= killed_r[i_seg_job] || doomed_r[i_seg_job] || doom_now[i_seg_job];
       list_job_r <= i_seg_job;
       list_die_r <= gdie_r[i_seg_job];
       list_queue_r <= queue_r[i_seg_job];
-      for (int j = 0; j < NUM_JOBS; j++) list_onehot_r[j] <= (i_seg_job == JOB_W'(j));
       for (int g = 0; g < NUM_DIES; g++) list_die_onehot_r[g] <= (gdie_r[i_seg_job] == GDIE_W'(g));
       for (int q = 0; q < NUM_QUEUES; q++) list_queue_onehot_r[q] <= (queue_r[i_seg_job] == QUEUE_W'(q));
     end
   end
 
-  assign push = list_ok_r && ((list_onehot_r & (killed_r | doomed_r)) == '0);
+  assign push = list_ok_r && !list_bad_r;
 
   // PARKED JOBS
   // A parking job end is registered with its job's die and queue, decoded,
   // and the job is linked back at the head of its list in the next cycle,
   // ahead of the later jobs of its queue on that die. The die is idle from the
   // cycle after the event is taken, so the first pick that sees it idle runs
-  // in the link cycle, which leaves the list out.
+  // in the link cycle, which leaves the die out.
+  // The old head is gathered from the 256 lists into a register, and the
+  // job's successor is written one cycle after the link, which keeps that
+  // gather off the successor flops. The job cannot leave its list before
+  // then, because its head was just written.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       park_r <= 1'b0;
+      park_die_onehot_r <= '0;
+      park_link_r <= 1'b0;
       park_wait_r <= '0;
     end else begin
       park_r <= i_park;
+      for (int g = 0; g < NUM_DIES; g++) park_die_onehot_r[g] <= i_park && (gdie_r[i_park_job] == GDIE_W'(g));
+      park_link_r <= park_r;
       park_wait_r <= i_park_wait;
     end
   end
@@ -480,8 +525,11 @@ module ilc_jobq_tab
     if (i_park) begin
       park_job_r <= i_park_job;
       park_resume_r <= i_park_resume;
-      for (int g = 0; g < NUM_DIES; g++) park_die_onehot_r[g] <= (gdie_r[i_park_job] == GDIE_W'(g));
       for (int q = 0; q < NUM_QUEUES; q++) park_queue_onehot_r[q] <= (queue_r[i_park_job] == QUEUE_W'(q));
+    end
+    if (park_r) begin
+      park_link_job_r <= park_job_r;
+      park_next_r <= park_ne ? park_head : list_job_r;
     end
   end
 
@@ -502,12 +550,19 @@ module ilc_jobq_tab
   always_comb begin
     for (int g = 0; g < NUM_DIES; g++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        pop_list[g][q] = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN)) &&
-                         (pop_queue[g/DIES_PER_CHAN] == QUEUE_W'(q));
+        pop_list[g][q] = take_r[g/DIES_PER_CHAN] ? disp_list[g][q] : dead_list[g][q];
         push_list[g][q] = push && list_die_onehot_r[g] && list_queue_onehot_r[q];
         single[g][q] = head_r[g][q] == tail_r[g][q];
       end
     end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      disp_last[c] = |(disp_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] &
+                       single[c*DIES_PER_CHAN+:DIES_PER_CHAN]);
+      dead_last[c] = |(dead_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] &
+                       single[c*DIES_PER_CHAN+:DIES_PER_CHAN]);
+    end
+    push_last = 1'b0;
+    for (int c = 0; c < NUM_CHAN; c++) push_last = push_last | (take_r[c] ? disp_last[c] : dead_last[c]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -541,12 +596,10 @@ module ilc_jobq_tab
     end
 
     // A parked job linked into an empty list is followed by a job pushed in
-    // the same cycle.
-    if (park_r) next_r[park_job_r] <= park_ne ? park_head : list_job_r;
-    if (push && ne_r[list_die_r][list_queue_r] &&
-        !(pop_list[list_die_r][list_queue_r] && single[list_die_r][list_queue_r])) begin
-      next_r[tail_r[list_die_r][list_queue_r]] <= list_job_r;
-    end
+    // the same cycle. A push in the cycle after the link finds the job as the
+    // tail, and its write wins.
+    if (park_link_r) next_r[park_link_job_r] <= park_next_r;
+    if (push && ne_r[list_die_r][list_queue_r] && !push_last) next_r[tail_r[list_die_r][list_queue_r]] <= list_job_r;
   end
 
   // DISPATCH SELECTION
@@ -638,7 +691,7 @@ module ilc_jobq_tab
       disp_r[sel_chan_r] <= info_rdata;
       disp_r[sel_chan_r].job <= sel_job_r;
       disp_r[sel_chan_r].skip <= skip_r[sel_job_r];
-      disp_bad_r[sel_chan_r] <= head_bad[sel_job_r] || doom_now[sel_job_r];
+      disp_bad_r[sel_chan_r] <= head_bad[sel_job_r] || doom_now[sel_job_r] || !wait_r[sel_job_r];
     end
   end
 
@@ -678,6 +731,9 @@ module ilc_jobq_tab
   a_kill_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_kill_valid && !i_kill_ready |=> o_kill_valid && $stable(o_kill_job))
     else $error("ilc_jobq_tab: kill event changed before it was taken");
+  a_push_bad: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_ok_r |-> (list_bad_r == (killed_r[list_job_r] || doomed_r[list_job_r])))
+    else $error("ilc_jobq_tab: registered push check differs from the job's flags");
   a_push_free_entry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push |-> !listed_r[list_job_r])
     else $error("ilc_jobq_tab: job linked into a list twice");
@@ -691,6 +747,9 @@ module ilc_jobq_tab
   a_park_no_pop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (park_list & pop_list) == '0)
     else $error("ilc_jobq_tab: parked job linked into a list that pops");
+  a_park_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_r ? $onehot(park_die_onehot_r) && $onehot(park_queue_onehot_r) : (park_die_onehot_r == '0))
+    else $error("ilc_jobq_tab: parked job's list is not one list");
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk
     a_disp_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> i_disp_ready[c])
@@ -709,9 +768,19 @@ module ilc_jobq_tab
     a_disp_park_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> !i_park_wait[{CHAN_W'(c), pend_die_r[c]}][o_disp[c].queue])
       else $error("ilc_jobq_tab: job offered while its queue's parked job waits for a slot");
+    a_park_link_pop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_link_r && pop[c] |-> (pop_job[c] != park_link_job_r))
+      else $error("ilc_jobq_tab: parked job left its list before its successor was written");
     a_disp_skip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> (o_disp[c].skip == (parked_r[o_disp[c].job] ? skip_r[o_disp[c].job] : '0)))
       else $error("ilc_jobq_tab: skip of the offered job differs from its resume point");
+  end
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk_dead
+    a_dead_pop_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dead_pop[c] |-> ne_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] &&
+                      (head_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] == dead_job_r[c]) &&
+                      head_bad[dead_job_r[c]])
+      else $error("ilc_jobq_tab: dead pop of channel %0d names a live job or not the head", c);
   end
   for (genvar g = 0; g < NUM_DIES; g++) begin : g_chk_head
     for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
