@@ -62,8 +62,6 @@ module ilc_jobq_evt
   logic [7:0]                        after_r;           // sources after the last pick
   logic                              grant;
   logic [NUM_CHAN-1:0][COUNT_W-1:0]  unread_cnt;        // per sequencer, ahead of the pick
-  logic [COUNT_W-1:0]                kill_count;
-  logic [SECT_W-1:0]                 kill_skip;
   job_ev_t                           src_ev [NUM_SRC];
   job_ev_t                           ev;
 
@@ -81,6 +79,8 @@ module ilc_jobq_evt
   acc_t                              acc_in;
   status_e                           ev_status;
   acc_t                              acc_out;
+  logic [COUNT_W-1:0]                end_cnt;           // sectors a job end or kill leaves unread
+  logic [MAX_SECTORS-1:0]            end_unread;
   logic                              finish;
   logic                              fin_r;
   logic [JOB_W-1:0]                  fin_job_r;
@@ -122,13 +122,9 @@ module ilc_jobq_evt
   end
 
   // The unread counts are formed for every sequencer before the pick, which
-  // keeps the population count off the round-robin. A killed job that parked
-  // earlier had its sectors below skip streamed, and they end on their own,
-  // so only the sectors from skip on count as unread.
+  // keeps the population count off the round-robin.
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) unread_cnt[c] = popcount(i_jobend[c].unread);
-    kill_count = i_job_count[i_kill_job];
-    kill_skip = i_job_skip[i_kill_job];
   end
 
   function automatic job_ev_t sect_ev(sect_end_t se);
@@ -161,8 +157,7 @@ module ilc_jobq_evt
     src_ev[SRC_KILL].kind = EV_KILL;
     src_ev[SRC_KILL].job = i_kill_job;
     src_ev[SRC_KILL].status = i_kill_status;
-    src_ev[SRC_KILL].unread = sector_mask(kill_count) & ~sector_mask(COUNT_W'(kill_skip));
-    src_ev[SRC_KILL].unread_cnt = kill_count - COUNT_W'(kill_skip);
+    src_ev[SRC_KILL].rel = i_job_skip[i_kill_job];
     ev = '0;
     for (int s = 0; s < NUM_SRC; s++) begin
       if (hot[s]) ev = ev | src_ev[s];
@@ -229,6 +224,17 @@ module ilc_jobq_evt
     ev_status = s1_ev_r.status;
     if (ev_status == ST_ABORTED && !i_aborting[s1_queue_r]) ev_status = ST_CHANNEL_RESET;
 
+    // A killed job that parked earlier had its sectors below skip streamed,
+    // and they end on their own, so only the sectors from skip on are
+    // unread. Both are formed from the event's registers, off the RAM's path.
+    if (s1_ev_r.kind == EV_KILL) begin
+      end_cnt = s1_count_r - COUNT_W'(s1_ev_r.rel);
+      end_unread = sector_mask(s1_count_r) & ~sector_mask(COUNT_W'(s1_ev_r.rel));
+    end else begin
+      end_cnt = s1_ev_r.unread_cnt;
+      end_unread = s1_ev_r.unread;
+    end
+
     acc_out = acc_in;
     acc_out.status = status_max(acc_in.status, ev_status);
     case (s1_ev_r.kind)
@@ -244,9 +250,9 @@ module ilc_jobq_evt
       // Job end or kill. A parking job end counts nothing.
       default: begin
         if (!s1_ev_r.park) begin
-          acc_out.live = acc_in.live - s1_ev_r.unread_cnt;
+          acc_out.live = acc_in.live - end_cnt;
           acc_out.ended = 1'b1;
-          acc_out.fail = acc_in.fail | s1_ev_r.unread;
+          acc_out.fail = acc_in.fail | end_unread;
         end
       end
     endcase
@@ -335,7 +341,7 @@ module ilc_jobq_evt
     s1_r && (s1_ev_r.kind == EV_SECT) |-> (acc_in.live != '0))
     else $error("ilc_jobq_evt: live count underflow on a sector end");
   a_live_jobend: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_r && (s1_ev_r.kind != EV_SECT) |-> (acc_in.live >= s1_ev_r.unread_cnt))
+    s1_r && (s1_ev_r.kind != EV_SECT) |-> (acc_in.live >= end_cnt))
     else $error("ilc_jobq_evt: live count underflow on a job end or kill");
   a_park_clean: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_park |-> (s1_ev_r.status == ST_OK) && (s1_ev_r.unread == '0))
@@ -344,7 +350,7 @@ module ilc_jobq_evt
     s1_r && (s1_ev_r.kind == EV_JOBEND) |-> (s1_ev_r.unread & sector_mask(COUNT_W'(i_job_skip[s1_ev_r.job]))) == '0)
     else $error("ilc_jobq_evt: job end marks a sector below its skip as unread");
   a_kill_skip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_kill_valid |-> COUNT_W'(kill_skip) < kill_count)
+    i_kill_valid |-> COUNT_W'(i_job_skip[i_kill_job]) < i_job_count[i_kill_job])
     else $error("ilc_jobq_evt: killed job skips all its sectors");
   a_one_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_r && (s1_ev_r.kind != EV_SECT) |-> !acc_in.ended)
