@@ -683,7 +683,8 @@ module tb_jobq;
             if (park_wait[c*ND+int'(disp[c].die)][jd[id].q])
               fail_msg($sformatf("tag %0d dispatched while its queue waits for a slot on the die", jd[id].tag));
             foreach (jd[i]) begin
-              if (i != id && jd[i].parked && !jd[i].completed && jd[i].q == jd[id].q && jd[i].chan == c && jd[i].die == jd[id].die)
+              if (i != id && jd[i].parked && !jd[i].completed && jd[i].q == jd[id].q && jd[i].chan == c &&
+                  jd[i].die == jd[id].die)
                 fail_msg($sformatf("tag %0d passed parked tag %0d of its queue", jd[id].tag, jd[i].tag));
             end
             if (jd[id].desc_err || jd[id].seg_err || jd[id].fetch_err)
