@@ -398,6 +398,7 @@ module ilc_top
     .i_disp_ready     (disp_ready),
     .o_disp           (disp),
     .i_die_idle       (die_idle),
+    .i_park_wait      (park_wait),
     .i_jobend_valid   (jobend_valid),
     .o_jobend_ready   (jobend_ready),
     .i_jobend         (jobend),
