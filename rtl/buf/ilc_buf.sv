@@ -23,6 +23,8 @@ module ilc_buf
   output sect_ctx_t                         o_slot_ctx [NUM_SLOTS],
   output logic [NUM_SLOTS-1:0]              o_slot_busy,
   output logic [NUM_DIES-1:0][NUM_QUEUES-1:0] o_park_wait,
+  input  logic                              i_park_end,
+  input  logic [GDIE_W+QUEUE_W-1:0]         i_park_end_dq,
   input  stream_t                           i_strm [NUM_CHAN],
   input  logic [NUM_CHAN-1:0]               i_snap_valid,
   output logic [NUM_CHAN-1:0]               o_snap_ready,
@@ -94,7 +96,9 @@ module ilc_buf
     .i_rcvmark_slot  (i_rcvmark_slot),
     .o_slot_ctx      (o_slot_ctx),
     .o_slot_busy     (o_slot_busy),
-    .o_park_wait     (o_park_wait)
+    .o_park_wait     (o_park_wait),
+    .i_park_end      (i_park_end),
+    .i_park_end_dq   (i_park_end_dq)
   );
 
   // FILL PORTS

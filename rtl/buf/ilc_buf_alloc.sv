@@ -23,7 +23,9 @@ module ilc_buf_alloc
   input  logic [SLOT_W-1:0]                 i_rcvmark_slot,
   output sect_ctx_t                         o_slot_ctx [SLOTS],
   output logic [SLOTS-1:0]                  o_slot_busy,
-  output logic [NUM_DIES-1:0][NUM_QUEUES-1:0] o_park_wait
+  output logic [NUM_DIES-1:0][NUM_QUEUES-1:0] o_park_wait,
+  input  logic                              i_park_end,     // a job that had parked ended
+  input  logic [GDIE_W+QUEUE_W-1:0]         i_park_end_dq
 );
 
   localparam int BANK_SLOTS = SLOTS / NUM_BANKS;
@@ -407,7 +409,8 @@ module ilc_buf_alloc
       if (decide && holder[c]) take_hold[req_dq[c]] = 1'b1;
     end
     for (int i = 0; i < NUM_DQ; i++) begin
-      drop[i] = i_q_aborting[queue_of_dq(i)] || i_chan_rst[chan_of_dq(i)];
+      drop[i] = i_q_aborting[queue_of_dq(i)] || i_chan_rst[chan_of_dq(i)]
+                || (i_park_end && i_park_end_dq == (GDIE_W + QUEUE_W)'(i));
       elig[i] = wait_r[i] && !drop[i] && !rcv_full_r[i]
                 && (rsv_room[chan_of_dq(i)] || (sh_room && queue_room[queue_of_dq(i)]));
     end

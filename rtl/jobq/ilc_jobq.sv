@@ -36,6 +36,8 @@ module ilc_jobq
   output disp_t                                  o_disp [NUM_CHAN],
   input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] i_die_idle,
   input  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    i_park_wait,
+  output logic                                   o_park_end,
+  output logic [GDIE_W+QUEUE_W-1:0]              o_park_end_dq,
 
   // JOB AND SECTOR ENDS
   input  logic [NUM_CHAN-1:0]                    i_jobend_valid,
@@ -486,6 +488,8 @@ module ilc_jobq
     .i_park_job     (park_job),
     .i_park_resume  (park_resume),
     .i_park_wait    (i_park_wait),
+    .o_park_end     (o_park_end),
+    .o_park_end_dq  (o_park_end_dq),
     .o_disp_valid   (o_disp_valid),
     .i_disp_ready   (i_disp_ready),
     .o_disp         (o_disp),

@@ -45,6 +45,8 @@ module ilc_jobq_tab
   input  logic [JOB_W-1:0]                        i_park_job,
   input  logic [SECT_W-1:0]                       i_park_resume,
   input  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]     i_park_wait,
+  output logic                                    o_park_end,
+  output logic [GDIE_W+QUEUE_W-1:0]               o_park_end_dq,
 
   // DISPATCH
   output logic [NUM_CHAN-1:0]                     o_disp_valid,
@@ -68,6 +70,9 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0]                    done_r;         // completion has its response
   logic [NUM_JOBS-1:0]                    crhit_r;
   logic [NUM_JOBS-1:0]                    parked_r;       // handed back, waiting to resume
+  logic [NUM_JOBS-1:0]                    was_parked_r;   // parked at least once
+  logic                                   park_end_r;
+  logic [GDIE_W+QUEUE_W-1:0]              park_end_dq_r;
   logic [NUM_JOBS-1:0][SECT_W-1:0]        skip_r;         // sectors read before the job parked
   logic [NUM_JOBS-1:0]                    doom_now;
   logic [NUM_JOBS-1:0]                    head_bad;
@@ -139,6 +144,8 @@ module ilc_jobq_tab
   // DISPATCH
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_cand;
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_after_r;  // queues after each die's last pick
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    head_parked_r;  // list head is a parked job
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_pick;     // parked heads first, else every candidate
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_hot;
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_after;
   logic [NUM_DIES-1:0][JOB_W-1:0]         queue_job;      // head of each die's picked queue
@@ -304,6 +311,7 @@ module ilc_jobq_tab
       done_r <= '0;
       crhit_r <= '0;
       parked_r <= '0;
+      was_parked_r <= '0;
       for (int j = 0; j < NUM_JOBS; j++) segerr_r[j] <= SR_OK;
     end else begin
       for (int j = 0; j < NUM_JOBS; j++) begin
@@ -324,6 +332,7 @@ module ilc_jobq_tab
         listed_r[park_job_r] <= 1'b1;
         wait_r[park_job_r] <= 1'b1;
         parked_r[park_job_r] <= 1'b1;
+        was_parked_r[park_job_r] <= 1'b1;
       end
       for (int c = 0; c < NUM_CHAN; c++) begin
         if (pop[c]) listed_r[pop_job[c]] <= 1'b0;
@@ -347,9 +356,27 @@ module ilc_jobq_tab
         done_r[i_alloc_disp.job] <= 1'b0;
         crhit_r[i_alloc_disp.job] <= 1'b0;
         parked_r[i_alloc_disp.job] <= 1'b0;
+        was_parked_r[i_alloc_disp.job] <= 1'b0;
       end
     end
   end
+
+  // PARKED JOB ENDS
+  // The final end of a job that had parked lets the allocator drop a hold
+  // that the job never used, for example after a die timeout in its array
+  // read. Kills need no such pulse, because an abort or a channel reset
+  // drops the holds of its queue or channel.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) park_end_r <= 1'b0;
+    else park_end_r <= i_fin && was_parked_r[i_fin_job];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fin) park_end_dq_r <= {gdie_r[i_fin_job], queue_r[i_fin_job]};
+  end
+
+  assign o_park_end = park_end_r;
+  assign o_park_end_dq = park_end_dq_r;
 
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
@@ -569,9 +596,12 @@ module ilc_jobq_tab
     if (!i_rst_n) begin
       ne_r <= '0;
       head_moved_r <= '0;
+      head_parked_r <= '0;
     end else begin
       for (int g = 0; g < NUM_DIES; g++) begin
         for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (park_list[g][q]) head_parked_r[g][q] <= 1'b1;
+          else if (pop_list[g][q]) head_parked_r[g][q] <= 1'b0;
           if (pop_list[g][q] && single[g][q] && !push_list[g][q]) ne_r[g][q] <= 1'b0;
           if (push_list[g][q] || park_list[g][q]) ne_r[g][q] <= 1'b1;
           head_moved_r[g][q] <= pop_list[g][q] || park_list[g][q] || (push_list[g][q] && !ne_r[g][q]);
@@ -609,14 +639,16 @@ module ilc_jobq_tab
   // allocation off the pick, and the offer checks the live flag. Each die
   // offers the head of one of its queues, round-robin over the queues whose
   // list is not empty, whose head is not known to be doomed or killed, and
-  // whose parked job is not waiting for a slot. A doomed head that is picked
+  // whose parked job is not waiting for a slot, and among those a parked head
+  // first, which holds a slot by then. A doomed head that is picked
   // before its flag is seen is not offered.
   // All round-robin picks are one-hot and steer AND-OR muxes, and each
   // pointer is kept as the mask of the entries after its last pick, so no
   // index decode sits between the pointers and the info RAM's read address.
   always_comb begin
     for (int g = 0; g < NUM_DIES; g++) begin
-      queue_hot[g] = NUM_QUEUES'(rr_onehot(8'(queue_cand[g]), 8'(queue_after_r[g])));
+      queue_pick[g] = (|(queue_cand[g] & head_parked_r[g])) ? (queue_cand[g] & head_parked_r[g]) : queue_cand[g];
+      queue_hot[g] = NUM_QUEUES'(rr_onehot(8'(queue_pick[g]), 8'(queue_after_r[g])));
       queue_after[g] = NUM_QUEUES'(rr_after(8'(queue_hot[g])));
       queue_job[g] = '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin

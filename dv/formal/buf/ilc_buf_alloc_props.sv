@@ -18,6 +18,8 @@ module ilc_buf_alloc_props
   input logic [NUM_QUEUES-1:0][5:0]        i_shared_cap,
   input logic [NUM_QUEUES-1:0]             i_q_aborting,
   input logic [NUM_CHAN-1:0]               i_chan_rst,
+  input logic                              i_park_end,
+  input logic [GDIE_W+QUEUE_W-1:0]         i_park_end_dq,
   input logic [NUM_CHAN-1:0]               i_alloc_req,
   input sect_ctx_t                         i_alloc_ctx [NUM_CHAN],
   input logic [NUM_CHAN-1:0]               o_alloc_ack,
@@ -171,7 +173,8 @@ module ilc_buf_alloc_props
     queue_holds = '0;
     queue_holds_late = '0;
     for (int i = 0; i < NUM_DQ; i++) begin
-      drop_cond[i] = i_q_aborting[dq_queue(i)] || i_chan_rst[dq_chan(i)];
+      drop_cond[i] = i_q_aborting[dq_queue(i)] || i_chan_rst[dq_chan(i)]
+                     || (i_park_end && i_park_end_dq == (GDIE_W + QUEUE_W)'(i));
       if (rtl_hold[i] && !rtl_hold_sh[i]) rsv_holds[dq_chan(i)] += CNT_W'(1);
       if ((rtl_hold[i] || rtl_drop[i]) && !rtl_hold_sh[i]) rsv_holds_late[dq_chan(i)] += CNT_W'(1);
       if (rtl_hold[i] && rtl_hold_sh[i]) begin
@@ -593,6 +596,8 @@ bind ilc_buf_alloc ilc_buf_alloc_props #(
   .i_shared_cap     (i_shared_cap),
   .i_q_aborting     (i_q_aborting),
   .i_chan_rst       (i_chan_rst),
+  .i_park_end       (i_park_end),
+  .i_park_end_dq    (i_park_end_dq),
   .i_alloc_req      (i_alloc_req),
   .i_alloc_ctx      (i_alloc_ctx),
   .o_alloc_ack      (o_alloc_ack),

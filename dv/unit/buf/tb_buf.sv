@@ -140,6 +140,8 @@ module tb_buf;
     .o_slot_ctx     (slot_ctx),
     .o_slot_busy    (slot_busy),
     .o_park_wait    (park_wait),
+    .i_park_end     (1'b0),
+    .i_park_end_dq  ('0),
     .i_strm         (strm),
     .i_snap_valid   (snap_valid),
     .o_snap_ready   (snap_ready),
