@@ -967,7 +967,7 @@ Sharing rules
   program of the channel runs in that time.
 * Re-reads (retry and soft reads) have priority on their die over new and
   parked jobs. A job streaming on that die is parked at its next sector
-  boundary and later resumes with an array read at row 0.
+  boundary. It keeps its die and later resumes with an array read at row 0.
 * There are 96 buffer slots in eight banks of 12. Channel c owns the first
   six slots of banks 2c and 2c+1 as its reserved slots, and the other 48
   slots are shared. A sector takes a free reserved slot of its channel
@@ -1130,8 +1130,8 @@ The column is the byte address of the first sector to read, k L. The
 programs are:
 
 * array read: load the page into the die's page register, from the first
-  sector still to read. Run before a job's first data-out and after a retry
-  row change.
+  sector still to read. Run before a job's first data-out, when a job parked
+  beneath a re-read resumes, and after a retry row change.
 * data-out: position the column and stream the job's sectors.
 * set offset: send the current retry row's offset bytes.
 * die reset: after a channel reset and after a die timeout.
@@ -1152,8 +1152,8 @@ earliest:
   ends.
 
 Any other program starts at the earliest one cycle after the change of die
-state that allows it, for example a parked job's array read two cycles after
-its slot is granted.
+state that allows it, for example the array read of a job parked beneath a
+re-read two cycles after its slot is granted.
 
 The microcode store is empty after ``i_rst_n``, so the die reset pass that
 follows a block reset runs no step. Firmware loads the programs and then sets

@@ -97,6 +97,28 @@ of one of its idle dies, round-robin over the dies, and within a die
 round-robin over the queues whose head may be offered. A killed parked job
 counts only its sectors from ``skip`` on as unread.
 
+The sequencer hands a refused job back at its next sector boundary. The park
+event leaves the die once the job's last streamed sector has left the stream,
+which keeps that sector countable as unread if a channel reset comes first.
+The event is offered at the earliest four cycles after that sector's last
+read beat. The die's idle bit rises in the cycle after the handshake on the
+job-end port, whereas a final end frees the die in the cycle after it enters
+the port's output register. A refused job whose queue is aborting when its
+event would leave the die is not handed back but ends there, with
+``ST_ABORTED`` for the sectors from the refused one on. At a channel reset, a
+park event that is still in the die becomes a final end with
+``ST_CHANNEL_RESET`` for the sectors from ``resume`` on. One already offered
+on the port stays a park event. A job parked beneath a re-read keeps its die,
+asks for its next slot once the re-read has ended, and is handed back if that
+request is refused.
+
+A job offered again is started like a new one. Its start column takes two
+cycles, so its array read, or the set offset before it, starts at the
+earliest in the third cycle after the dispatch. Its first slot is asked for
+while its data-out program runs. The ``rel`` field of a sector's context
+stays relative to the job's first sector, so sector k of a job offered with
+``skip`` s has ``rel`` s + k.
+
 Every dispatched job is answered by exactly one ``jobend`` event when its die
 lets it go, a parking one or a final one. Only the final one ends the job. ``unread`` marks, by index relative to the job's first sector,
 the sectors that were never streamed into a slot, and ``status`` is their
