@@ -535,6 +535,7 @@ module ilc_seq
       .i_end_status   (end_status),
       .i_end_from     (end_from),
       .i_end_park     (end_park),
+      .i_next         (next),
       .i_rr           (rr),
       .i_drop_pend    (drop_pend),
       .i_drop_status  (drop_status),

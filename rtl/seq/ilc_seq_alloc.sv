@@ -59,7 +59,7 @@ module ilc_seq_alloc
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
       park_req[d] = i_phase[d] == PH_PARK && !i_rr_act[d] && !i_aborting[d] && !i_hold_valid[d]
-                    && !i_rr_pend[d];
+                    && !i_refused[d] && !i_rr_pend[d];
       dout_req[d] = i_phase[d] == PH_DOUT && !i_rr_act[d] && i_meta_job[d] && !i_aborting[d]
                     && !i_hold_valid[d] && !i_refused[d] && !i_rr_pend[d];
     end

@@ -125,7 +125,7 @@ module ilc_seq_die
   status_e end_status_nxt[NDIE];
   logic [COUNT_W-1:0] end_from_r[NDIE];
   logic [COUNT_W-1:0] end_from_nxt[NDIE];
-  logic [NDIE-1:0] end_park_r;  // the end hands the job back
+  logic [NDIE-1:0] end_park_r;  // the end hands the job back at next_r
   logic [NDIE-1:0] end_park_nxt;
   logic [NDIE-1:0] rst_after_r;
   logic [NDIE-1:0] rst_after_nxt;
@@ -243,7 +243,8 @@ module ilc_seq_die
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
       aborting_nxt[d] = i_q_aborting[job_r[d].queue];
-      park_ask[d] = phase_r[d] == PH_PARK && !aborting[d] && !hold_valid_r[d] && !rr_pend_r[d];
+      park_ask[d] = phase_r[d] == PH_PARK && !aborting[d] && !hold_valid_r[d] && !refused_r[d]
+                    && !rr_pend_r[d];
       steady[d] = !i_chan_rst && !i_disp_hot[d] && !i_rr_hot[d] && !alloc_here[d];
       end_gone[d] = (!end_pend_r[d] || (i_jobend_hot[d] && !end_park_r[d]))
                     && (!i_park_out[d] || i_jobend_ready);
@@ -390,11 +391,8 @@ module ilc_seq_die
         end
         // Hand back or park at the boundary
         if (i_stop_park) begin
-          phase_nxt[d] = refused_r[d] ? PH_FIN : PH_PARK;
           end_park_nxt[d] = refused_r[d];
-          end_status_nxt[d] = ST_OK;
-          end_from_nxt[d] = next_r[d];
-          refused_nxt[d] = 1'b0;
+          refused_nxt[d]  = 1'b0;
         end
       end
     end
@@ -408,8 +406,6 @@ module ilc_seq_die
         end else if (phase_r[d] == PH_PARK) begin
           phase_nxt[d] = PH_FIN;
           end_park_nxt[d] = 1'b1;
-          end_status_nxt[d] = ST_OK;
-          end_from_nxt[d] = next_r[d];
         end else if (phase_r[d] inside {PH_RUN, PH_DOUT}) begin
           refused_nxt[d] = 1'b1;
         end
@@ -417,18 +413,20 @@ module ilc_seq_die
       if (i_free_hot[d]) hold_valid_nxt[d] = 1'b0;
     end
 
-    // Waiting dies: abort, refusal, re-read priority, timeout, finish
+    // Waiting dies: skip, abort, refusal, re-read priority, timeout, finish.
+    // The skip is taken from the job record while the start column is
+    // computed, which keeps the dispatch port off the sector count.
     for (int d = 0; d < NDIE; d++) begin
+      if (!rr_act_r[d] && phase_r[d] == PH_LOAD) next_nxt[d] = COUNT_W'(job_r[d].skip);
+
       if (!rr_act_r[d]) begin
         if (phase_r[d] inside {PH_READ, PH_DOUT, PH_PARK} && aborting[d] && !alloc_here[d]) begin
           phase_nxt[d] = PH_FIN;
           end_status_nxt[d] = ST_ABORTED;
           end_from_nxt[d] = next_r[d];
-        end else if (phase_r[d] == PH_DOUT && refused_r[d]) begin
+        end else if (phase_r[d] inside {PH_DOUT, PH_PARK} && refused_r[d]) begin
           phase_nxt[d] = PH_FIN;
           end_park_nxt[d] = 1'b1;
-          end_status_nxt[d] = ST_OK;
-          end_from_nxt[d] = next_r[d];
           refused_nxt[d] = 1'b0;
         end else if (phase_r[d] inside {PH_READ, PH_DOUT} && rr_pend_r[d] && !alloc_here[d]) begin
           phase_nxt[d]   = PH_PARK;
@@ -483,6 +481,7 @@ module ilc_seq_die
         if (end_park_r[d] && aborting[d]) begin
           end_park_nxt[d]   = 1'b0;
           end_status_nxt[d] = ST_ABORTED;
+          end_from_nxt[d]   = next_r[d];
         end
       end
     end
@@ -497,7 +496,7 @@ module ilc_seq_die
     for (int d = 0; d < NDIE; d++) begin
       if (i_disp_hot[d]) begin
         phase_nxt[d] = PH_LOAD;
-        next_nxt[d] = COUNT_W'(i_disp.skip);
+        next_nxt[d] = '0;
         refused_nxt[d] = 1'b0;
         end_park_nxt[d] = 1'b0;
       end
@@ -510,16 +509,18 @@ module ilc_seq_die
       end
     end
 
-    // Program start; the offset record follows a cycle later. A started die
-    // is a candidate in READ, DOUT, SUSP or RST, which none of the rules
-    // above move, so the start comes last and its late input passes one
-    // multiplexer only. The channel reset still overrides it.
+    // Program start and stop; the offset record follows a cycle later. A
+    // started die is a candidate in READ, DOUT, SUSP or RST and a stopped one
+    // runs its job's data-out, which none of the rules above move, so both
+    // come last and their late inputs pass one multiplexer only. The channel
+    // reset still overrides them.
     for (int d = 0; d < NDIE; d++) begin
       phase_unstarted[d] = phase_nxt[d];
       if (i_start_hot[d]) begin
         phase_nxt[d] = PH_RUN;
         prog_nxt[d]  = i_start_prog;
       end
+      if (i_run_hot[d] && i_stop_park) phase_nxt[d] = refused_r[d] ? PH_FIN : PH_PARK;
     end
 
     // Channel reset ends every job and every re-read not yet complete; the
@@ -528,15 +529,18 @@ module ilc_seq_die
     // the reset.
     for (int d = 0; d < NDIE; d++) begin
       if (i_chan_rst) begin
-        if (end_pend_r[d] && end_park_r[d]) end_status_nxt[d] = ST_CHANNEL_RESET;
+        if (end_pend_r[d] && end_park_r[d]) begin
+          end_status_nxt[d] = ST_CHANNEL_RESET;
+          end_from_nxt[d]   = next_r[d];
+        end
         end_park_nxt[d] = 1'b0;
         if (has_job[d]) begin
-          cut_from = (!rr_act_r[d] && phase_r[d] == PH_FIN) ? end_from_r[d] : next_r[d];
+          cut_from = (!rr_act_r[d] && phase_r[d] == PH_FIN && !end_park_r[d]) ? end_from_r[d] : next_r[d];
           if (i_strm_job[d]) cut_from = COUNT_W'(i_cut_rel[d]);
           end_pend_nxt[d] = 1'b1;
           end_from_nxt[d] = cut_from;
-          end_status_nxt[d] = (!rr_act_r[d] && phase_r[d] == PH_FIN && end_status_r[d] == ST_ABORTED)
-                              ? ST_ABORTED : ST_CHANNEL_RESET;
+          end_status_nxt[d] = (!rr_act_r[d] && phase_r[d] == PH_FIN && !end_park_r[d]
+                               && end_status_r[d] == ST_ABORTED) ? ST_ABORTED : ST_CHANNEL_RESET;
         end
         if (rr_act_r[d] && !rr_done[d]) begin
           drop_pend_nxt[d] = 1'b1;

@@ -13,6 +13,7 @@ module ilc_seq_out
     input status_e                     i_end_status [DIES_PER_CHAN],
     input logic    [      COUNT_W-1:0] i_end_from   [DIES_PER_CHAN],
     input logic    [DIES_PER_CHAN-1:0] i_end_park,
+    input logic    [      COUNT_W-1:0] i_next       [DIES_PER_CHAN],
     input reread_t                     i_rr         [DIES_PER_CHAN],
     input logic    [DIES_PER_CHAN-1:0] i_drop_pend,
     input status_e                     i_drop_status[DIES_PER_CHAN],
@@ -106,19 +107,22 @@ module ilc_seq_out
 
   assign o_park_out = park_out_r;
 
-  // Unread masks are formed for every die ahead of the choice of die. A park
-  // event names the sector it stopped at and marks nothing unread.
+  // Unread masks are formed for every die ahead of the choice of die. They
+  // never reach below the job's skip, also for a channel reset in the first
+  // cycle of a dispatch. A park event names the die's next sector and marks
+  // nothing unread.
   always_comb begin
     jobend_nxt = '0;
     for (int d = 0; d < NDIE; d++) begin
-      unread[d] = i_end_park[d] ? '0 : low_mask(i_job[d].count) & ~low_mask(i_end_from[d]);
+      unread[d] = i_end_park[d] ? '0 :
+          low_mask(i_job[d].count) & ~low_mask(i_end_from[d]) & ~low_mask(COUNT_W'(i_job[d].skip));
       end_status[d] = (unread[d] == '0) ? ST_OK : i_end_status[d];
       if (jobend_pick[d]) begin
         jobend_nxt.job = jobend_nxt.job | i_job[d].job;
         jobend_nxt.unread = jobend_nxt.unread | unread[d];
         jobend_nxt.status = status_e'(jobend_nxt.status | end_status[d]);
         jobend_nxt.park = jobend_nxt.park | i_end_park[d];
-        if (i_end_park[d]) jobend_nxt.resume = jobend_nxt.resume | i_end_from[d][SECT_W-1:0];
+        if (i_end_park[d]) jobend_nxt.resume = jobend_nxt.resume | i_next[d][SECT_W-1:0];
       end
     end
   end
