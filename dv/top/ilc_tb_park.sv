@@ -6,6 +6,8 @@ package ilc_tb_park_pkg;
   import ilc_pkg::MAX_SECTORS;
   import ilc_pkg::SLOTS_PER_BANK;
   import ilc_pkg::RSV_PER_BANK;
+  import ilc_pkg::RSV_PER_CHAN;
+  import ilc_pkg::NUM_SLOTS;
   import ilc_pkg::sect_ctx_t;
   import ilc_pkg::jobend_t;
   import ilc_tb_env_pkg::*;
@@ -62,6 +64,7 @@ package ilc_tb_park_pkg;
     bit handed_back;             // park job-end seen
     bit read_again;              // own array read seen since
     int repeats;                 // refusals of the same request since
+    bit channel_full;            // every reserved slot of the channel held
     longint unsigned resume_read;
     string event_seen;
   endclass
@@ -73,6 +76,8 @@ package ilc_tb_park_pkg;
     refusal open[int unsigned];              // by page, until the job's next grant
     int refusals_of[int unsigned];
     int grants;
+    bit held[NUM_SLOTS];
+    int full_refusals;           // refused with the channel's reserved slots all held
 
     // Latest events that can let a parked job take a slot
     longint unsigned rsv_free[NUM_CHAN];
@@ -100,11 +105,20 @@ package ilc_tb_park_pkg;
     endfunction
 
     // SLOT ANSWERS
-    function automatic void answer(sect_ctx_t ctx, bit ok);
+    function automatic bit channel_full(int chan);
+      int n;
+      n = 0;
+      for (int s = 0; s < NUM_SLOTS; s++)
+        if (held[s] && s % SLOTS_PER_BANK < RSV_PER_BANK && s / SLOTS_PER_BANK / 2 == chan) n++;
+      return n == RSV_PER_CHAN;
+    endfunction
+
+    function automatic void answer(sect_ctx_t ctx, bit ok, int slot);
       int unsigned k;
       k = key(ctx.chan, ctx.die, ctx.row);
       if (ok) begin
         grants++;
+        held[slot] = 1;
         if (open.exists(k)) begin
           if (!open[k].read_again)
             violation(V_NO_READ,
@@ -138,6 +152,8 @@ package ilc_tb_park_pkg;
         r.sector = ctx.sector;
         r.rel = ctx.rel;
         r.cycle = cycle;
+        r.channel_full = channel_full(r.chan);
+        full_refusals += r.channel_full;
         refusals.push_back(r);
         open[k] = r;
         refusals_of[k]++;
@@ -169,6 +185,7 @@ package ilc_tb_park_pkg;
     // FREES AND CAP WRITES
     function automatic void slot_free(int slot);
       int bank;
+      held[slot] = 0;
       bank = slot / SLOTS_PER_BANK;
       if (slot % SLOTS_PER_BANK < RSV_PER_BANK) rsv_free[bank / 2] = cycle;
       else shared_free = cycle;
@@ -248,8 +265,8 @@ package ilc_tb_park_pkg;
       int read_again;
       read_again = 0;
       foreach (refusals[i]) read_again += refusals[i].read_again;
-      $display("%s: %0d refusals on %0d pages, %0d followed by an own array read, %0d grants, %0d array reads (%0d own)",
-               what, refusals.size(), refusals_of.num(), read_again, grants, reads.size(),
+      $display("%s: %0d refusals on %0d pages (%0d with the channel's reserved slots all held), %0d followed by an own array read, %0d grants, %0d array reads (%0d own)",
+               what, refusals.size(), refusals_of.num(), full_refusals, read_again, grants, reads.size(),
                own_total());
       $display("%s: no event before the read %0d, refused again %0d, granted without a read %0d, no park job-end %0d, wrong park job-end %0d",
                what, count[V_NO_EVENT], count[V_REFUSED_AGAIN], count[V_NO_READ], count[V_NO_PARK_END],
@@ -318,6 +335,7 @@ module ilc_tb_park_probe
   input sect_ctx_t                             alloc_ctx [NUM_CHAN],
   input logic [NUM_CHAN-1:0]                   alloc_ack,
   input logic [NUM_CHAN-1:0]                   alloc_ok,
+  input logic [SLOT_W-1:0]                     alloc_slot [NUM_CHAN],
   input logic [NUM_FREE_PORTS-1:0]             free_valid,
   input logic [SLOT_W-1:0]                     free_slot [NUM_FREE_PORTS],
   input logic [NUM_CHAN-1:0]                   jobend_valid,
@@ -399,7 +417,7 @@ module ilc_tb_park_probe
 
       // SLOT ANSWERS, FREES AND JOB ENDS
       for (int c = 0; c < NUM_CHAN; c++)
-        if (alloc_req[c] === 1'b1 && alloc_ack[c] === 1'b1) plog.answer(alloc_ctx[c], alloc_ok[c] === 1'b1);
+        if (alloc_req[c] === 1'b1 && alloc_ack[c] === 1'b1) plog.answer(alloc_ctx[c], alloc_ok[c] === 1'b1, int'(alloc_slot[c]));
       for (int k = 0; k < NUM_FREE_PORTS; k++)
         if (free_valid[k] === 1'b1) plog.slot_free(int'(free_slot[k]));
       for (int c = 0; c < NUM_CHAN; c++)
@@ -432,6 +450,7 @@ bind ilc_top ilc_tb_park_probe u_park_probe (
   .alloc_ctx    (alloc_ctx),
   .alloc_ack    (alloc_ack),
   .alloc_ok     (alloc_ok),
+  .alloc_slot   (alloc_slot),
   .free_valid   (free_valid),
   .free_slot    (free_slot),
   .jobend_valid (jobend_valid),

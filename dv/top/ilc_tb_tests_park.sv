@@ -242,15 +242,17 @@ package ilc_tb_park_test_pkg;
       end
       chans[0] = $urandom_range(3);
       chans[1] = (chans[0] + 1 + $urandom_range(2)) % 4;
-      $display("DIE_RCV_CAP %0d, CHASE_SHARE %0d, dies 0 and 1 of channels %0d and %0d", rcv_cap, chase_share,
-               chans[0], chans[1]);
+      $display("DIE_RCV_CAP %0d, CHASE_SHARE %0d, dies %0d.0, %0d.1 and %0d.0", rcv_cap, chase_share,
+               chans[0], chans[0], chans[1]);
 
-      // Every queue on the same four dies, rung per queue at the end
+      // Every queue on the same three dies, rung per queue at the end
       for (int k = 0; k < njobs; k++) begin
         tb_job j;
         int q;
+        int spot;
         q = k < nq ? k : $urandom_range(nq - 1);
-        j = random_rcv_job(q, chans[k % 2], $urandom_range(1), $urandom_range(3), 2);
+        spot = $urandom_range(2);
+        j = random_rcv_job(q, chans[spot / 2], spot % 2, $urandom_range(3), 2);
         submit(j, 0);
         all.push_back(j);
       end
@@ -278,10 +280,12 @@ package ilc_tb_park_test_pkg;
       end
       $display("park_random: %0d of %0d jobs refused a slot, %0d of them read again; %0d write stalls, %0d cap writes",
                parked_jobs, all.size(), resumed_jobs, stalls, cap_writes);
+      plog.report("park_random");
       if (parked_jobs == 0) tb_error("park_random: no job was refused a slot, so nothing was tested");
       check_die_order(all);
       check_offset_sets("park_random");
-      expect_no_violations("park_random");
+      if (plog.violations() != 0)
+        tb_error($sformatf("park_random: %0d parked-job rule violations", plog.violations()));
     endtask
 
     virtual task automatic run_test(string name);
