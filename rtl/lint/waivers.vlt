@@ -19,4 +19,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*i_m_rid*"
 lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'gcfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'slot_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'bg_*"
-
