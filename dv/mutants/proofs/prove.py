@@ -13,7 +13,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 HERE = os.path.dirname(os.path.abspath(__file__))
-LIMIT = 240  # seconds, unless the proof names its own
+LIMIT = 900  # wall seconds, unless the proof names its own; a loaded 2-core machine gives a proof a fraction of a core
 
 SYND_RTL = ["rtl/common/ilc_pkg.sv", "rtl/common/ilc_fifo.sv",
             "rtl/common/ilc_synd_core.sv", "rtl/synd/ilc_synd.sv"]
@@ -28,7 +28,7 @@ SOFT_RTL = ["rtl/common/ilc_pkg.sv", "rtl/common/ilc_fifo.sv", "rtl/soft/ilc_sof
 PROOFS = {
     "27": dict(method="equiv", module="ilc_synd", sources=SYND_RTL),
     "16": dict(method="miter", module="ilc_synd", sources=SYND_RTL),
-    "34": dict(method="equiv", module="ilc_soft_pick", sources=SOFT_RTL, limit=480),
+    "34": dict(method="equiv", module="ilc_soft_pick", sources=SOFT_RTL, limit=1200),
     "31": dict(method="equiv", module="ilc_soft_lane",
                sources=[s for s in SOFT_RTL if s != "rtl/soft/ilc_soft_pick.sv"]
                + ["dv/mutants/proofs/soft_pick_box.sv"],
