@@ -228,5 +228,5 @@ README listed. The findings and the gaps in the tests:
    * - 6
      - Decoder grant order was checked only by its effect on rates. A passive reference of the weighted round-robin now follows every foreground grant, and under saturating hard decodes it sees a queue with credit left passed over and a requesting queue skipped.
      - minor (fairness within the measured 5% target, no data effect)
-     - Not fixed. The specification does not state whether a queue's turn ends on a one-cycle gap in its requests, and the reference reads requests only at grants.
-     - ``top.dec_grant`` and ``top.mbx_random`` with ``+grant_check`` (both known failures)
+     - The specification gives the turn rule (Decoder pool), and the pool's arbiter and the reference follow it cycle by cycle.
+     - ``unit.pool.order``, ``unit.pool.orderloc``, ``top.dec_grant`` and ``top.mbx_random`` with ``+grant_check``
