@@ -25,7 +25,7 @@ SEED_OPT  = --seeds $(SEEDS)
 
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH SIM_LINT
 
-.PHONY: all ci ci-test ci-mutants lint lint-verilator lint-slang elab test test-full test-list test-unit test-top coverage formal model-check mutants planted clean
+.PHONY: all ci ci-test ci-mutants lint lint-verilator lint-slang elab test test-full test-list test-unit test-top coverage formal model-check model-check-vectors model-vectors mutants planted clean
 
 all: lint elab test
 
@@ -34,7 +34,7 @@ all: lint elab test
 # merged over the first-seed runs, so its figures do not depend on the
 # cores. The parts run side by side and each to its end, and any failure
 # fails the run. Each part's output is printed whole when it ends.
-CI_PARTS := lint elab ci-test formal model-check ci-mutants planted
+CI_PARTS := lint elab ci-test formal model-check-vectors ci-mutants planted
 
 ci:
 	$(MAKE) --no-print-directory -k -j --output-sync=target COVERAGE=1 $(CI_PARTS)
@@ -85,13 +85,29 @@ coverage:
 	python3 dv/coverage/report.py --dat-dir $(COV_DIR)/dat --out $(COV_DIR)
 	python3 dv/top/cover_points.py --dat $(COV_DIR)/merged.dat --misses $(COVER_MISSES)
 
-MODEL_C := dv/model/ilc_model.c dv/model/ilc_nand_model.c dv/model/ilc_sb.c
+MODEL_C       := dv/model/ilc_model.c dv/model/ilc_nand_model.c dv/model/ilc_sb.c
+MODEL_VECTORS := dv/tests/cases/bch_galois_vectors.txt
 
+# The self-test, then the model against the galois results stored in
+# MODEL_VECTORS. This is the model check of make ci, and it needs no galois.
+model-check-vectors:
+	mkdir -p $(BUILD)/model
+	cc -O2 -DILC_NO_DPI -o $(BUILD)/model/selftest dv/model/selftest.c $(MODEL_C)
+	$(BUILD)/model/selftest
+	python3 dv/model/check_galois.py --build $(BUILD)/model --vectors $(MODEL_VECTORS)
+
+# The self-test, then the model against galois run here (outside CI, about
+# 5 CPU minutes)
 model-check:
 	mkdir -p $(BUILD)/model
 	cc -O2 -DILC_NO_DPI -o $(BUILD)/model/selftest dv/model/selftest.c $(MODEL_C)
 	$(BUILD)/model/selftest
 	python3 dv/model/check_galois.py --build $(BUILD)/model --jobs $(JOBS)
+
+# Rewrites MODEL_VECTORS with galois (outside CI). Commit the file together
+# with any change to the script's generation part.
+model-vectors:
+	python3 dv/model/check_galois.py --write $(MODEL_VECTORS) --jobs $(JOBS)
 
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT))
