@@ -205,6 +205,21 @@ Global registers
      - RO
      - 0
      - [3:0] channel c has a die running a program, [11:8] channel c is running its die reset pass
+   * - 0x002C
+     - ``XOR_SHARE``
+     - RW
+     - 1
+     - [4:0] share of a die's time and of a channel's bus that member reads of an XOR rebuild may take while other work waits, in sixteenths, 0 turns the rebuild off, values over 16 act as 16
+   * - 0x0030 + 4 k
+     - ``XOR_GROUP[k]``
+     - RW
+     - 0
+     - [31:0] die mask of XOR group k (0 to 3), bit 8 c + d for die d of channel c
+   * - 0x0040
+     - ``XOR_STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, a rebuild is in flight, [3:1] its queue, [8:4] its target die 8 c + d, [15:12] its rebuild number, [19:16] ``LAST``, how the last rebuild ended
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -294,6 +309,11 @@ Queue q (0 to 7) has a block at 0x0100 + 0x40 q.
      - RW
      - 0
      - [2:0] mailbox slots this queue may hold
+   * - 0x3C
+     - ``XOR_COUNT``
+     - RO
+     - 0
+     - [15:0] rebuilds of this queue that passed their check, [31:16] rebuilds of this queue that ended otherwise, each wrapping at 65,536
 
 ``SQ_BASE``, ``SQ_SIZE``, ``CQ_BASE`` and ``CQ_SIZE`` can be written only
 while the queue is ``DISABLED``. Other writes to them are ignored. A size
@@ -357,6 +377,9 @@ word, so a later write affects only later jobs.
    * - [18]
      - ``MBX_EN``
      - hand sectors that soft decoding fails to the mailbox
+   * - [19]
+     - ``XOR_EN``
+     - rebuild sectors that every other step fails from their XOR group
 
 Every mode word resets to 0, which is 512-byte sectors at t = 8, normal
 reads, no retry and no soft reads.
@@ -689,7 +712,10 @@ which need not be ring order of their descriptors.
    * - 5
      - [31:0]
      - ``RECOVERED``, bit i set when sector ``FIRST`` + i needed more than hard decode
-   * - 6, 7
+   * - 6
+     - [31:0]
+     - ``REBUILT``, bit i set when sector ``FIRST`` + i was delivered by an XOR rebuild
+   * - 7
      - 
      - zero
 
@@ -772,7 +798,7 @@ Recovery
 
 A sector of a normal read goes through these steps in order and skips the
 steps its mode disables: fast path (zero syndromes), hard decode, retry
-through the table, soft reads, Chase, mailbox, uncorrectable. Scrub and
+through the table, soft reads, Chase, mailbox, XOR rebuild, uncorrectable. Scrub and
 metadata-only reads never enter recovery. A sector keeps its buffer slot
 from its first read until it is written or ends.
 
@@ -786,7 +812,9 @@ and Chase and 18 in the mailbox, a place being a waiting list, a responder
 or a stage of the controller, and it leaves each place within P = 2K + 7
 cycles. It therefore ends, or is queued for the writer, within (41 + 9R) P
 cycles of its first result, with R = ``RETRIES``. Sectors ahead of it in the
-same list, on Chase or in the mailbox add to this.
+same list, on Chase or in the mailbox add to this. A sector that joins a
+rebuild wait list instead of ending is bounded further by the rebuild's own
+bound below.
 
 Retry
 ~~~~~
@@ -909,11 +937,208 @@ at or after the timeout cycle is rejected.
 Every way out of the mailbox returns the slot to ``FREE``. The ready bit
 in ``IRQ_STATUS`` stays set until firmware clears it.
 
+Cross-die XOR rebuild
+~~~~~~~~~~~~~~~~~~~~~
+
+Firmware may write a stripe across the dies of an XOR group: the same row of
+every die of the group holds a page, and one of those pages holds the XOR of
+the others exactly as stored on flash (scrambled data, parity and the
+metadata words with their check bytes). BCH and the metadata code are
+linear and the scrambler seed depends only on the row and the sector index,
+so the XOR of the other members' corrected sectors is the failed sector as it
+was written. The block needs to know neither which member holds the XOR page
+nor the order of the others.
+
+Groups
+^^^^^^
+
+A die belongs to the lowest group k whose ``XOR_GROUP[k]`` has its bit, and
+to no group when no mask has it. The dies of group k are therefore the bits
+of ``XOR_GROUP[k]`` that no lower group has. A group of G dies needs G of
+at least 2. The target is the die of the failed sector, and its members are
+the other G - 1 dies of its group. Member reads use the target's row, page
+type, sector index and job mode.
+
+Joining
+^^^^^^^
+
+A sector of a normal read that would end ``UNCORRECTABLE`` in recovery
+(whichever step it failed last) instead joins its queue's rebuild wait list
+when all of the following hold in the cycle of that decision:
+
+* its job's mode has ``XOR_EN``,
+* its die belongs to a group of two or more dies,
+* ``XOR_SHARE`` is not zero,
+* the sector is not discarded by an abort or a channel reset.
+
+A sector that ends ``MBX_TIMEOUT``, and every sector of a scrub or
+metadata-only read, never joins. A waiting sector keeps its buffer slot and
+still counts against ``DIE_RCV_CAP``.
+
+The block rebuilds one sector at a time. It takes the head of a wait list
+round-robin over the queues, from the queue after the one last served, and
+gives each rebuild a 4-bit rebuild number, one more than the last (wrapping).
+The number travels with every member read, accumulator grant and member
+result, and a message whose number is not that of the rebuild in flight is
+refused. At the start the block looks up the group from ``XOR_GROUP`` as the
+registers stand then, and keeps that member set to the end of the rebuild. A
+later write changes only later rebuilds. If the group then has fewer than two
+dies, the rebuild ends at once as failed.
+
+Member reads
+^^^^^^^^^^^^
+
+The block sends one member read to the sequencer of each member die, in
+rising order of 8 c + d, one a cycle. A sequencer runs a member read once the
+die has no job running, so no job is cut. It goes ahead of parked and new
+jobs of the die and behind its re-reads. The read uses the set-offset program
+when the die's offset record differs from row 0 of the page type, then the
+array-read program for the row at the column of the sector, then the data-out
+program for that sector alone. The array reads of all members overlap.
+
+The slot of the failed sector is the accumulator, and no other slot is taken.
+Before its data-out a member asks for the accumulator instead of a buffer
+slot. Asks are taken one a cycle, round-robin over the channels from the one
+after the channel last taken, and granted one member at a time in the order
+taken. The next grant
+is given only after the member granted before has ended, so a fill and a
+correction never meet in one word. The first grant of a rebuild, whichever
+member receives it, writes the slot's words and its metadata entry plainly.
+Every later grant XORs the member's bytes into the slot words and its
+corrected metadata words into the metadata entry, and ORs a double metadata
+error into the entry's flag. Each member's syndromes replace the slot's
+syndrome entry, for the member's own decode.
+
+A member with zero syndromes has ended once its syndrome result is in. A
+member with non-zero syndromes is decoded as foreground work of the target's
+queue, one unit of its weight, and its roots are flipped in the accumulator
+without the recompute pass. It has ended when its decode has ended. The
+member's own sector is never written to the host.
+
+Check
+^^^^^
+
+After exactly G - 1 grants, the first of them written plainly, and once the
+last granted member has ended without a failure, the syndromes of the whole
+slot are recomputed (an apply with no positions, foreground work of the
+target's queue). When S_1 to S_(2t-1) are all zero the sector goes to the
+writer as delivered. Otherwise the rebuild has failed.
+
+Ends
+^^^^
+
+These end a rebuild before its check:
+
+* a member decode that fails,
+* a die timeout of a member before its data-out step was sent,
+* a member whose channel is in reset when its read is sent or later, up to
+  its syndrome result,
+* a discard of the target (an abort of its queue or a reset of its channel),
+  which also ends a rebuild during its check,
+* ``XOR_SHARE`` at zero.
+
+Every end goes through one drain. No more member reads are sent. Member reads
+not yet granted are cancelled, and the sequencers drop them and free their
+dies. A member that has been granted runs its data-out and its decode to
+their end, and a decode for a discarded slot writes nothing. The slot is
+released only when no member read of the rebuild is outstanding. A
+discarded target then ends ``ABORTED`` or ``CHANNEL_RESET`` as any discarded
+sector does, and any other target ends ``UNCORRECTABLE``. A member channel's
+reset and a member's sequencer never free the target slot.
+
+While ``XOR_SHARE`` is zero no rebuild starts, and the sector at the head of
+each rebuild wait list ends ``UNCORRECTABLE``. Every unit that uses
+``XOR_SHARE`` registers it first, so a written value acts from the second
+cycle in which the register holds it.
+
+What firmware sees
+^^^^^^^^^^^^^^^^^^
+
+A rebuilt sector is delivered with the host data and metadata of the XOR.
+Its ``REBUILT`` and ``RECOVERED`` bits are set, its ``META_DBL`` bit is set
+when any member had a double metadata error, and it counts zero in ``BITS``.
+A sector whose rebuild failed has its ``FAIL`` bit set and its ``REBUILT``
+and ``RECOVERED`` bits clear, and the job is ``UNCORRECTABLE`` unless a
+higher status applies. ``XOR_COUNT`` of the queue counts the rebuild in one
+of its two fields, and ``XOR_STATUS`` shows the cause in ``LAST``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``LAST``
+     - Rebuild end
+   * - 0
+     - no rebuild has ended since reset
+   * - 1
+     - the check passed and the sector was delivered
+   * - 2
+     - the check found non-zero syndromes
+   * - 3
+     - a member decode failed
+   * - 4
+     - a member die timed out
+   * - 5
+     - a member channel was reset
+   * - 6
+     - the target was discarded
+   * - 7
+     - ``XOR_SHARE`` was zero
+   * - 8
+     - the group had fewer than two dies at the start
+
+When several ends meet, ``LAST`` shows the first one seen, and of ends seen
+in one cycle the one with the lowest code. A sector that leaves a wait list
+without a rebuild, because ``XOR_SHARE`` is zero, is counted nowhere.
+
+Sharing
+^^^^^^^
+
+Member reads take other queues' dies and channel buses, and ``XOR_SHARE`` = S
+(over 16 acts as 16) limits them while other work waits there. Each
+sequencer keeps a debt for each of its dies and one for its bus, in
+sixteenths of a cycle, which start at zero and stop growing at 2^24 - 1.
+
+* A die's debt grows by 16 - S in each cycle in which a member read holds
+  the die (from the first step of its set-offset or array-read program to
+  the last beat of its data-out, waits included) while a job, parked job
+  or re-read waits for the die. It falls by S, down to zero, in each cycle in
+  which such work waits and no member read holds the die. A member read
+  starts only while the die's debt is zero or no other work waits for it.
+* The bus debt grows by 16 - S in each cycle in which a member's data-out
+  program runs while another die of the channel waits for a program, and
+  falls by S, down to zero, in each cycle in which a die waits for a program
+  and no member data-out runs. A member asks for the accumulator only while
+  the bus debt is zero or no other die of the channel waits for a program.
+
+A granted member therefore never waits on a debt. Over any time in which
+other work waits on a die or a bus throughout, member reads hold it for at
+most S/16 of that time, plus the member reads that had started or asked
+when it began. With the default S = 1 the member reads of a rebuild always
+in flight cost channels 1 to 3 at most 1/16 of their die time and of their
+bus time.
+
+While a rebuild is in flight, the allocator gives no shared slot in the
+accumulator's bank to a channel other than the one whose reserved slots that
+bank holds, so that bank sees at most one reserved fill besides the XOR fill.
+
+Bound
+^^^^^
+
+Let every unit around the rebuild answer within K cycles: a sequencer asks
+for the accumulator or ends a member read within K cycles of receiving it
+(array read and debt waits included) and ends a cancelled one within K, a
+granted member's syndrome result comes within K of its grant, the decoder
+pool starts and ends a member decode within K of its request and answers the
+check within K, and the recovery controller takes the rebuild's result
+within K. A rebuild of a group of G dies then ends within (2G + 2)(K + 8)
+cycles of the cycle in which its sector is taken from the wait list, by any
+of its ends. Sectors ahead of it in the rebuild wait lists add to this.
+
 Outcome of a recovered sector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A sector delivered after a retry read, a soft read, Chase or the mailbox
-has its ``RECOVERED`` bit set. A sector that was not delivered has its ``FAIL`` bit
+has its ``RECOVERED`` bit set, and so does a rebuilt sector. A sector that was not delivered has its ``FAIL`` bit
 set and its ``RECOVERED`` bit clear. The metadata, the ``META_DBL`` bit and
 the host data come from the read that was delivered (the retry read or the
 centre read). The sector's count in ``BITS`` is the number of bits flipped in
@@ -1216,3 +1441,17 @@ These are the cases where requests meet on one address or resource.
      - round-robin over queues under their cap, lowest free slot first
    * - two mailbox apply lists, or an apply and a Chase winner, for the correction stage
      - served one at a time, round-robin between Chase and the mailbox
+   * - sectors at the heads of several rebuild wait lists
+     - one rebuild at a time, round-robin over queues from the queue after the one last served
+   * - members of one rebuild asking for the accumulator in one cycle
+     - taken one a cycle, round-robin over channels, and granted in the order taken, one member at a time
+   * - a member read and a job, parked job or re-read of the same die
+     - a running job is never cut; the re-read goes first, then the member read, then parked and new jobs, within the ``XOR_SHARE`` debt
+   * - ``XOR_GROUP`` written while a rebuild is in flight
+     - the rebuild keeps the member set it found at its start; the join test and later rebuilds use the new value
+   * - abort or channel reset of the target while a member is granted
+     - the member's data-out and decode run to their end without writing a discarded slot, other members are cancelled, and the sector then ends once as discarded
+   * - two ends of one rebuild in one cycle, or an end during its drain
+     - one drain; ``LAST`` keeps the first end seen, the lowest code among ends of one cycle
+   * - a member read, grant or result of a rebuild that has ended
+     - refused by its rebuild number; a refused ask is answered as refused

@@ -53,6 +53,9 @@ Units
    * - ``ilc_wr``
      - 1
      - AXI write master: host data, metadata and completions
+   * - ``ilc_xor``
+     - 1
+     - cross-die XOR rebuild: member reads, accumulator grants, member decodes and the check
 
 Shared helpers: ``ilc_fifo`` (flop FIFO), ``ilc_ram_1p`` and
 ``ilc_ram_1r1w`` (RAM wrappers with behavioural models, which share the flop
@@ -373,6 +376,239 @@ Completions
 ``ilc_jobq`` hands ``cpl_req_t`` (queue, address and the 32-byte entry) to
 ``ilc_wr``, which writes it as one two-beat burst and pulses ``cpl_done``
 with the queue and an error flag on its response.
+
+XOR rebuild (``ilc_xor``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ilc_xor`` runs one rebuild at a time. Its records (``xor_read_t``,
+``xor_ask_t``, ``xor_grant_t``, ``xor_mend_t``, ``xor_tag_t``,
+``xor_synd_t``, ``xor_dec_t``, ``xor_dec_res_t``, ``xor_res_t`` and
+``xor_status_t``) and the rebuild number width ``XNUM_W`` are in
+``ilc_pkg``. Every input is registered where it enters and every output
+comes from a flop, so an answer takes at least two cycles. Ready outputs
+are flops too. The member state is a set of 32-bit die masks (to send,
+outstanding, asked) and one register for the granted member, and asks wait
+in a 32-entry flop FIFO in the order they were taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Peer
+     - Description
+   * - ``i_xor_share``
+     - in
+     - 5 bits
+     - ``ilc_csr``
+     - ``XOR_SHARE``
+   * - ``i_xor_group[k]``
+     - in
+     - 32 bits, 4
+     - ``ilc_csr``
+     - ``XOR_GROUP[k]``
+   * - ``i_chan_reset``
+     - in
+     - 4 bits
+     - ``ilc_csr``
+     - ``CHAN_RESET``
+   * - ``i_slot_ctx[s]``
+     - in
+     - ``sect_ctx_t``
+     - ``ilc_buf``
+     - slot table
+   * - ``i_discard``
+     - in
+     - 96 bits
+     - ``ilc_rcv``
+     - discard flags
+   * - ``i_xw_req[q]`` ``i_xw_slot[q]``
+     - in
+     - 8, slot each
+     - ``ilc_rcv``
+     - rebuild wait list q has a head, and its slot
+   * - ``o_xw_grant`` ``o_xw_grant_q``
+     - out
+     - pulse, queue
+     - ``ilc_rcv``
+     - the head of list ``o_xw_grant_q`` is taken
+   * - ``o_mr_valid[c]`` ``o_mr``
+     - out
+     - pulse, ``xor_read_t``
+     - ``ilc_seq`` c
+     - member read for die ``o_mr.gdie``, at most one channel a cycle
+   * - ``o_cancel`` ``o_cancel_num``
+     - out
+     - level, number
+     - every ``ilc_seq``
+     - drain of rebuild ``o_cancel_num``
+   * - ``i_ask_valid[c]`` ``o_ask_ready[c]`` ``i_ask[c]``
+     - in, out, in
+     - ``xor_ask_t``
+     - ``ilc_seq`` c
+     - a member asks for the accumulator
+   * - ``o_grant_valid[c]`` ``o_grant``
+     - out
+     - pulse, ``xor_grant_t``
+     - ``ilc_seq`` c
+     - answer to an ask taken: grant, with ``first`` for a plain write, or refusal
+   * - ``i_mend_valid[c]`` ``i_mend[c]``
+     - in
+     - pulse, ``xor_mend_t``
+     - ``ilc_seq`` c
+     - a member read ended without streaming (cancelled, die timeout)
+   * - ``i_msynd_valid[c]`` ``i_msynd[c]``
+     - in
+     - pulse, ``xor_synd_t``
+     - ``ilc_synd`` c
+     - syndrome result of a member's data-out
+   * - ``o_mdec_req`` ``o_mdec``
+     - out
+     - level, ``xor_dec_t``
+     - ``ilc_pool``
+     - decode request for the granted member, held until ``i_mdec_grant``
+   * - ``i_mdec_grant``
+     - in
+     - pulse
+     - ``ilc_pool``
+     - the member decode is granted
+   * - ``i_mdec_res_valid`` ``o_mdec_res_ready`` ``i_mdec_res``
+     - in, out, in
+     - ``xor_dec_res_t``
+     - ``ilc_pool``
+     - end of a member decode, ready always high
+   * - ``o_chk_valid`` ``i_chk_ready`` ``o_chk``
+     - out, in, out
+     - ``xor_dec_t``
+     - ``ilc_pool``
+     - recompute-only pass over the target slot
+   * - ``i_chk_res_valid`` ``o_chk_res_ready`` ``i_chk_res``
+     - in, out, in
+     - ``xor_dec_res_t``
+     - ``ilc_pool``
+     - result of the check, ready always high
+   * - ``o_xres_valid`` ``i_xres_ready`` ``o_xres``
+     - out, in, out
+     - ``xor_res_t``
+     - ``ilc_rcv``
+     - end of the rebuild, the slot handed back
+   * - ``o_acc_active`` ``o_acc_slot``
+     - out
+     - level, slot
+     - ``ilc_buf``
+     - a rebuild is in flight on this slot, for the bank rule
+   * - ``o_status``
+     - out
+     - ``xor_status_t``
+     - ``ilc_csr``
+     - ``XOR_STATUS``
+   * - ``o_count_valid`` ``o_count_queue`` ``o_count_ok``
+     - out
+     - pulse, queue, 1
+     - ``ilc_csr``
+     - one rebuild ended, for ``XOR_COUNT``
+
+Join (``ilc_rcv`` to ``ilc_xor``)
+  ``ilc_rcv`` keeps a rebuild wait list per queue in its next-pointer array
+  and raises ``xw_req[q]`` with the head's slot, as for Chase. ``ilc_xor``
+  pulses ``xw_grant`` only while no rebuild is in flight, and ``ilc_rcv``
+  registers the grant, pops the head one cycle later and holds ``xw_req[q]``
+  low in that cycle. The next grant comes at the earliest four cycles after
+  the result handshake, so a popped head is never granted twice. The join
+  decision reads ``XOR_EN`` from the slot's mode, the group masks and a
+  registered copy of ``XOR_SHARE``. While that copy is zero, each list head
+  ends ``UNCORRECTABLE`` at the list head without a grant.
+
+Rebuild start
+  In the cycle after the grant the slot is registered, in the next its
+  context is read from the slot table, and in the next the group and the
+  member mask are found from registered copies of ``XOR_GROUP`` with the
+  bits of lower groups cleared. The member count is registered one cycle
+  later, and member reads follow from the fifth cycle after the grant. A
+  target without a second group die, or discarded by then, ends at once.
+
+Member reads (``ilc_xor`` to ``ilc_seq``)
+  ``o_mr_valid[c]`` is a pulse, and the sequencer always takes it. It holds
+  at most one member read per die. A member read to a channel whose
+  registered ``CHAN_RESET`` bit is set is not sent and starts the drain. The
+  sequencer runs the read as the interface specification gives it, with its
+  stream tagged by ``xor_tag_t`` instead of a slot answer.
+
+Accumulator (``ilc_seq`` to ``ilc_xor``)
+  A sequencer raises ``ask_valid[c]`` with the die and rebuild number once
+  the member's array read has ended and its bus debt allows, and holds it
+  until ``ask_ready[c]``. ``ask_ready`` is a flop that goes round-robin to
+  a channel asking in the cycle before, from the channel after the one last
+  taken and never to the one taken in that cycle, so at most one ask is
+  taken a cycle. Every ask taken gets one answer on
+  ``grant_valid[c]``. ``ok`` high is the grant, and the sequencer then runs
+  the member's data-out program with ``xor_tag_t`` (``first`` from the
+  grant) from ``sof`` to ``eof``. ``ok`` low is a refusal, for an ask of an
+  earlier rebuild or during a drain, and the sequencer drops the member read
+  and frees the die without a member end. The next grant waits until the
+  granted member has ended.
+
+Cancel
+  ``o_cancel`` is high from the first cycle of a drain until the rebuild
+  ends. In each cycle in which it is high, a sequencer drops every member
+  read of rebuild ``o_cancel_num`` that has not raised its ask (a running
+  array read first runs to its end) and sends one ``xor_mend_t`` with
+  ``MEND_CANCELLED`` for each. A member read that has raised its ask keeps
+  it raised until it is taken and answered.
+
+Member ends (``ilc_seq`` to ``ilc_xor``)
+  A member read ends exactly once: with ``MEND_CANCELLED`` or ``MEND_TIMEOUT``
+  from its sequencer, with a refusal, with its syndrome result, or with its
+  decode's end. A granted member gets a member end from the sequencer only
+  for a die timeout before its ``DOUT`` step was sent. A sequencer in
+  channel reset sends nothing, and ``ilc_xor`` ends every member of that
+  channel itself, except a granted member whose decode was requested.
+
+XOR fill (``ilc_seq`` to ``ilc_buf`` and ``ilc_synd``)
+  The stream of a granted member carries ``xor_tag_t`` with ``valid`` set
+  and the target slot in ``slot``. With ``first`` set the fill port writes
+  as for a normal read. Without it, the fill port reads each 128-bit word of
+  the slot, XORs the incoming word into it and writes it back. The read is
+  in the fill class of the bank arbiter. ``ilc_synd`` writes the member's
+  snapshot into the target's syndrome entry and its metadata through
+  ``o_meta`` with an accumulate flag (XOR of the words, OR of the double
+  error flag, plain when ``first``). It pulses ``msynd`` with the number
+  instead of ``o_res`` and never ``o_pass``.
+
+Member decode (``ilc_xor`` to ``ilc_pool``)
+  ``o_mdec_req`` joins the foreground request flag of ``o_mdec.queue`` and
+  falls in the cycle after ``i_mdec_grant``, as ``loc_req`` does. The pool
+  runs a correct-mode decode of the target slot that flips the roots and
+  skips the recompute pass, and always answers on ``mdec_res``, also for a
+  discarded slot, where it writes nothing. The pool never frees the slot.
+
+Check (``ilc_xor`` to ``ilc_pool``)
+  ``o_chk_valid`` rises only after exactly the member count of grants, with
+  no member outstanding and no drain. The pool serves it as an apply with no
+  positions through its apply stage, as foreground work of ``o_chk.queue``,
+  and answers ``ok`` when the recomputed syndromes are all zero.
+
+Result (``ilc_xor`` to ``ilc_rcv``)
+  ``o_xres`` holds the slot and ``ok``. ``ilc_rcv`` sends an ``ok`` slot to
+  the writer list as recovered and rebuilt, frees a discarded one and ends
+  any other ``UNCORRECTABLE``. ``o_xres_valid`` rises only when no member read
+  of the rebuild is outstanding. ``rec_t`` and ``sect_end_t`` need a rebuilt
+  flag for the completion's ``REBUILT`` bitmap.
+
+Sharing (``ilc_seq``)
+  Each sequencer registers ``XOR_SHARE`` and keeps the die and bus debts of
+  the interface specification as 24-bit counters that stop at their
+  maximum. That covers a member read that holds its die for 2^20 cycles at
+  S = 1, far beyond an array read. A longer hold, which only a die timeout
+  can cause, makes the debt stop short.
+
+Bank rule (``ilc_buf``)
+  While ``o_acc_active`` is high, the allocator gives no shared slot in the
+  bank of ``o_acc_slot`` to a channel other than the bank's own.
+
+``ilc_xor`` has the parameter ``BOUND_K`` (default 2^21), the K of the
+interface specification's rebuild bound, which only its assertions use.
 
 Abort and channel reset
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -15,6 +15,10 @@
 #define ILC_CHAN_RESET            0x0020u
 #define ILC_UCODE_ENTRY           0x0024u
 #define ILC_CHAN_STATUS           0x0028u
+#define ILC_XOR_SHARE             0x002Cu
+#define ILC_XOR_GROUP_BASE        0x0030u
+#define ILC_XOR_GROUP(k)          (ILC_XOR_GROUP_BASE + 4u * (uint32_t)(k))
+#define ILC_XOR_STATUS            0x0040u
 
 #define ILC_ID_VALUE              0x494C4301u
 
@@ -25,6 +29,7 @@
 #define ILC_RETRY_ROWS            16u
 #define ILC_UCODE_DEPTH           128u
 #define ILC_NUM_MBX               4u
+#define ILC_NUM_XOR_GROUPS        4u
 
 /* IRQ_STATUS and IRQ_MASK */
 #define ILC_IRQ_CPL_SHIFT         0u
@@ -76,6 +81,32 @@
 #define ILC_CHAN_STATUS_RST_SHIFT  8u
 #define ILC_CHAN_STATUS_RST_MASK   0x00000F00u
 
+/* XOR_SHARE, XOR_GROUP and XOR_STATUS */
+#define ILC_XOR_SHARE_MASK        0x0000001Fu
+#define ILC_XOR_SHARE_RESET       1u
+#define ILC_XOR_SHARE_MAX         16u
+#define ILC_XOR_GROUP_DIE(c, d)   (1u << (8u * (uint32_t)(c) + (uint32_t)(d)))
+
+#define ILC_XOR_STATUS_BUSY       (1u << 0)
+#define ILC_XOR_STATUS_QUEUE_SHIFT 1u
+#define ILC_XOR_STATUS_QUEUE_MASK 0x0000000Eu
+#define ILC_XOR_STATUS_DIE_SHIFT  4u
+#define ILC_XOR_STATUS_DIE_MASK   0x000001F0u
+#define ILC_XOR_STATUS_NUM_SHIFT  12u
+#define ILC_XOR_STATUS_NUM_MASK   0x0000F000u
+#define ILC_XOR_STATUS_LAST_SHIFT 16u
+#define ILC_XOR_STATUS_LAST_MASK  0x000F0000u
+
+#define ILC_XOR_LAST_NONE         0u
+#define ILC_XOR_LAST_REBUILT      1u
+#define ILC_XOR_LAST_CHECK        2u
+#define ILC_XOR_LAST_MEMBER_DECODE 3u
+#define ILC_XOR_LAST_MEMBER_TIMEOUT 4u
+#define ILC_XOR_LAST_MEMBER_RESET 5u
+#define ILC_XOR_LAST_DISCARD      6u
+#define ILC_XOR_LAST_SHARE_OFF    7u
+#define ILC_XOR_LAST_NO_GROUP     8u
+
 /* QUEUE REGISTERS */
 #define ILC_QUEUE_BASE            0x0100u
 #define ILC_QUEUE_STRIDE          0x0040u
@@ -96,6 +127,7 @@
 #define ILC_SHARED_CAP            0x30u
 #define ILC_SOFT_CAP              0x34u
 #define ILC_MBX_CAP               0x38u
+#define ILC_XOR_COUNT             0x3Cu
 
 #define ILC_RING_BASE_MASK        0xFFFFFFE0u
 #define ILC_RING_SIZE_MASK        0x000007FFu
@@ -123,6 +155,10 @@
 #define ILC_SOFT_CAP_RESET        1u
 #define ILC_MBX_CAP_MASK          0x00000007u
 #define ILC_MBX_CAP_SUM_MAX       4u
+#define ILC_XOR_COUNT_OK_SHIFT    0u
+#define ILC_XOR_COUNT_OK_MASK     0x0000FFFFu
+#define ILC_XOR_COUNT_FAIL_SHIFT  16u
+#define ILC_XOR_COUNT_FAIL_MASK   0xFFFF0000u
 
 /* MODE TABLE */
 #define ILC_MODE_BASE             0x0400u
@@ -141,6 +177,7 @@
 #define ILC_MODE_SOFT_BASE_SHIFT  14u
 #define ILC_MODE_SOFT_BASE_MASK   0x0003C000u
 #define ILC_MODE_MBX_EN           (1u << 18)
+#define ILC_MODE_XOR_EN           (1u << 19)
 
 #define ILC_TSEL_8                0u
 #define ILC_TSEL_16               1u
@@ -362,7 +399,8 @@ struct ilc_cpl {
   uint32_t meta_dbl;   /* bit i: double metadata error in sector FIRST + i */
   uint32_t bits;       /* BITS, MAX_BITS */
   uint32_t recovered;  /* bit i: sector FIRST + i needed more than hard decode */
-  uint32_t zero[2];
+  uint32_t rebuilt;    /* bit i: sector FIRST + i delivered by an XOR rebuild */
+  uint32_t zero;
 };
 
 #ifdef __cplusplus
