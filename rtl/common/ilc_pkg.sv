@@ -468,6 +468,102 @@ package ilc_pkg;
     logic [CSR_DW-1:0]    wdata;
   } mbx_reg_t;
 
+  // XOR REBUILD
+  localparam int NUM_XOR_GROUPS = 4;
+  localparam int XNUM_W = 4;                     // rebuild number
+  localparam int XSHARE_W = 5;
+  localparam int XMEMBERS_W = $clog2(NUM_DIES);  // members of one rebuild, up to NUM_DIES - 1
+
+  // Member read, from ilc_xor to the sequencer of the member's channel.
+  typedef struct packed {
+    logic [XNUM_W-1:0]  num;
+    logic [GDIE_W-1:0]  gdie;                    // member die, 8 c + d
+    logic [QUEUE_W-1:0] queue;                   // target's queue
+    logic [PTYPE_W-1:0] ptype;
+    logic [ROW_W-1:0]   row;
+    logic [SECT_W-1:0]  sector;
+    mode_t              mode;
+    logic [SLOT_W-1:0]  slot;                    // target slot, the accumulator
+  } xor_read_t;
+
+  // Accumulator ask of one member die, and its answer.
+  typedef struct packed {
+    logic [XNUM_W-1:0] num;
+    logic [DIE_W-1:0]  die;
+  } xor_ask_t;
+
+  typedef struct packed {
+    logic [XNUM_W-1:0] num;
+    logic [DIE_W-1:0]  die;
+    logic              ok;                       // granted, else refused
+    logic              first;                    // write the slot plainly
+  } xor_grant_t;
+
+  // Member read ended by its sequencer without a stream.
+  typedef enum logic {
+    MEND_CANCELLED = 1'b0,
+    MEND_TIMEOUT   = 1'b1
+  } mend_e;
+
+  typedef struct packed {
+    logic [XNUM_W-1:0] num;
+    logic [DIE_W-1:0]  die;
+    mend_e             kind;
+  } xor_mend_t;
+
+  // Stream tag of a granted member, held from sof to eof.
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    logic [XNUM_W-1:0] num;
+  } xor_tag_t;
+
+  // Syndrome result of a member's data-out.
+  typedef struct packed {
+    logic [XNUM_W-1:0] num;
+    logic              zero;
+    logic              meta_dbl;
+  } xor_synd_t;
+
+  // Member decode or check over the target slot, and its end.
+  typedef struct packed {
+    logic [XNUM_W-1:0]  num;
+    logic [QUEUE_W-1:0] queue;
+    logic [SLOT_W-1:0]  slot;
+  } xor_dec_t;
+
+  typedef struct packed {
+    logic [XNUM_W-1:0] num;
+    logic              ok;
+  } xor_dec_res_t;
+
+  // Rebuild end, the slot handed back to ilc_rcv.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              ok;
+  } xor_res_t;
+
+  // How the last rebuild ended, as XOR_STATUS shows it.
+  typedef enum logic [3:0] {
+    XL_NONE           = 4'd0,
+    XL_REBUILT        = 4'd1,
+    XL_CHECK          = 4'd2,
+    XL_MEMBER_DECODE  = 4'd3,
+    XL_MEMBER_TIMEOUT = 4'd4,
+    XL_MEMBER_RESET   = 4'd5,
+    XL_DISCARD        = 4'd6,
+    XL_SHARE_OFF      = 4'd7,
+    XL_NO_GROUP       = 4'd8
+  } xor_last_e;
+
+  typedef struct packed {
+    xor_last_e          last;
+    logic [XNUM_W-1:0]  num;
+    logic [GDIE_W-1:0]  gdie;
+    logic [QUEUE_W-1:0] queue;
+    logic               busy;
+  } xor_status_t;
+
   // FUNCTIONS
   function automatic int t_of(tsel_e tsel);
     case (tsel)
