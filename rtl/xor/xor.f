@@ -1,0 +1,1 @@
+ilc_xor.sv
