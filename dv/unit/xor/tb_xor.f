@@ -1,0 +1,3 @@
+-F rtl/common/common.f
+-F rtl/xor/xor.f
+dv/unit/xor/tb_xor.sv
