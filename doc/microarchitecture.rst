@@ -384,11 +384,13 @@ XOR rebuild (``ilc_xor``)
 ``xor_ask_t``, ``xor_grant_t``, ``xor_mend_t``, ``xor_tag_t``,
 ``xor_synd_t``, ``xor_dec_t``, ``xor_dec_res_t``, ``xor_res_t`` and
 ``xor_status_t``) and the rebuild number width ``XNUM_W`` are in
-``ilc_pkg``. Every input is registered where it enters and every output
-comes from a flop, so an answer takes at least two cycles. Ready outputs
-are flops too. The member state is a set of 32-bit die masks (to send,
-outstanding, asked) and one register for the granted member, and asks wait
-in a 32-entry flop FIFO in the order they were taken.
+``ilc_pkg``. Message inputs are registered where they enter, and every
+output except the join grant comes from a flop, so an answer takes at least
+two cycles. Handshake inputs (``i_ask_valid``, ``i_mdec_grant``,
+``i_chk_ready``, ``i_xres_ready``) act on flops directly. The member state
+is a set of 32-bit die masks (to send, outstanding, asked) and one register
+for the granted member, and asks wait in a 32-entry flop FIFO in the order
+they were taken.
 
 .. list-table::
    :header-rows: 1
@@ -512,13 +514,16 @@ in a 32-entry flop FIFO in the order they were taken.
 Join (``ilc_rcv`` to ``ilc_xor``)
   ``ilc_rcv`` keeps a rebuild wait list per queue in its next-pointer array
   and raises ``xw_req[q]`` with the head's slot, as for Chase. ``ilc_xor``
-  pulses ``xw_grant`` only while no rebuild is in flight, and ``ilc_rcv``
-  registers the grant, pops the head one cycle later and holds ``xw_req[q]``
-  low in that cycle. The next grant comes at the earliest four cycles after
-  the result handshake, so a popped head is never granted twice. The join
+  decides ``xw_grant`` from the requests of the same cycle, as ``ilc_chase``
+  does, and only while no rebuild is in flight. ``ilc_rcv`` registers the
+  grant, pops the head one cycle later and holds ``xw_req[q]`` low in that
+  cycle. A rebuild lasts at least five cycles, so a popped head is never
+  granted twice. The join
   decision reads ``XOR_EN`` from the slot's mode, the group masks and a
-  registered copy of ``XOR_SHARE``. While that copy is zero, each list head
-  ends ``UNCORRECTABLE`` at the list head without a grant.
+  copy of ``XOR_SHARE`` registered as ``ilc_xor`` registers it. While that
+  copy is zero, each list head ends ``UNCORRECTABLE`` without a grant, and
+  ``ilc_xor`` grants nothing in those cycles, so the two never meet on one
+  head.
 
 Rebuild start
   In the cycle after the grant the slot is registered, in the next its
@@ -547,7 +552,9 @@ Accumulator (``ilc_seq`` to ``ilc_xor``)
   grant) from ``sof`` to ``eof``. ``ok`` low is a refusal, for an ask of an
   earlier rebuild or during a drain, and the sequencer drops the member read
   and frees the die without a member end. The next grant waits until the
-  granted member has ended.
+  granted member has ended. A member read or an answer that reaches a
+  sequencer in channel reset is ignored there, and ``ilc_xor`` ends that
+  member itself once its registered ``CHAN_RESET`` bit shows the reset.
 
 Cancel
   ``o_cancel`` is high from the first cycle of a drain until the rebuild
