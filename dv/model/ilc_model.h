@@ -21,6 +21,9 @@ extern "C" {
 #define ILC_RCV_MAX_READS (1 + 15 + ILC_SOFT_MAX)
 #define ILC_MBX_MAX_READS (ILC_RCV_MAX_READS + ILC_SOFT_MAX)
 #define ILC_MBX_POS_MAX 128
+#define ILC_XOR_GROUPS 4
+#define ILC_XOR_DIES  32
+#define ILC_MODE_XOR_EN (1 << 19)
 
 // GEOMETRY
 int ilc_t_valid(int t);
@@ -76,6 +79,12 @@ uint32_t ilc_nand_best_offsets(int chan, int die, int row);
 void ilc_nand_read_range(int chan, int die, int row, int sector, int sector_len, int first,
                          int len, const uint8_t *stored, const int *offsets, int read_index,
                          uint8_t *raw);
+void ilc_nand_set_xor_group(int group, uint32_t mask);
+void ilc_nand_set_xor_parity(int group, int chan, int die);
+int  ilc_nand_xor_group(int chan, int die);
+int  ilc_nand_xor_members(int chan, int die, int *members);
+int  ilc_nand_xor_parity(int chan, int die);
+void ilc_xor_stripe(int t, int s_bytes, int count, const uint8_t *images, uint8_t *parity);
 
 // SCOREBOARD
 int ilc_sb_sector_core(int t, int s_bytes, int kind, int row, int sector, const uint8_t *raw,
@@ -93,6 +102,15 @@ int ilc_rcv_sector_mbx_core(int mode, int chase_share, int mbx_cap, int answer, 
                             const uint8_t *reads, int *rows, int *needed, int *stage, int *source,
                             uint8_t *host, uint64_t *meta0, uint64_t *meta1, int *bits,
                             int *meta_status, int *positions, int *lrb);
+int ilc_xor_rebuild_core(int t, int s_bytes, int row, int sector, int members,
+                         const uint8_t *reads, uint8_t *image, uint8_t *host, uint64_t *meta0,
+                         uint64_t *meta1, int *bits, int *meta_status, int *failed);
+int ilc_rcv_sector_xor_core(int mode, int chase_share, int mbx_cap, int answer, int count,
+                            const int *apply, int xor_share, int discard, int group_size,
+                            int row, int sector, int nreads, const uint8_t *reads, int nmembers,
+                            const uint8_t *member_reads, int *rows, int *needed, int *stage,
+                            int *source, uint8_t *host, uint64_t *meta0, uint64_t *meta1,
+                            int *bits, int *meta_status, int *positions, int *lrb);
 int ilc_sb_flip_distance_core(int t, int s_bytes, int row, int sector, const uint8_t *raw,
                               const uint8_t *host);
 int64_t ilc_sb_job_address_core(int segs, const uint32_t *seg_addr, const uint32_t *seg_len,

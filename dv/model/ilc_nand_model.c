@@ -61,6 +61,8 @@ static page_entry_t   *pages;
 static int             page_count, page_room;
 static sector_entry_t *sectors;
 static int             sector_count, sector_room;
+static uint32_t        xor_mask[ILC_XOR_GROUPS];
+static int             xor_parity[ILC_XOR_GROUPS];  // 8c + d, or -1
 
 // HASHING
 static uint64_t mix(uint64_t x)
@@ -102,6 +104,10 @@ void ilc_nand_init(int seed)
     share_retained = SHARE_RETAINED;
     page_count = 0;
     sector_count = 0;
+    for (int g = 0; g < ILC_XOR_GROUPS; g++) {
+        xor_mask[g] = 0;
+        xor_parity[g] = -1;
+    }
 }
 
 static page_entry_t *find_page(int chan, int die, int row, int create)
@@ -418,6 +424,89 @@ static void apply_vt(int chan, int die, int row, int sector, const int *offsets,
     }
 }
 
+// XOR GROUPS
+void ilc_nand_set_xor_group(int group, uint32_t mask)
+{
+    if (group >= 0 && group < ILC_XOR_GROUPS)
+        xor_mask[group] = mask;
+}
+
+void ilc_nand_set_xor_parity(int group, int chan, int die)
+{
+    if (group < 0 || group >= ILC_XOR_GROUPS)
+        return;
+    xor_parity[group] = chan < 0 || die < 0 ? -1 : 8 * (chan & 3) + (die & 7);
+}
+
+// A die belongs to the lowest group whose mask has its bit, so a later group
+// loses every die that an earlier one also names.
+static uint32_t xor_members_of(int group)
+{
+    uint32_t taken = 0;
+
+    for (int g = 0; g < group; g++)
+        taken |= xor_mask[g];
+    return xor_mask[group] & ~taken;
+}
+
+int ilc_nand_xor_group(int chan, int die)
+{
+    int bit = 8 * (chan & 3) + (die & 7);
+
+    if (chan < 0 || chan > 3 || die < 0 || die > 7)
+        return -1;
+    for (int g = 0; g < ILC_XOR_GROUPS; g++)
+        if ((xor_mask[g] >> bit) & 1)
+            return g;
+    return -1;
+}
+
+int ilc_nand_xor_members(int chan, int die, int *members)
+{
+    int group = ilc_nand_xor_group(chan, die);
+    int self = 8 * chan + die, count = 0;
+    uint32_t mask;
+
+    if (group < 0)
+        return 0;
+    mask = xor_members_of(group);
+    for (int bit = 0; bit < 32; bit++)
+        if (((mask >> bit) & 1) && bit != self) {
+            if (members)
+                members[count] = bit;
+            count++;
+        }
+    return count;
+}
+
+int ilc_nand_xor_parity(int chan, int die)
+{
+    int group = ilc_nand_xor_group(chan, die);
+
+    return group >= 0 && xor_parity[group] == 8 * chan + die &&
+           ilc_nand_xor_members(chan, die, NULL) > 0;
+}
+
+// The stripe holds in codewords, with parity and check bytes uninverted. The
+// XOR of an even number of flash images cancels their inversion, so it is
+// put back once.
+void ilc_xor_stripe(int t, int s_bytes, int count, const uint8_t *images, uint8_t *parity)
+{
+    int len = ilc_sector_bytes(t, s_bytes);
+    int p_bytes = ilc_parity_bytes(t);
+
+    memset(parity, 0, (size_t)len);
+    for (int m = 0; m < count; m++)
+        for (int k = 0; k < len; k++)
+            parity[k] ^= images[(size_t)m * (size_t)len + (size_t)k];
+    if (count % 2 == 0) {
+        for (int k = 0; k < p_bytes; k++)
+            parity[s_bytes + k] ^= 0xff;
+        parity[s_bytes + p_bytes + 8] ^= 0xff;
+        parity[s_bytes + p_bytes + 17] ^= 0xff;
+    }
+}
+
 // SECTOR READ
 void ilc_nand_read_range(int chan, int die, int row, int sector, int sector_len, int first,
                          int len, const uint8_t *stored, const int *offsets, int read_index,
@@ -550,6 +639,51 @@ void ilc_m_nand_read_range(int chan, int die, int row, int sector, int sector_le
     ilc_dpi_get_bytes(stored, in, sector_len);
     ilc_nand_read_range(chan, die, row, sector, sector_len, first, len, in, offsets, read_index, out);
     ilc_dpi_put_bytes(raw, out, len);
+}
+
+void ilc_m_nand_set_xor_group(int group, int mask)
+{
+    ilc_nand_set_xor_group(group, (uint32_t)mask);
+}
+
+void ilc_m_nand_set_xor_parity(int group, int chan, int die)
+{
+    ilc_nand_set_xor_parity(group, chan, die);
+}
+
+int ilc_m_nand_xor_group(int chan, int die)
+{
+    return ilc_nand_xor_group(chan, die);
+}
+
+int ilc_m_nand_xor_members(int chan, int die, const svOpenArrayHandle members)
+{
+    int list[32];
+    int count = ilc_nand_xor_members(chan, die, list);
+
+    ilc_dpi_put_ints(members, list, count);
+    return count;
+}
+
+int ilc_m_nand_xor_parity(int chan, int die)
+{
+    return ilc_nand_xor_parity(chan, die);
+}
+
+void ilc_m_xor_stripe(int t, int s_bytes, int count, const svOpenArrayHandle images,
+                      const svOpenArrayHandle parity)
+{
+    static uint8_t in[(ILC_XOR_DIES - 1) * ILC_MAX_SECTOR];
+    uint8_t out[ILC_MAX_SECTOR];
+    int len;
+
+    if (!ilc_t_valid(t) || (s_bytes != 512 && s_bytes != 1024) || count < 1 ||
+        count > ILC_XOR_DIES - 1)
+        return;
+    len = ilc_sector_bytes(t, s_bytes);
+    ilc_dpi_get_bytes(images, in, count * len);
+    ilc_xor_stripe(t, s_bytes, count, in, out);
+    ilc_dpi_put_bytes(parity, out, len);
 }
 #endif
 

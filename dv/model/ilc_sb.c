@@ -78,7 +78,7 @@ int ilc_sb_read_core(int chan, int die, int row, int sector, int t, int s_bytes,
 }
 
 // RECOVERY OF ONE SECTOR
-enum { STAGE_FIRST = 0, STAGE_RETRY = 1, STAGE_SOFT = 2, STAGE_CHASE = 3, STAGE_MBX = 4 };
+enum { STAGE_FIRST = 0, STAGE_RETRY = 1, STAGE_SOFT = 2, STAGE_CHASE = 3, STAGE_MBX = 4, STAGE_XOR = 5 };
 
 // Hard decode of one flash image with the flipped positions, for the flow below.
 static int hard_read(int t, int s_bytes, int row, int sector, const uint8_t *raw, uint8_t *host,
@@ -271,6 +271,143 @@ int ilc_rcv_sector_core(int mode, int chase_share, int row, int sector, int nrea
     return result;
 }
 
+// CROSS-DIE XOR REBUILD
+// Rebuild of one sector from one read of every other member of its group,
+// each L bytes as read from flash. Every member gets a hard decode alone, and
+// the corrected codewords and metadata words are XORed. Returns 0 when the
+// XOR recomputes to zero syndromes and 1 when a member fails its decode
+// (failed is its index) or the XOR is not a codeword (failed is -1). image,
+// when given, receives the rebuilt sector as flash holds it. bits is the sum
+// of the members' corrections and meta_status the OR of their metadata
+// results, so a member's double error marks the rebuilt sector.
+int ilc_xor_rebuild_core(int t, int s_bytes, int row, int sector, int members,
+                         const uint8_t *reads, uint8_t *image, uint8_t *host, uint64_t *meta0,
+                         uint64_t *meta1, int *bits, int *meta_status, int *failed)
+{
+    uint8_t code[1024 + 126], sum[1024 + 126];
+    int positions[ILC_T_MAX], synd[ILC_NUM_SYND];
+    uint64_t word[2] = {0, 0};
+    int check[2] = {0, 0};
+    int p_bytes, code_bytes, len;
+
+    *bits = 0;
+    *meta_status = 0;
+    *failed = -1;
+    *meta0 = 0;
+    *meta1 = 0;
+    if (!ilc_t_valid(t) || (s_bytes != 512 && s_bytes != 1024) || members < 1)
+        return 1;
+    p_bytes = ilc_parity_bytes(t);
+    code_bytes = s_bytes + p_bytes;
+    len = ilc_sector_bytes(t, s_bytes);
+    memset(sum, 0, (size_t)code_bytes);
+
+    for (int m = 0; m < members; m++) {
+        const uint8_t *raw = reads + (size_t)m * (size_t)len;
+        const uint8_t *meta = raw + code_bytes;
+        int corrected;
+
+        // Metadata words, a double error passed on as read
+        for (int w = 0; w < 2; w++) {
+            uint64_t read = 0, fixed;
+            int read_check = (uint8_t)~meta[9 * w + 8];
+            for (int k = 7; k >= 0; k--)
+                read = (read << 8) | meta[9 * w + k];
+            int result = ilc_secded_decode(read, read_check, &fixed);
+            if (result == 2) {
+                *meta_status |= 1 << w;
+                word[w] ^= read;
+                check[w] ^= read_check;
+            } else {
+                if (result == 1)
+                    *meta_status |= 4 << w;
+                word[w] ^= fixed;
+                check[w] ^= ilc_secded_check(fixed);
+            }
+        }
+
+        // Hard decode only
+        memcpy(code, raw, (size_t)code_bytes);
+        for (int k = 0; k < p_bytes; k++)
+            code[s_bytes + k] ^= 0xff;
+        corrected = ilc_decode(t, s_bytes, code, positions);
+        if (corrected < 0) {
+            *failed = m;
+            *bits = 0;
+            return 1;
+        }
+        *bits += corrected;
+        for (int k = 0; k < code_bytes; k++)
+            sum[k] ^= code[k];
+    }
+
+    // Recompute check
+    ilc_syndromes(t, s_bytes, sum, synd);
+    for (int j = 0; j < t; j++)
+        if (synd[j]) {
+            *bits = 0;
+            return 1;
+        }
+
+    *meta0 = word[0];
+    *meta1 = word[1];
+    if (image) {
+        memcpy(image, sum, (size_t)code_bytes);
+        for (int k = 0; k < p_bytes; k++)
+            image[s_bytes + k] ^= 0xff;
+        for (int w = 0; w < 2; w++) {
+            for (int k = 0; k < 8; k++)
+                image[code_bytes + 9 * w + k] = (uint8_t)(word[w] >> (8 * k));
+            image[code_bytes + 9 * w + 8] = (uint8_t)~check[w];
+        }
+    }
+    if (host) {
+        memcpy(host, sum, (size_t)s_bytes);
+        ilc_scramble(row, sector, s_bytes, host);
+    }
+    return 0;
+}
+
+// The flow continued past the mailbox into the rebuild. A sector that the
+// flow above leaves uncorrectable is rebuilt when its normal-read mode has
+// XOR_EN, its group has two or more dies, xor_share is not zero and it has no
+// discard. member_reads holds nmembers reads, one of each other member in
+// group order, and fewer than group_size - 1 of them return 2. stage 5 marks
+// a sector that reached the rebuild, and a delivered one is the rebuilt case.
+int ilc_rcv_sector_xor_core(int mode, int chase_share, int mbx_cap, int answer, int count,
+                            const int *apply, int xor_share, int discard, int group_size,
+                            int row, int sector, int nreads, const uint8_t *reads, int nmembers,
+                            const uint8_t *member_reads, int *rows, int *needed, int *stage,
+                            int *source, uint8_t *host, uint64_t *meta0, uint64_t *meta1,
+                            int *bits, int *meta_status, int *positions, int *lrb)
+{
+    int t_list[6] = {8, 16, 24, 40, 60, 72};
+    int tsel = (mode >> 1) & 7;
+    int t = t_list[tsel > 5 ? 5 : tsel];
+    int s_bytes = (mode & 1) ? 1024 : 512;
+    int kind = ((mode >> 4) & 3) == 3 ? KIND_NORMAL : (mode >> 4) & 3;
+    int failed, result;
+
+    result = ilc_rcv_sector_mbx_core(mode, chase_share, mbx_cap, answer, count, apply, row, sector,
+                                     nreads, reads, rows, needed, stage, source, host, meta0,
+                                     meta1, bits, meta_status, positions, lrb);
+    if (result != 1 || kind != KIND_NORMAL || !(mode & ILC_MODE_XOR_EN) ||
+        group_size < 2 || xor_share == 0 || discard)
+        return result;
+
+    *stage = STAGE_XOR;
+    *source = -1;
+    *bits = 0;
+    *meta_status = 0;
+    *meta0 = 0;
+    *meta1 = 0;
+    memset(host, 0, (size_t)s_bytes);
+    if (nmembers < group_size - 1)
+        return 2;
+    return ilc_xor_rebuild_core(t, s_bytes, row, sector, group_size - 1, member_reads, NULL, host,
+                                meta0, meta1, bits, meta_status, &failed);
+}
+
 // Bits in which the codeword of delivered host data differs from a flash
 // read of the sector (data and parity).
 int ilc_sb_flip_distance_core(int t, int s_bytes, int row, int sector, const uint8_t *raw,
@@ -428,6 +565,75 @@ int ilc_m_rcv_sector_mbx(int mode, int chase_share, int mbx_cap, int answer, int
     result = ilc_rcv_sector_mbx_core(mode, chase_share, mbx_cap, answer,
                                      count > ILC_MBX_POS_MAX ? ILC_MBX_POS_MAX + 1 : count, list,
                                      row, sector, nreads, in, row_list, needed, stage, source, out,
+                                     meta0, meta1, bits, meta_status, found, least);
+    ilc_dpi_put_ints(rows, row_list, ILC_MBX_MAX_READS);
+    ilc_dpi_put_bytes(host, out, s_bytes);
+    ilc_dpi_put_ints(positions, found, ILC_T_MAX + ILC_LRB_COUNT);
+    ilc_dpi_put_ints(lrb, least, ILC_LRB_COUNT);
+    return result;
+}
+
+int ilc_m_xor_rebuild(int t, int s_bytes, int row, int sector, int members,
+                      const svOpenArrayHandle reads, const svOpenArrayHandle image,
+                      const svOpenArrayHandle host, uint64_t *meta0, uint64_t *meta1, int *bits,
+                      int *meta_status, int *failed)
+{
+    static uint8_t in[(ILC_XOR_DIES - 1) * ILC_MAX_SECTOR];
+    uint8_t rebuilt[ILC_MAX_SECTOR], out[1024];
+    int result;
+
+    memset(rebuilt, 0, sizeof(rebuilt));
+    memset(out, 0, sizeof(out));
+    if (!ilc_t_valid(t) || (s_bytes != 512 && s_bytes != 1024) || members < 1 ||
+        members > ILC_XOR_DIES - 1) {
+        *failed = -1;
+        return 1;
+    }
+    ilc_dpi_get_bytes(reads, in, members * ilc_sector_bytes(t, s_bytes));
+    result = ilc_xor_rebuild_core(t, s_bytes, row, sector, members, in, rebuilt, out, meta0, meta1,
+                                  bits, meta_status, failed);
+    ilc_dpi_put_bytes(image, rebuilt, ilc_sector_bytes(t, s_bytes));
+    ilc_dpi_put_bytes(host, out, s_bytes);
+    return result;
+}
+
+int ilc_m_rcv_sector_xor(int mode, int chase_share, int mbx_cap, int answer, int count,
+                         const svOpenArrayHandle apply, int xor_share, int discard, int group_size,
+                         int row, int sector, int nreads, const svOpenArrayHandle reads,
+                         int nmembers, const svOpenArrayHandle member_reads,
+                         const svOpenArrayHandle rows, int *needed, int *stage, int *source,
+                         const svOpenArrayHandle host, uint64_t *meta0, uint64_t *meta1, int *bits,
+                         int *meta_status, const svOpenArrayHandle positions,
+                         const svOpenArrayHandle lrb)
+{
+    static uint8_t in[ILC_MBX_MAX_READS * ILC_MAX_SECTOR];
+    static uint8_t members[(ILC_XOR_DIES - 1) * ILC_MAX_SECTOR];
+    uint8_t out[1024];
+    int row_list[ILC_MBX_MAX_READS], found[ILC_T_MAX + ILC_LRB_COUNT];
+    int list[ILC_MBX_POS_MAX], least[ILC_LRB_COUNT];
+    int t_list[6] = {8, 16, 24, 40, 60, 72};
+    int tsel = (mode >> 1) & 7;
+    int t = t_list[tsel > 5 ? 5 : tsel];
+    int s_bytes = (mode & 1) ? 1024 : 512;
+    int len = ilc_sector_bytes(t, s_bytes);
+    int result;
+
+    if (nreads > ILC_MBX_MAX_READS)
+        nreads = ILC_MBX_MAX_READS;
+    if (nreads < 0)
+        nreads = 0;
+    if (nmembers > ILC_XOR_DIES - 1)
+        nmembers = ILC_XOR_DIES - 1;
+    if (nmembers < 0)
+        nmembers = 0;
+    memset(found, 0, sizeof(found));
+    ilc_dpi_get_ints(apply, list, ILC_MBX_POS_MAX);
+    ilc_dpi_get_bytes(reads, in, nreads * len);
+    ilc_dpi_get_bytes(member_reads, members, nmembers * len);
+    result = ilc_rcv_sector_xor_core(mode, chase_share, mbx_cap, answer,
+                                     count > ILC_MBX_POS_MAX ? ILC_MBX_POS_MAX + 1 : count, list,
+                                     xor_share, discard, group_size, row, sector, nreads, in,
+                                     nmembers, members, row_list, needed, stage, source, out,
                                      meta0, meta1, bits, meta_status, found, least);
     ilc_dpi_put_ints(rows, row_list, ILC_MBX_MAX_READS);
     ilc_dpi_put_bytes(host, out, s_bytes);

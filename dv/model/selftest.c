@@ -653,6 +653,343 @@ static void test_mbx(void)
           "mailbox clean fill", result, bits);
 }
 
+// CROSS-DIE XOR REBUILD
+#define XOR_TRIALS 10
+
+typedef struct {
+    int size;
+    int dies[8];                          // 8c + d
+    uint8_t host[8][1024];
+    uint64_t meta0[8], meta1[8];
+    uint8_t image[8][ILC_MAX_SECTOR];
+} stripe_t;
+
+// Random dies for one group shape: 0 two dies anywhere, 1 one die per
+// channel, 2 two dies on every channel, 3 three dies anywhere.
+static void pick_dies(int shape, int *dies, int *size)
+{
+    uint32_t used = 0;
+
+    *size = shape == 0 ? 2 : shape == 3 ? 3 : shape == 1 ? 4 : 8;
+    for (int k = 0; k < *size; k++) {
+        int die;
+        do {
+            int chan = shape == 1 ? k : shape == 2 ? k / 2 : (int)(rng() % 4);
+            die = 8 * chan + (int)(rng() % 8);
+        } while ((used >> die) & 1);
+        used |= 1u << die;
+        dies[k] = die;
+    }
+}
+
+// Stored images of a stripe: every member but the parity one holds its own
+// data, and the parity member holds what the NAND model gives it.
+static void write_stripe(stripe_t *stripe, int t, int s_bytes, int row, int sector, int parity)
+{
+    static uint8_t others[7 * ILC_MAX_SECTOR];
+    int len = ilc_sector_bytes(t, s_bytes), count = 0;
+
+    for (int m = 0; m < stripe->size; m++) {
+        if (m == parity)
+            continue;
+        for (int j = 0; j < s_bytes; j++)
+            stripe->host[m][j] = (uint8_t)rng();
+        stripe->meta0[m] = rng();
+        stripe->meta1[m] = rng();
+        ilc_sector_image(t, s_bytes, row, sector, stripe->host[m], stripe->meta0[m],
+                         stripe->meta1[m], stripe->image[m]);
+        memcpy(others + count * len, stripe->image[m], (size_t)len);
+        count++;
+    }
+    ilc_xor_stripe(t, s_bytes, count, others, stripe->image[parity]);
+    memcpy(stripe->host[parity], stripe->image[parity], (size_t)s_bytes);
+    ilc_scramble(row, sector, s_bytes, stripe->host[parity]);
+    memcpy(&stripe->meta0[parity], stripe->image[parity] + len - 18, 8);
+    memcpy(&stripe->meta1[parity], stripe->image[parity] + len - 9, 8);
+}
+
+// One zero-offset read of every member but the target, in group order.
+static void read_members(const stripe_t *stripe, int t, int s_bytes, int row, int sector,
+                         int target, int read_index, uint8_t *reads)
+{
+    int zero[4] = {0, 0, 0, 0};
+    int len = ilc_sector_bytes(t, s_bytes), count = 0;
+
+    for (int m = 0; m < stripe->size; m++) {
+        if (m == target)
+            continue;
+        ilc_nand_read_range(stripe->dies[m] / 8, stripe->dies[m] % 8, row, sector, len, 0, len,
+                            stripe->image[m], zero, read_index, reads + count * len);
+        count++;
+    }
+}
+
+static void test_xor_groups(void)
+{
+    int list[32];
+
+    ilc_nand_init(21);
+    check(ilc_nand_xor_group(1, 3) == -1 && ilc_nand_xor_members(1, 3, list) == 0,
+          "no group after init", 0, 0);
+    ilc_nand_set_xor_group(2, 0x00000f0fu);
+    ilc_nand_set_xor_group(1, 0x0000ff00u);
+    ilc_nand_set_xor_group(3, 0x80000001u);
+    ilc_nand_set_xor_parity(1, 1, 7);
+    check(ilc_nand_xor_group(1, 2) == 1 && ilc_nand_xor_group(0, 2) == 2 &&
+          ilc_nand_xor_group(0, 0) == 2 && ilc_nand_xor_group(3, 7) == 3,
+          "lowest group wins", ilc_nand_xor_group(1, 2), ilc_nand_xor_group(0, 0));
+    check(ilc_nand_xor_members(1, 0, list) == 7 && list[0] == 9 && list[6] == 15,
+          "members of group 1", list[0], list[6]);
+    check(ilc_nand_xor_members(0, 1, list) == 3 && list[0] == 0 && list[2] == 3,
+          "group 2 loses the dies of group 1", list[0], list[2]);
+    check(ilc_nand_xor_members(3, 7, list) == 0, "a lone die has no members", 0, 0);
+    check(ilc_nand_xor_parity(1, 7) && !ilc_nand_xor_parity(1, 6) && !ilc_nand_xor_parity(0, 0),
+          "parity member", 0, 0);
+    ilc_nand_set_xor_parity(1, -1, -1);
+    check(!ilc_nand_xor_parity(1, 7), "parity member cleared", 0, 0);
+    ilc_nand_init(21);
+    check(ilc_nand_xor_group(1, 2) == -1, "init clears groups", 0, 0);
+}
+
+static void test_xor_rebuild(void)
+{
+    static stripe_t stripe;
+    static uint8_t reads[7 * ILC_MAX_SECTOR], rebuilt[ILC_MAX_SECTOR], host[1024];
+    static const char *shape_name[4] = {"two dies", "four channels", "eight dies", "three dies"};
+    uint64_t meta0, meta1;
+    int bits, meta_status, failed, result;
+    int cases = 0, beyond = 0, miscorrected = 0, single = 0;
+
+    ilc_nand_init(22);
+    for (int shape = 0; shape < 4; shape++) {
+        for (int trial = 0; trial < XOR_TRIALS; trial++) {
+            int t = t_list[rng() % 6], s_bytes = (rng() & 1) ? 1024 : 512;
+            int len = ilc_sector_bytes(t, s_bytes), p_bytes = ilc_parity_bytes(t);
+            int row = (int)(rng() & 0xffffff), sector = (int)(rng() % (s_bytes == 512 ? 32 : 16));
+            int group = (int)(rng() % 4), parity, target, members[32], size, total = 0;
+            uint32_t mask = 0;
+
+            pick_dies(shape, stripe.dies, &size);
+            stripe.size = size;
+            for (int m = 0; m < size; m++)
+                mask |= 1u << stripe.dies[m];
+            for (int g = 0; g < 4; g++)
+                ilc_nand_set_xor_group(g, g == group ? mask : 0);
+            parity = (int)(rng() % (unsigned)size);
+            target = (int)(rng() % (unsigned)size);
+            ilc_nand_set_xor_parity(group, stripe.dies[parity] / 8, stripe.dies[parity] % 8);
+            write_stripe(&stripe, t, s_bytes, row, sector, parity);
+
+            // Group as the NAND model sees it, every member a codeword
+            check(ilc_nand_xor_members(stripe.dies[target] / 8, stripe.dies[target] % 8, members) ==
+                  size - 1, "member count", shape, size);
+            check(ilc_nand_xor_parity(stripe.dies[parity] / 8, stripe.dies[parity] % 8),
+                  "parity member named", shape, parity);
+            for (int m = 0; m < size; m++) {
+                uint64_t word0, word1;
+                int count, status;
+                result = ilc_sb_sector_core(t, s_bytes, 0, row, sector, stripe.image[m], host,
+                                            &word0, &word1, &count, &status);
+                check(result == 0 && count == 0 && status == 0, "stripe member is a codeword",
+                      shape, m);
+            }
+
+            // Errors up to t in every other member
+            for (int m = 0; m < size; m++) {
+                int nerr = m == target ? 3 * t : (int)(rng() % (unsigned)(t + 1));
+                ilc_nand_set_sector_errors(stripe.dies[m] / 8, stripe.dies[m] % 8, row, sector,
+                                           nerr, 0);
+                ilc_nand_set_sector_meta(stripe.dies[m] / 8, stripe.dies[m] % 8, row, sector, 1);
+                if (m != target)
+                    total += nerr;
+            }
+            read_members(&stripe, t, s_bytes, row, sector, target, trial, reads);
+            result = ilc_xor_rebuild_core(t, s_bytes, row, sector, size - 1, reads, rebuilt, host,
+                                          &meta0, &meta1, &bits, &meta_status, &failed);
+            check(result == 0 && failed == -1, shape_name[shape], t, target);
+            check(memcmp(rebuilt, stripe.image[target], (size_t)len) == 0,
+                  "rebuilt image equals the stored one", shape, target);
+            check(memcmp(host, stripe.host[target], (size_t)s_bytes) == 0 &&
+                  meta0 == stripe.meta0[target] && meta1 == stripe.meta1[target],
+                  "rebuilt data and metadata", shape, target);
+            check(bits == total && (meta_status & 3) == 0, "member flips summed", bits, total);
+            single += (meta_status & 12) != 0;
+            cases++;
+
+            // One other member beyond t fails the rebuild
+            {
+                int bad = (target + 1 + (int)(rng() % (unsigned)(size - 1))) % size;
+                int index = bad < target ? bad : bad - 1;
+                int alone;
+                ilc_nand_set_sector_errors(stripe.dies[bad] / 8, stripe.dies[bad] % 8, row, sector,
+                                           t + 1 + (int)(rng() % 8), 0);
+                read_members(&stripe, t, s_bytes, row, sector, target, trial, reads);
+                {
+                    uint8_t code[1024 + 126];
+                    int positions[ILC_T_MAX];
+                    memcpy(code, reads + index * len, (size_t)(s_bytes + p_bytes));
+                    for (int k = 0; k < p_bytes; k++)
+                        code[s_bytes + k] ^= 0xff;
+                    alone = ilc_decode(t, s_bytes, code, positions);
+                }
+                result = ilc_xor_rebuild_core(t, s_bytes, row, sector, size - 1, reads, rebuilt,
+                                              host, &meta0, &meta1, &bits, &meta_status, &failed);
+                if (alone < 0) {
+                    check(result == 1 && failed == index, "member beyond t fails", index, failed);
+                    beyond++;
+                } else {
+                    check(result == 0 && memcmp(rebuilt, stripe.image[target], (size_t)len) != 0,
+                          "miscorrected member rebuilds a wrong word", index, result);
+                    miscorrected++;
+                }
+                ilc_nand_set_sector_errors(stripe.dies[bad] / 8, stripe.dies[bad] % 8, row, sector,
+                                           0, 0);
+            }
+
+            // A double metadata error in a member marks the status, data stays good
+            {
+                int bad = (target + 1) % size;
+                ilc_nand_set_sector_errors(stripe.dies[bad] / 8, stripe.dies[bad] % 8, row, sector,
+                                           (int)(rng() % (unsigned)(t + 1)), 3);
+                ilc_nand_set_sector_meta(stripe.dies[bad] / 8, stripe.dies[bad] % 8, row, sector, 0);
+                read_members(&stripe, t, s_bytes, row, sector, target, trial, reads);
+                result = ilc_xor_rebuild_core(t, s_bytes, row, sector, size - 1, reads, rebuilt,
+                                              host, &meta0, &meta1, &bits, &meta_status, &failed);
+                check(result == 0 && (meta_status & 1), "member metadata double error",
+                      result, meta_status);
+                check(memcmp(host, stripe.host[target], (size_t)s_bytes) == 0 &&
+                      meta1 == stripe.meta1[target], "data good with a metadata double error",
+                      shape, bad);
+            }
+        }
+    }
+
+    // Threshold-voltage errors: the rebuild succeeds exactly when every member decodes
+    {
+        int agree = 0, ok = 0, t = 24, s_bytes = 512, len = ilc_sector_bytes(t, s_bytes);
+        ilc_nand_init(23);
+        ilc_nand_set_vt_mix(40, 0);
+        for (int trial = 0; trial < 8; trial++) {
+            int row = 0x1000 + trial, sector = trial, expect = 0;
+            uint32_t mask = 0;
+            pick_dies(1, stripe.dies, &stripe.size);
+            for (int m = 0; m < 4; m++)
+                mask |= 1u << stripe.dies[m];
+            ilc_nand_set_xor_group(0, mask);
+            write_stripe(&stripe, t, s_bytes, row, sector, 3);
+            read_members(&stripe, t, s_bytes, row, sector, 0, 0, reads);
+            for (int m = 0; m < 3; m++) {
+                uint64_t word0, word1;
+                int count, status;
+                expect |= ilc_sb_sector_core(t, s_bytes, 0, row, sector, reads + m * len, host,
+                                             &word0, &word1, &count, &status);
+            }
+            result = ilc_xor_rebuild_core(t, s_bytes, row, sector, 3, reads, rebuilt, host, &meta0,
+                                          &meta1, &bits, &meta_status, &failed);
+            agree += result == expect;
+            if (result == 0) {
+                ok++;
+                check(memcmp(host, stripe.host[0], (size_t)s_bytes) == 0,
+                      "threshold-voltage rebuild data", trial, 0);
+            }
+        }
+        check(agree == 8 && ok > 0, "threshold-voltage rebuild outcome", agree, ok);
+        ilc_nand_set_vt_mix(20, 10);
+    }
+    check(single > cases / 4, "member metadata single errors corrected", single, cases);
+    printf("xor rebuild: %d stripes over four shapes (%d with a metadata correction), %d members "
+           "beyond t failed, %d miscorrected\n", cases, single, beyond, miscorrected);
+}
+
+// Recovery flow into the rebuild: when it runs, and what it delivers.
+static void test_xor_flow(void)
+{
+    static stripe_t stripe;
+    static uint8_t reads[ILC_MBX_MAX_READS * ILC_MAX_SECTOR], members[7 * ILC_MAX_SECTOR];
+    static uint8_t out[1024];
+    int rows[ILC_MBX_MAX_READS], positions[ILC_T_MAX + ILC_LRB_COUNT], lrb[ILC_LRB_COUNT];
+    int apply[1] = {0};
+    int needed, stage, source, bits, meta_status, result;
+    uint64_t meta0, meta1;
+    int t = 16, tsel = 1, len = ilc_sector_bytes(t, 512);
+    int row = 0x2345, sector = 3, zero[4] = {0, 0, 0, 0};
+    int hard = make_rcv_mode(tsel, 0, 0, 0, 0) | ILC_MODE_XOR_EN;
+    int soft = make_rcv_mode(tsel, 0, 2, 1, 5) | (1 << 18) | ILC_MODE_XOR_EN;
+
+    ilc_nand_init(24);
+    stripe.size = 4;
+    for (int m = 0; m < 4; m++)
+        stripe.dies[m] = 8 * m + 2;
+    ilc_nand_set_xor_group(0, 0x04040404u);
+    ilc_nand_set_xor_parity(0, 2, 2);
+    write_stripe(&stripe, t, 512, row, sector, 2);
+    for (int m = 1; m < 4; m++)
+        ilc_nand_set_sector_errors(m, 2, row, sector, t - m, 0);
+    ilc_nand_set_sector_errors(0, 2, row, sector, 4 * t, 0);
+    for (int r = 0; r < ILC_MBX_MAX_READS; r++)
+        ilc_nand_read_range(0, 2, row, sector, len, 0, len, stripe.image[0], zero, r,
+                            reads + r * len);
+    read_members(&stripe, t, 512, row, sector, 0, 0, members);
+
+#define XOR_FLOW(mode_word, cap, answer, share, discard, size, nreads, nmembers)                   \
+    ilc_rcv_sector_xor_core(mode_word, 4, cap, answer, 1, apply, share, discard, size, row, sector, \
+                            nreads, reads, nmembers, members, rows, &needed, &stage, &source, out, \
+                            &meta0, &meta1, &bits, &meta_status, positions, lrb)
+
+    // Hard decode fails, no mailbox: rebuilt
+    result = XOR_FLOW(hard, 0, ILC_MBX_RELEASE, 4, 0, 4, 1, 3);
+    check(result == 0 && stage == 5 && source == -1 && bits == 3 * t - 6, "rebuild after hard decode",
+          result, stage);
+    check(memcmp(out, stripe.host[0], 512) == 0 && meta0 == stripe.meta0[0] &&
+          meta1 == stripe.meta1[0], "rebuild flow data", 0, 0);
+
+    // Each condition of the join
+    result = XOR_FLOW(hard & ~ILC_MODE_XOR_EN, 0, ILC_MBX_RELEASE, 4, 0, 4, 1, 3);
+    check(result == 1 && stage == 0, "no rebuild without XOR_EN", result, stage);
+    result = XOR_FLOW(hard, 0, ILC_MBX_RELEASE, 0, 0, 4, 1, 3);
+    check(result == 1 && stage == 0, "no rebuild with XOR_SHARE 0", result, stage);
+    result = XOR_FLOW(hard, 0, ILC_MBX_RELEASE, 4, 1, 4, 1, 3);
+    check(result == 1 && stage == 0, "no rebuild of a discarded sector", result, stage);
+    result = XOR_FLOW(hard, 0, ILC_MBX_RELEASE, 4, 0, 0, 1, 3);
+    check(result == 1 && stage == 0, "no rebuild outside a group", result, stage);
+    result = XOR_FLOW(hard, 0, ILC_MBX_RELEASE, 4, 0, 1, 1, 3);
+    check(result == 1 && stage == 0, "no rebuild in a group of one", result, stage);
+    result = XOR_FLOW(hard | (1 << 4), 0, ILC_MBX_RELEASE, 4, 0, 4, 1, 3);
+    check(result == 1 && stage == 0, "no rebuild of a scrub", result, stage);
+    result = XOR_FLOW(hard | (3 << 4), 0, ILC_MBX_RELEASE, 4, 0, 4, 1, 3);
+    check(result == 0 && stage == 5, "kind 3 acts as a normal read", result, stage);
+    result = XOR_FLOW(hard, 0, ILC_MBX_RELEASE, 4, 0, 4, 1, 2);
+    check(result == 2 && stage == 5, "member reads short", result, stage);
+
+    // After retry, soft reads, Chase and the mailbox
+    result = XOR_FLOW(soft, 1, ILC_MBX_RELEASE, 4, 0, 4, 8, 3);
+    check(result == 0 && stage == 5 && needed == 8 && memcmp(out, stripe.host[0], 512) == 0,
+          "rebuild after a mailbox release", result, needed);
+    result = XOR_FLOW(soft, 0, ILC_MBX_APPLY, 4, 0, 4, 5, 3);
+    check(result == 0 && stage == 5 && needed == 5, "rebuild after a mailbox cap of 0", result,
+          needed);
+    result = XOR_FLOW(soft & ~(1 << 18), 1, ILC_MBX_APPLY, 4, 0, 4, 5, 3);
+    check(result == 0 && stage == 5, "rebuild after Chase without a mailbox", result, stage);
+    result = XOR_FLOW(soft, 1, ILC_MBX_TIMEOUT, 4, 0, 4, 8, 3);
+    check(result == 3 && stage == 4, "a mailbox timeout is not rebuilt", result, stage);
+    result = XOR_FLOW(soft, 1, ILC_MBX_RELEASE, 4, 0, 4, 7, 3);
+    check(result == 2 && stage == 4 && needed == 8, "fill reads short before the rebuild", result,
+          needed);
+
+    // A member beyond t ends uncorrectable in the rebuild step
+    ilc_nand_set_sector_errors(3, 2, row, sector, 3 * t, 0);
+    read_members(&stripe, t, 512, row, sector, 0, 0, members);
+    result = XOR_FLOW(hard, 0, ILC_MBX_RELEASE, 4, 0, 4, 1, 3);
+    check(result == 1 && stage == 5 && bits == 0, "member failure in the flow", result, stage);
+
+    // A sector that decodes never reaches the rebuild
+    ilc_nand_set_sector_errors(0, 2, row, sector, t, 0);
+    ilc_nand_read_range(0, 2, row, sector, len, 0, len, stripe.image[0], zero, 0, reads);
+    result = XOR_FLOW(hard, 0, ILC_MBX_RELEASE, 4, 0, 4, 1, 3);
+    check(result == 0 && stage == 0 && bits == t, "decoded sector skips the rebuild", result, stage);
+#undef XOR_FLOW
+}
+
 // VT MODEL SUMMARY
 static void report_vt(void)
 {
@@ -693,6 +1030,9 @@ int main(void)
     test_chase();
     test_rcv();
     test_mbx();
+    test_xor_groups();
+    test_xor_rebuild();
+    test_xor_flow();
     report_vt();
     if (failures) {
         printf("%d checks failed\n", failures);
