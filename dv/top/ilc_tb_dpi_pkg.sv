@@ -43,6 +43,16 @@ package ilc_tb_dpi_pkg;
   import "DPI-C" function int ilc_m_nand_read_shift(input int chan, input int die, input int row,
       input int read_index);
 
+  // XOR GROUPS
+  import "DPI-C" function void ilc_m_nand_set_xor_group(input int group, input int mask);
+  import "DPI-C" function void ilc_m_nand_set_xor_parity(input int group, input int chan,
+      input int die);
+  import "DPI-C" function int ilc_m_nand_xor_members(input int chan, input int die,
+      output int members[]);
+  import "DPI-C" function int ilc_m_nand_xor_parity(input int chan, input int die);
+  import "DPI-C" function void ilc_m_xor_stripe(input int t, input int s_bytes, input int count,
+      input byte unsigned images[], output byte unsigned parity[]);
+
   // RECOVERY
   import "DPI-C" function void ilc_m_soft_reliability(input int t, input int s_bytes,
       input int nreads, input byte unsigned reads[], output int count[], output int rel[]);

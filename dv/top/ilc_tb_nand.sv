@@ -4,6 +4,59 @@ package ilc_tb_nand_pkg;
   import ilc_tb_dpi_pkg::*;
   import ilc_tb_env_pkg::*;
 
+  // XOR STRIPES
+  // Dies are named 8c + d in a group mask. The parity member's page at a row
+  // is remade from the other members' pages at every array read of that die,
+  // so a test may write the members in any order.
+  function automatic void xor_group(int group, int unsigned mask, int parity_chan = -1,
+                                    int parity_die = -1);
+    ilc_m_nand_set_xor_group(group, mask);
+    ilc_m_nand_set_xor_parity(group, parity_chan, parity_die);
+  endfunction
+
+  function automatic void xor_stripe(int chan, int die, int row);
+    static byte unsigned images[31 * MAX_L];
+    byte unsigned image[MAX_L];
+    byte unsigned data[1024];
+    int members[32];
+    int count;
+    int base;
+    nand_page parity;
+    nand_page member;
+
+    parity = store.find(chan, die, row);
+    if (parity == null || !ilc_m_nand_xor_parity(chan, die)) begin
+      tb_error($sformatf("nand %0d.%0d: no XOR parity page at row %0h", chan, die, row));
+      return;
+    end
+    count = ilc_m_nand_xor_members(chan, die, members);
+    base = parity.len - 18;
+    for (int k = 0; k < parity.nsect; k++) begin
+      for (int m = 0; m < count; m++) begin
+        member = store.find(members[m] / 8, members[m] % 8, row);
+        if (member == null || member.len != parity.len) begin
+          tb_error($sformatf("nand %0d.%0d: XOR member %0d.%0d has no page like it at row %0h",
+                             chan, die, members[m] / 8, members[m] % 8, row));
+          return;
+        end
+        for (int i = 0; i < parity.len; i++) images[m * parity.len + i] = member.image[k][i];
+      end
+      ilc_m_xor_stripe(parity.t, parity.s_bytes, count, images, image);
+      for (int i = 0; i < parity.len; i++) parity.image[k][i] = image[i];
+
+      // Host view of the parity sector
+      for (int i = 0; i < parity.s_bytes; i++) data[i] = image[i];
+      ilc_m_scramble(row, k, parity.s_bytes, data);
+      for (int i = 0; i < parity.s_bytes; i++) parity.host[k][i] = data[i];
+      parity.meta0[k] = 0;
+      parity.meta1[k] = 0;
+      for (int i = 7; i >= 0; i--) begin
+        parity.meta0[k] = (parity.meta0[k] << 8) | image[base + i];
+        parity.meta1[k] = (parity.meta1[k] << 8) | image[base + 9 + i];
+      end
+    end
+  endfunction
+
   class nand_die;
     int chan;
     int die;
@@ -68,6 +121,7 @@ package ilc_tb_nand_pkg;
       column = addr[0] | (int'(addr[1]) << 8);
       preg_row = addr[2] | (int'(addr[3]) << 8) | (int'(addr[4]) << 16);
       preg_page = store.find(chan, die, preg_row);
+      if (preg_page != null && ilc_m_nand_xor_parity(chan, die)) xor_stripe(chan, die, preg_row);
       preg_valid = 1;
       preg_ofs = ofs;
       raw_cache.delete();
