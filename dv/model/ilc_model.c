@@ -685,8 +685,9 @@ void ilc_sector_image(int t, int s_bytes, int row, int sector, const uint8_t *ho
 }
 
 // COMPLETION ENTRY
-void ilc_completion(int tag, int status, int phase, int sq_index, int count, int fail,
-                    int meta_dbl, int bits, int max_bits, int recovered, uint32_t *entry)
+void ilc_completion_rebuilt(int tag, int status, int phase, int sq_index, int count, int fail,
+                            int meta_dbl, int bits, int max_bits, int recovered, int rebuilt,
+                            uint32_t *entry)
 {
     entry[0] = ((uint32_t)tag & 0xffffu) | (((uint32_t)status & 0xfu) << 16) |
                (((uint32_t)phase & 1u) << 20);
@@ -695,8 +696,15 @@ void ilc_completion(int tag, int status, int phase, int sq_index, int count, int
     entry[3] = (uint32_t)meta_dbl;
     entry[4] = ((uint32_t)bits & 0xffffu) | (((uint32_t)max_bits & 0xffu) << 16);
     entry[5] = (uint32_t)recovered;
-    entry[6] = 0;
+    entry[6] = (uint32_t)rebuilt;
     entry[7] = 0;
+}
+
+void ilc_completion(int tag, int status, int phase, int sq_index, int count, int fail,
+                    int meta_dbl, int bits, int max_bits, int recovered, uint32_t *entry)
+{
+    ilc_completion_rebuilt(tag, status, phase, sq_index, count, fail, meta_dbl, bits, max_bits,
+                           recovered, 0, entry);
 }
 
 #ifndef ILC_NO_DPI
@@ -925,6 +933,20 @@ void ilc_m_completion(int tag, int status, int phase, int sq_index, int count, i
 
     ilc_completion(tag, status, phase, sq_index, count, fail, meta_dbl, bits, max_bits,
                    recovered, words);
+    for (int k = 0; k < 8; k++)
+        values[k] = (int)words[k];
+    ilc_dpi_put_ints(entry, values, 8);
+}
+
+void ilc_m_completion_rebuilt(int tag, int status, int phase, int sq_index, int count, int fail,
+                              int meta_dbl, int bits, int max_bits, int recovered, int rebuilt,
+                              const svOpenArrayHandle entry)
+{
+    uint32_t words[8];
+    int values[8];
+
+    ilc_completion_rebuilt(tag, status, phase, sq_index, count, fail, meta_dbl, bits, max_bits,
+                           recovered, rebuilt, words);
     for (int k = 0; k < 8; k++)
         values[k] = (int)words[k];
     ilc_dpi_put_ints(entry, values, 8);

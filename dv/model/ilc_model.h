@@ -64,6 +64,9 @@ void ilc_sector_image(int t, int s_bytes, int row, int sector, const uint8_t *ho
                       uint64_t meta0, uint64_t meta1, uint8_t *image);
 void ilc_completion(int tag, int status, int phase, int sq_index, int count, int fail,
                     int meta_dbl, int bits, int max_bits, int recovered, uint32_t *entry);
+void ilc_completion_rebuilt(int tag, int status, int phase, int sq_index, int count, int fail,
+                            int meta_dbl, int bits, int max_bits, int recovered, int rebuilt,
+                            uint32_t *entry);
 
 // NAND ARRAY
 void ilc_nand_init(int seed);

@@ -373,7 +373,8 @@ int ilc_xor_rebuild_core(int t, int s_bytes, int row, int sector, int members,
 // XOR_EN, its group has two or more dies, xor_share is not zero and it has no
 // discard. member_reads holds nmembers reads, one of each other member in
 // group order, and fewer than group_size - 1 of them return 2. stage 5 marks
-// a sector that reached the rebuild, and a delivered one is the rebuilt case.
+// a sector that reached the rebuild, and a delivered one is the rebuilt case,
+// which counts zero bits.
 int ilc_rcv_sector_xor_core(int mode, int chase_share, int mbx_cap, int answer, int count,
                             const int *apply, int xor_share, int discard, int group_size,
                             int row, int sector, int nreads, const uint8_t *reads, int nmembers,
@@ -404,8 +405,10 @@ int ilc_rcv_sector_xor_core(int mode, int chase_share, int mbx_cap, int answer, 
     memset(host, 0, (size_t)s_bytes);
     if (nmembers < group_size - 1)
         return 2;
-    return ilc_xor_rebuild_core(t, s_bytes, row, sector, group_size - 1, member_reads, NULL, host,
-                                meta0, meta1, bits, meta_status, &failed);
+    result = ilc_xor_rebuild_core(t, s_bytes, row, sector, group_size - 1, member_reads, NULL, host,
+                                  meta0, meta1, bits, meta_status, &failed);
+    *bits = 0;
+    return result;
 }
 
 // Bits in which the codeword of delivered host data differs from a flash

@@ -938,8 +938,8 @@ static void test_xor_flow(void)
 
     // Hard decode fails, no mailbox: rebuilt
     result = XOR_FLOW(hard, 0, ILC_MBX_RELEASE, 4, 0, 4, 1, 3);
-    check(result == 0 && stage == 5 && source == -1 && bits == 3 * t - 6, "rebuild after hard decode",
-          result, stage);
+    check(result == 0 && stage == 5 && source == -1 && bits == 0 && meta_status == 0,
+          "rebuild after hard decode counts no bits", result, bits);
     check(memcmp(out, stripe.host[0], 512) == 0 && meta0 == stripe.meta0[0] &&
           meta1 == stripe.meta1[0], "rebuild flow data", 0, 0);
 
@@ -988,6 +988,16 @@ static void test_xor_flow(void)
     result = XOR_FLOW(hard, 0, ILC_MBX_RELEASE, 4, 0, 4, 1, 3);
     check(result == 0 && stage == 0 && bits == t, "decoded sector skips the rebuild", result, stage);
 #undef XOR_FLOW
+
+    // Completion of a job with a rebuilt sector
+    {
+        uint32_t entry[8], plain[8];
+        ilc_completion_rebuilt(7, 0, 1, 12, 3, 0, 4, 9, 5, 5, 4, entry);
+        ilc_completion(7, 0, 1, 12, 3, 0, 4, 9, 5, 5, plain);
+        check(entry[5] == 5 && entry[6] == 4 && entry[7] == 0 && plain[6] == 0 &&
+              memcmp(entry, plain, 6 * sizeof(uint32_t)) == 0, "completion REBUILT word",
+              (int)entry[6], (int)plain[6]);
+    }
 }
 
 // VT MODEL SUMMARY
