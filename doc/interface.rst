@@ -942,12 +942,16 @@ Cross-die XOR rebuild
 
 Firmware may write a stripe across the dies of an XOR group: the same row of
 every die of the group holds a page, and one of those pages holds the XOR of
-the others exactly as stored on flash (scrambled data, parity and the
-metadata words with their check bytes). BCH and the metadata code are
+the others' sectors before the parity and check bytes are inverted
+(scrambled data, parity and the metadata words with their check bytes). That
+XOR is itself a codeword, and it is written to flash as any other sector,
+with its parity and check bytes inverted. BCH and the metadata code are
 linear and the scrambler seed depends only on the row and the sector index,
 so the XOR of the other members' corrected sectors is the failed sector as it
-was written. The block needs to know neither which member holds the XOR page
-nor the order of the others.
+was written, for a group of any size. The block needs to know neither which
+member holds the XOR page nor the order of the others. A member page written
+in a mode other than the target's job mode fails its member decode or the
+check.
 
 Groups
 ^^^^^^
@@ -1141,7 +1145,8 @@ A sector delivered after a retry read, a soft read, Chase or the mailbox
 has its ``RECOVERED`` bit set, and so does a rebuilt sector. A sector that was not delivered has its ``FAIL`` bit
 set and its ``RECOVERED`` bit clear. The metadata, the ``META_DBL`` bit and
 the host data come from the read that was delivered (the retry read or the
-centre read). The sector's count in ``BITS`` is the number of bits flipped in
+centre read), except for a rebuilt sector, whose outcome the XOR rebuild
+section gives. The sector's count in ``BITS`` is the number of bits flipped in
 that read: the roots of its hard decode, for Chase the positions of the
 winner, and for the mailbox the ``COUNT`` of the accepted apply. A sector
 delivered from a clean fill read of the mailbox counts zero.
@@ -1150,8 +1155,8 @@ Sharing rules
 ~~~~~~~~~~~~~
 
 * A decode lane flips at most t bits of the word it was given. Chase adds at
-  most L flips at the positions its lane selected. Only the mailbox may flip
-  more. A sector reported delivered always has all-zero recomputed syndromes.
+  most L flips at the positions its lane selected. Only the mailbox and the
+  XOR rebuild may change more bits of a sector's raw read. A sector reported delivered always has all-zero recomputed syndromes.
   This is how the block reads the requirement that a delivered sector flips
   at most t bits from its raw read, because Chase runs only after hard decode
   has failed.
