@@ -14,6 +14,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 RECORD_RE = re.compile(r"^(\d+) V (.*)$")
 EXIT_RE = re.compile(r"^EXIT status=(\d+)$")
@@ -28,6 +29,18 @@ def lane_words(seed, words):
         else:
             lane.append(word)
     return lane
+
+
+def failed_row(records):
+    """Whether a finished row of the batch so far exited nonzero."""
+    if not os.path.exists(records):
+        return False
+    for line in open(records, errors="replace"):
+        found = RECORD_RE.match(line.strip())
+        code = EXIT_RE.match(found.group(2)) if found else None
+        if code and code.group(1) != "0":
+            return True
+    return False
 
 
 def row_seconds(paths):
@@ -48,6 +61,8 @@ def main():
     ap.add_argument("--out", required=True)
     ap.add_argument("--lanes", type=int, default=1)
     ap.add_argument("--timeout", type=int, default=2400, help="seconds a row")
+    ap.add_argument("--stop-on-fail", action="store_true",
+                    help="end the batch once a row has exited with a nonzero status")
     opts = ap.parse_args()
 
     rows = []
@@ -71,11 +86,14 @@ def main():
         log.write(shlex.join(cmd) + "\n")
         log.flush()
         proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            proc.wait(timeout=opts.timeout * (waves + 1))
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
+        deadline = time.time() + opts.timeout * (waves + 1)
+        records = os.path.join(work, "records.txt")
+        while proc.poll() is None:
+            if time.time() > deadline or (opts.stop_on_fail and failed_row(records)):
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                break
+            time.sleep(1.0)
 
     status = {}
     records = os.path.join(work, "records.txt")
