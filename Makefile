@@ -25,7 +25,7 @@ SEED_OPT  = --seeds $(SEEDS)
 
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH SIM_LINT
 
-.PHONY: all ci ci-test ci-mutants lint lint-verilator lint-slang elab test test-full test-list test-unit test-top coverage formal model-check mutants planted clean
+.PHONY: all ci ci-build ci-test ci-mutants lint lint-verilator lint-slang elab test test-full test-list test-unit test-top coverage formal model-check mutants planted clean
 
 all: lint elab test
 
@@ -36,8 +36,18 @@ all: lint elab test
 # fails the run. Each part's output is printed whole when it ends.
 CI_PARTS := lint elab ci-test formal model-check ci-mutants planted
 
+# The top-level Verilator build comes first and alone, on every core, because
+# on a small machine the parts beside it would stretch it and every
+# top-level Verilator run waits for it. A failed build is reported again by
+# ci-test.
 ci:
-	$(MAKE) --no-print-directory -k -j --output-sync=target COVERAGE=1 $(CI_PARTS)
+	status=0; \
+	$(MAKE) --no-print-directory COVERAGE=1 ci-build || status=1; \
+	$(MAKE) --no-print-directory -k -j --output-sync=target COVERAGE=1 $(CI_PARTS) || status=1; \
+	exit $$status
+
+ci-build:
+	python3 dv/regress.py --build-only --sims v --filter '^top\.' --jobs $(JOBS) --build $(BUILD)/regress $(COV_OPT)
 
 ci-test:
 	status=0; \
@@ -64,14 +74,15 @@ elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
 
 test:
-	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT) $(COV_OPT)
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT) $(COV_OPT) $(if $(FULL),--full)
 
+# Every seed, and every test at its listed length in both simulators
 test-full:
-	$(MAKE) --no-print-directory test SEEDS=all
+	$(MAKE) --no-print-directory test SEEDS=all FULL=1
 
 # The runs make test would start here, and those it leaves out
 test-list:
-	python3 dv/regress.py --list --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT)
+	python3 dv/regress.py --list --jobs $(JOBS) $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT) $(if $(FULL),--full)
 
 test-unit:
 	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --filter '^unit\.$(FILTER)' $(SEED_OPT) $(COV_OPT)
@@ -100,11 +111,11 @@ mutants:
 planted:
 	python3 dv/mutants/run.py --planted --build $(BUILD)/planted
 
-# Every dv/formal/*/*.sby, three at a time
-FORMAL_JOBS ?= 3
+# Every dv/formal/*/*.sby, three at a time, or one a core on fewer cores
+FORMAL_JOBS ?=
 
 formal:
-	python3 dv/formal/run.py --jobs $(FORMAL_JOBS) --build $(abspath $(BUILD))/formal
+	python3 dv/formal/run.py $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS)) --build $(abspath $(BUILD))/formal
 
 .PHONY: synth
 synth:

@@ -4,6 +4,10 @@
 A tests.txt line is: NAME FILELIST TOP SIMS SEEDS [PLUSARGS...]
 SIMS is p (the team's simulator), v (Verilator) or pv. SEEDS is a comma list.
 The word @randinit=MODULE starts MODULE from a random state, seeded per run.
+The words @ci-p=PLUSARG and @ci-v=PLUSARG shorten a long test in CI: the
+simulator's (p) or Verilator's (v) runs take PLUSARG in place of the plusarg
+of the same name. With --full (make test-full) they are ignored, and every
+run takes the plusargs as listed.
 A test's first seed always runs. Its further seeds run with --seeds all, or
 by default (--seeds auto) only when this process may use FULL_SEED_CORES
 cores or more, and every run left out is printed with the reason.
@@ -57,6 +61,10 @@ def load_tests(pattern):
             name, flist, top, sims, seeds = words[:5]
             if pattern and not re.search(pattern, name):
                 continue
+            for word in words[5:]:
+                if word.startswith("@ci-") and (word[4:5] not in ("p", "v") or word[5:6] != "="
+                                                 or not word[6:].startswith("+")):
+                    sys.exit(f"{path}: cannot parse '{word}' in '{line}'")
             for sim in sims:
                 if sim not in "pv":
                     sys.exit(f"{path}: unknown simulator letter in '{line}'")
@@ -64,6 +72,21 @@ def load_tests(pattern):
                     tests.append(dict(name=name, flist=flist, top=top, sim=sim,
                                       seed=int(seed), first=number == 0, args=words[5:]))
     return tests
+
+
+def plusargs(test, full):
+    """The words a run passes: its plusargs, with the CI values of its own
+    simulator in place unless the full length is asked for."""
+    words = [w for w in test["args"] if not w.startswith("@ci-")]
+    if full:
+        return words
+    for word in test["args"]:
+        if not word.startswith(f"@ci-{test['sim']}="):
+            continue
+        value = word.split("=", 1)[1]
+        name = value.split("=", 1)[0]
+        words = [w for w in words if w.split("=", 1)[0] != name] + [value]
+    return words
 
 
 def known_failures():
@@ -314,7 +337,7 @@ def verdict(log, code, timeout):
 
 # THE TEAM'S SIMULATOR
 
-def run_batch(tests, lanes, build_root, folder, timeout, stop):
+def run_batch(tests, lanes, build_root, folder, timeout, stop, first_fail=False):
     """Run tests of one testbench from one build of the simulator."""
     if stop.is_set():
         return []
@@ -324,7 +347,7 @@ def run_batch(tests, lanes, build_root, folder, timeout, stop):
     open(rows, "w").write("".join(shlex.join([str(t["seed"])] + t["args"]) + "\n" for t in tests))
     cmd = shlex.split(os.environ["SIM_BATCH"]) + [
         "--flist", tests[0]["flist"], "--top", tests[0]["top"], "--rows", rows,
-        "--out", folder, "--lanes", str(lanes), "--timeout", str(timeout)]
+        "--out", folder, "--lanes", str(lanes), "--timeout", str(timeout)] + (["--stop-on-fail"] if first_fail else [])
     with open(os.path.join(folder, "runner.log"), "w") as out:
         code, cpu = run_timed(cmd, out, None)
     status = {}
@@ -370,16 +393,23 @@ def main():
     ap.add_argument("--seeds", choices=("auto", "first", "all"), default="auto",
                     help=f"further seeds: all, none, or (auto) all on {FULL_SEED_CORES} cores or more")
     ap.add_argument("--list", action="store_true", help="print the runs and those left out, run nothing")
+    ap.add_argument("--full", action="store_true",
+                    help="run every test at its listed length, without the shorter CI values of @ci-p and @ci-v")
+    ap.add_argument("--build-only", action="store_true", help="make the Verilator builds of the runs, run nothing")
     opts = ap.parse_args()
     cov_dir = os.path.abspath(opts.coverage) if opts.coverage else None
     build_root = os.path.abspath(opts.build)
 
     tests = [t for t in load_tests(opts.filter) if t["sim"] in opts.sims]
+    for t in tests:
+        words = plusargs(t, opts.full)
+        t["short"] = words != [w for w in t["args"] if not w.startswith("@ci-")]
+        t["args"] = words
     tests, left_out = select_seeds(tests, opts.seeds)
     if opts.list:
         for t in tests:
-            print(f"run {label(t)}")
-    for t, why in left_out:
+            print(f"run {label(t)}" + (" (shorter in CI)" if t["short"] else ""))
+    for t, why in [] if opts.build_only else left_out:
         print(f"{why}: {label(t)}", flush=True)
     if opts.list:
         print(f"{len(tests)} runs, {len(left_out)} left out, {usable_cores()} cores, {opts.jobs} jobs")
@@ -395,7 +425,7 @@ def main():
     os.makedirs(os.path.join(build_root, "logs"), exist_ok=True)
 
     # A run's old data is removed first, so a run that dies leaves none.
-    if cov_dir:
+    if cov_dir and not opts.build_only:
         os.makedirs(cov_dir, exist_ok=True)
         for t in tests:
             if t["sim"] == "v" and t["first"] and os.path.exists(coverage_file(cov_dir, t)):
@@ -418,35 +448,39 @@ def main():
         if t["sim"] == "p":
             key = build_key(t["flist"], t["top"])
             sim_seconds[key] = sim_seconds.get(key, 0.0) + estimates.run(t)
+    # The longest Verilator build, the top level's, gates the most work and
+    # may take every slot.
+    longest = max((estimates.build("v", key) for sim, key in groups if sim == "v"), default=0.0)
     for (sim, key), runs in sorted(groups.items()):
         if sim == "v":
             flist, top = runs[0]["flist"], runs[0]["top"]
             optimize = sim_seconds.get(key, QUICK_BENCH_SECONDS) >= QUICK_BENCH_SECONDS
-            build = sched.add(Task(("vbuild", key), BUILD_THREADS, estimates.build("v", key), None,
+            threads = opts.jobs if estimates.build("v", key) >= longest else BUILD_THREADS
+            build = sched.add(Task(("vbuild", key), threads, estimates.build("v", key), None,
                                    flexible=True))
             build.action = (lambda f=flist, t=top, k=key, b=build, o=optimize:
                             build_verilator(f, t, os.path.join(vdir, k), bool(cov_dir), b.weight, o))
+            if opts.build_only:
+                continue
             for t in runs:
                 sched.add(Task(("v", t), 1, estimates.run(t),
                                lambda t=t, b=build: run_verilator(t, build_root, opts.timeout, b, cov_dir),
                                after=build))
             continue
+        if opts.build_only:
+            continue
         # The simulator's runs of a testbench share one build and go longest
         # first, as many at once as the testbench's share of the whole work
-        # gives it slots. With --first-fail one run a slot goes first, so
-        # that a failure stops the rest.
+        # gives it slots. With --first-fail the batch ends at its first
+        # failed run.
         work = sum(estimates.run(t) for t in runs)
         lanes = max(1, min(len(runs), opts.jobs, round(opts.jobs * work / total)))
         ordered = sorted(runs, key=lambda t: -estimates.run(t))
-        waves = [ordered[:lanes], ordered[lanes:]] if opts.first_fail else [ordered]
-        previous = None
-        for number, wave in enumerate(w for w in waves if w):
-            est = estimates.build("p", key) + max(work / lanes, max(estimates.run(t) for t in wave))
-            folder = os.path.join(build_root, "batch", f"{key}.{number}")
-            previous = sched.add(Task(("p", key, number), min(lanes, len(wave)), est,
-                                      lambda w=wave, n=min(lanes, len(wave)), d=folder:
-                                      run_batch(w, n, build_root, d, opts.timeout, stop),
-                                      after=previous))
+        est = estimates.build("p", key) + max(work / lanes, estimates.run(ordered[0]))
+        folder = os.path.join(build_root, "batch", f"{key}.0")
+        sched.add(Task(("p", key, 0), lanes, est,
+                       lambda w=ordered, n=lanes, d=folder:
+                       run_batch(w, n, build_root, d, opts.timeout, stop, opts.first_fail)))
 
     passed = failed = known_failed = 0
     measured = {}
@@ -495,6 +529,10 @@ def main():
             measured[("pbatch", task.name[1], str(task.name[2]))] = cpu[0]
 
     sched.run(report)
+    if opts.build_only:
+        built = [t for t in sched.tasks if t.result and t.result[0]]
+        print(f"{len(built)} of {len(sched.tasks)} Verilator builds made")
+        return 0 if len(built) == len(sched.tasks) else 1
     not_run = len(tests) - passed - failed - known_failed
     if not_run and stop.is_set():
         print(f"{not_run} runs not started after the first failure", flush=True)

@@ -84,7 +84,7 @@ def run_proof(proof, build, limit):
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("--jobs", type=int, default=3)
+    ap.add_argument("--jobs", type=int, default=min(3, len(os.sched_getaffinity(0))))
     ap.add_argument("--limit", type=int, default=900, help="seconds for each proof")
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     ap.add_argument("--filter", default="")

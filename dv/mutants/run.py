@@ -35,7 +35,8 @@ def read_list(name):
     return items
 
 
-def run_mutant(row, build, timeout):
+def run_mutant(row, build, timeout, proof=None):
+    out_of_proof = ""
     work = os.path.join(build, f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     for part in ("rtl", "dv", "tools"):
@@ -57,6 +58,13 @@ def run_mutant(row, build, timeout):
     if lint.returncode != 0:
         return row, "does not build", (lint.stdout + lint.stderr)[-2000:]
 
+    # An equivalent mutant cannot fail a test, so a row with a proof that
+    # succeeds needs no simulation. A failed proof leaves it to the tests.
+    if proof:
+        done = subprocess.run(shlex.split(proof), cwd=ROOT, capture_output=True, text=True)
+        if done.returncode == 0:
+            return row, "proved", ""
+        out_of_proof = done.stdout[-300:]
     proc = subprocess.run([sys.executable, "dv/regress.py", "--filter", row["test"], "--sims", "p",
                            "--seeds", "all", "--first-fail", "--jobs", "2", "--timeout", str(timeout), "--build", os.path.join(work, "build")],
                           cwd=work, capture_output=True, text=True)
@@ -75,7 +83,7 @@ def run_mutant(row, build, timeout):
         return row, "not decided", out[-500:] + proc.stderr[-500:]
     if fails:
         return row, "not decided", fails[0]
-    return row, "survived", out[-500:]
+    return row, "survived", out_of_proof if proof else out[-500:]
 
 
 def main():
@@ -124,7 +132,7 @@ def main():
     # first.
     chosen.sort(key=lambda r: r["id"] not in waived and r["id"] not in proved and r["id"] not in known)
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futs = [pool.submit(run_mutant, r, opts.build, opts.timeout) for r in chosen]
+        futs = [pool.submit(run_mutant, r, opts.build, opts.timeout, proved.get(r["id"])) for r in chosen]
         for fut in cf.as_completed(futs):
             row, verdict, detail = fut.result()
             label = f"{kind} {row['id']} {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}'"
@@ -134,15 +142,12 @@ def main():
             elif verdict == "survived" and row["id"] in waived:
                 counts["waived"] += 1
                 print(f"SURVIVED (waived: {waived[row['id']]}) {label}")
+            elif verdict == "proved":
+                counts["proved"] += 1
+                print(f"PROVED EQUIVALENT ({proved[row['id']]}) {label}")
             elif verdict == "survived" and row["id"] in proved:
-                proof = subprocess.run(shlex.split(proved[row["id"]]), cwd=ROOT,
-                                       capture_output=True, text=True)
-                if proof.returncode == 0:
-                    counts["proved"] += 1
-                    print(f"SURVIVED (proved equivalent: {proved[row['id']]}) {label}")
-                else:
-                    bad += 1
-                    print(f"SURVIVED, PROOF FAILED ({proved[row['id']]}) {label}\n  {proof.stdout[-300:]}")
+                bad += 1
+                print(f"SURVIVED, PROOF FAILED ({proved[row['id']]}) {label}\n  {detail.strip()[-300:]}")
             elif verdict == "survived" and row["id"] in known:
                 known_left += 1
                 print(f"SURVIVED (known issue: {known[row['id']]}) {label}")
