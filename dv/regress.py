@@ -472,10 +472,14 @@ def main():
         # The simulator's runs of a testbench share one build and go longest
         # first, as many at once as the testbench's share of the whole work
         # gives it slots. With --first-fail the batch ends at its first
-        # failed run.
+        # failed run, and the shortest runs go first, so that a fault that
+        # any run would show costs one short run.
         work = sum(estimates.run(t) for t in runs)
         lanes = max(1, min(len(runs), opts.jobs, round(opts.jobs * work / total)))
-        ordered = sorted(runs, key=lambda t: -estimates.run(t))
+        if opts.first_fail:
+            ordered = sorted(runs, key=lambda t: estimates.run(t))
+        else:
+            ordered = sorted(runs, key=lambda t: -estimates.run(t))
         est = estimates.build("p", key) + max(work / lanes, estimates.run(ordered[0]))
         folder = os.path.join(build_root, "batch", f"{key}.0")
         sched.add(Task(("p", key, 0), lanes, est,

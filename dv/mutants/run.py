@@ -138,7 +138,7 @@ def main():
             label = f"{kind} {row['id']} {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}'"
             if verdict == "killed":
                 counts["killed"] += 1
-                print(f"KILLED {label}")
+                print(f"KILLED {label}\n  {detail.strip()[:200]}")
             elif verdict == "survived" and row["id"] in waived:
                 counts["waived"] += 1
                 print(f"SURVIVED (waived: {waived[row['id']]}) {label}")
