@@ -1,5 +1,5 @@
 # Layout of one block on ASAP7 under the stock flow. The block, its netlist
-# and its size come from the caller (tools/pnr.mk).
+# and its size come from the caller, the settings from blocks.mk.
 
 export PLATFORM        = asap7
 export DESIGN_NAME     ?= ilc_synd
@@ -19,7 +19,6 @@ ILC_MACROS ?= fakeram_256x128 fakeram7_64x256 fakeram7_256x256 \
 export ADDITIONAL_LEFS = $(foreach macro,$(ILC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ILC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO ?= 2 2
 
 # Macro pins are reached along M4 from outside the macro, never by a via from
 # above, which lands within spacing of the macro's own power straps.
@@ -32,23 +31,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # SIZE
-export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO ?= 1
-export CORE_MARGIN       = 2
-export PLACE_DENSITY    ?= 0.60
+export CORE_MARGIN   = 2
+export PLACE_DENSITY ?= 0.60
 
-# Blocks with wide buses have more pins than every second track holds, so
-# pins take every track unless the caller asks for wider spacing.
-export ILC_PIN_TRACKS ?= 1
-export PLACE_PINS_ARGS = -min_distance $(ILC_PIN_TRACKS) -min_distance_in_tracks
+# Each block's size, pin and halo settings, unless the caller gives them
+include $(ILC_SYN_DIR)blocks.mk
 
-# Blocks with more ports than M4 and M5 hold along their edge also put pins
-# on M6 and M7, which doubles the pins an edge takes.
-ILC_PIN_LAYERS ?= 2
-ifeq ($(ILC_PIN_LAYERS),4)
-export IO_PLACER_H = M4 M6
-export IO_PLACER_V = M5 M7
-endif
+$(foreach setting,$(ILC_BLOCK_SETTINGS),$(if $(call block_setting,$(DESIGN_NAME),$(setting)),\
+  $(eval export $(setting) ?= $(call block_setting,$(DESIGN_NAME),$(setting)))))
 
 # RESET TIMING
 # The reset is a false path until placement has built its buffer tree. Each
