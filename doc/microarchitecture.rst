@@ -344,9 +344,15 @@ the sector's queue. The run request and the apply request, with their queue
 and slot fields, come from flops of ``ilc_mbx`` that are loaded in the
 cycle the request is raised. The pool's arbiter therefore sees no mailbox
 logic on these paths, and no cycle is added. Register accesses in the mailbox window come from
-``ilc_csr`` as ``mbx_reg_t`` pulses, one at a time. A write acts in the
-cycle it arrives, and a read is answered on ``reg_rvalid`` three cycles
-later. ``ilc_mbx`` pulses ``ready_irq[m]`` in the first cycle of a slot in
+``ilc_csr`` as ``mbx_reg_t`` pulses, one at a time. ``ilc_mbx`` registers
+every access at its edge, so a write acts one cycle after it arrives. It is
+still judged on the slot's state in its arrival cycle: a command is
+accepted only if the slot was ``READY``, not timing out and not discarded
+in that cycle, and an accepted command then goes before a timeout or
+discard of the cycle in which it acts. The timeout rule of the
+specification therefore holds with the arrival cycle as the cycle the
+command reaches the slot. A read is answered on ``reg_rvalid`` three cycles
+after it arrives. ``ilc_mbx`` pulses ``ready_irq[m]`` in the first cycle of a slot in
 ``READY``. Descriptor tags are copied into ``ilc_mbx`` at admission
 (``tag_we``), because the job table keeps them in ``ilc_jobq``'s RAM.
 

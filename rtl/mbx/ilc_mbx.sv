@@ -419,17 +419,19 @@ module ilc_mbx
             end
             if (mev_hit[m] && i_mev.kind == MEV_FILL) filled_r[m] <= 1'b1;
           end
+          // A command acts a cycle after it arrives and was accepted on the
+          // state of that cycle, so it goes before a later timeout or discard.
           MB_READY: begin
-            if (discard_r[m]) begin
+            if (cmd_release && cmd_mslot == MBX_W'(m)) begin
+              finish = 1'b1;
+            end else if (cmd_apply && cmd_mslot == MBX_W'(m)) begin
+              state_r[m] <= MB_APPLYING;
+            end else if (discard_r[m]) begin
               finish = 1'b1;
               status = ST_ABORTED;
             end else if (timeout[m]) begin
               finish = 1'b1;
               status = ST_MBX_TIMEOUT;
-            end else if (cmd_release && cmd_mslot == MBX_W'(m)) begin
-              finish = 1'b1;
-            end else if (cmd_apply && cmd_mslot == MBX_W'(m)) begin
-              state_r[m] <= MB_APPLYING;
             end
           end
           default: begin

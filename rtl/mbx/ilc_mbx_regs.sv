@@ -55,8 +55,8 @@ module ilc_mbx_regs
     SRC_REL    = 3'd5
   } src_e;
 
-  logic      [MBX_GEN_W-1:0] sel_r                                        [NUM_MBX];
-  logic      [          2:0] err_r                                        [NUM_MBX];
+  logic      [MBX_GEN_W-1:0] sel_r                                               [NUM_MBX];
+  logic      [          2:0] err_r                                               [NUM_MBX];
   logic      [          2:0] err_set;
   logic      [          2:0] err_read;
 
@@ -82,43 +82,59 @@ module ilc_mbx_regs
   logic                      read_ok;
   logic                      write_ok;
 
-  // Reads are decoded from a registered copy of the request, which keeps
-  // the register block's write decision off the read stores. Writes act in
-  // the cycle they arrive, because the timeout rule counts on it.
+  // Every access is decoded from a registered copy of the request, which
+  // keeps the register block's decode off the stores and flags. A write
+  // then acts one cycle after it arrives, so it is checked against the slot
+  // state of its arrival cycle (ready_seen_r, live_seen_r), and an accepted
+  // command wins over a timeout or discard in the cycle it acts.
   logic                      rq_valid_r;
+  logic                      rq_we_r;
   logic      [    MBX_W-1:0] rq_mslot_r;
   logic      [    IDX_W-1:0] rq_index_r;
+  logic      [   CSR_DW-1:0] rq_wdata_r;
   logic      [    MBX_W-1:0] w_mslot;
   logic      [    IDX_W-1:0] w_index;
-  mb_state_e                 w_state;
+  logic      [   CSR_DW-1:0] w_data;
   logic      [MBX_GEN_W-1:0] w_gen;
   logic                      w_is_pos;
   logic                      w_is_data;
   logic      [   PIDX_W-1:0] w_pos_idx;
+  logic      [  NUM_MBX-1:0] ready_seen_r;  // READY in the write's arrival cycle
+  logic      [  NUM_MBX-1:0] live_seen_r;  // and not leaving in it
+  logic      [  NUM_MBX-1:0] cmd_taken;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rq_valid_r <= 1'b0;
-    else rq_valid_r <= i_reg_valid && !i_reg.we;
+    else rq_valid_r <= i_reg_valid;
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_reg_valid && !i_reg.we) begin
+    if (i_reg_valid) begin
+      rq_we_r <= i_reg.we;
       rq_mslot_r <= i_reg.mslot;
       rq_index_r <= i_reg.index;
+    end
+    if (i_reg_valid && i_reg.we) rq_wdata_r <= i_reg.wdata;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_MBX; m++) begin
+      ready_seen_r[m] <= (i_state[m] == MB_READY) && !cmd_taken[m];
+      live_seen_r[m]  <= (i_state[m] == MB_READY) && !i_leaving[m] && !cmd_taken[m];
     end
   end
 
   assign mslot = rq_mslot_r;
   assign index = rq_index_r;
-  assign rd = rq_valid_r && i_rst_n;
-  assign wr = i_reg_valid && i_reg.we && i_rst_n;
+  assign rd = rq_valid_r && !rq_we_r && i_rst_n;
+  assign wr = rq_valid_r && rq_we_r && i_rst_n;
   assign state = i_state[mslot];
   assign gen = i_gen[mslot];
   assign id = i_id[mslot];
 
-  assign w_mslot = i_reg.mslot;
-  assign w_index = i_reg.index;
-  assign w_state = i_state[w_mslot];
+  assign w_mslot = rq_mslot_r;
+  assign w_index = rq_index_r;
+  assign w_data = rq_wdata_r;
   assign w_gen = i_gen[w_mslot];
   assign w_is_pos = (int'(w_index) >= IX_POS) && (int'(w_index) < IX_POS + MBX_POS_MAX);
   assign w_pos_idx = PIDX_W'(w_index);
@@ -142,7 +158,7 @@ module ilc_mbx_regs
 
   assign is_data  = (is_ident || is_synd || is_lambda || is_pos || is_rel) && in_range;
   assign read_ok  = (state == MB_READY || state == MB_APPLYING) && (sel_r[mslot] == gen);
-  assign write_ok = (w_state == MB_READY) && (sel_r[w_mslot] == w_gen);
+  assign write_ok = ready_seen_r[w_mslot] && (sel_r[w_mslot] == w_gen);
 
   // Data registers as seen by a write, with the ranges of the read decode
   always_comb begin
@@ -172,11 +188,10 @@ module ilc_mbx_regs
     end else begin
       for (int m = 0; m < NUM_MBX; m++) begin
         logic [2:0] clear;
-        clear = (wr && w_mslot == MBX_W'(m) && w_index == IX_ERR) ? i_reg.wdata[2:0] : 3'b000;
+        clear = (wr && w_mslot == MBX_W'(m) && w_index == IX_ERR) ? w_data[2:0] : 3'b000;
         err_r[m] <= (err_r[m] & ~clear) | ((w_mslot == MBX_W'(m)) ? err_set : 3'b000) |
             ((mslot == MBX_W'(m)) ? err_read : 3'b000);
-        if (wr && w_mslot == MBX_W'(m) && w_index == IX_SELECT)
-          sel_r[m] <= i_reg.wdata[MBX_GEN_W-1:0];
+        if (wr && w_mslot == MBX_W'(m) && w_index == IX_SELECT) sel_r[m] <= w_data[MBX_GEN_W-1:0];
       end
     end
   end
@@ -190,7 +205,7 @@ module ilc_mbx_regs
   logic                   pos_bad;
 
   assign pos_write = wr && w_is_pos && write_ok;
-  assign pos_bad   = i_reg.wdata[POS_W-1:0] >= i_id[w_mslot].n;
+  assign pos_bad   = w_data[POS_W-1:0] >= i_id[w_mslot].n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -221,10 +236,10 @@ module ilc_mbx_regs
   logic                   list_bad;
 
   assign cmd = wr && (w_index == IX_CMD);
-  assign cmd_apply = i_reg.wdata[CMD_APPLY];
-  assign cmd_release = i_reg.wdata[CMD_RELEASE];
-  assign cmd_count = i_reg.wdata[15:8];
-  assign cmd_live = (w_state == MB_READY) && (i_reg.wdata[MBX_GEN_W-1:0] == w_gen) && !i_leaving[w_mslot];
+  assign cmd_apply = w_data[CMD_APPLY];
+  assign cmd_release = w_data[CMD_RELEASE];
+  assign cmd_count = w_data[15:8];
+  assign cmd_live = live_seen_r[w_mslot] && (w_data[MBX_GEN_W-1:0] == w_gen);
 
   always_comb begin
     for (int i = 0; i < MBX_POS_MAX; i++) count_mask[i] = cmd_count > 8'(i);
@@ -249,6 +264,12 @@ module ilc_mbx_regs
 
   assign o_cmd_mslot = w_mslot;
   assign o_cmd_count = CNT_W'(cmd_count);
+
+  always_comb begin
+    for (int m = 0; m < NUM_MBX; m++) begin
+      cmd_taken[m] = (o_cmd_apply || o_cmd_release) && (w_mslot == MBX_W'(m));
+    end
+  end
 
   // STORES
   logic [  SYND_BITS-1:0] synd_word;
@@ -295,7 +316,7 @@ module ilc_mbx_regs
       .i_clk  (i_clk),
       .i_we   (pos_write),
       .i_waddr({w_mslot, w_pos_idx}),
-      .i_wdata(i_reg.wdata[POS_W-1:0]),
+      .i_wdata(w_data[POS_W-1:0]),
       .i_re   (pos_reg_read || i_pos_req),
       .i_raddr(pos_reg_read ? {mslot, pos_idx} : i_pos_raddr),
       .o_rdata(pos_word)
@@ -451,11 +472,12 @@ module ilc_mbx_regs
   else $error("ilc_mbx_regs: command both applies and releases");
   a_apply_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_cmd_apply || o_cmd_release) |-> (w_state == MB_READY))
+      (o_cmd_apply || o_cmd_release) |-> (i_state[w_mslot] == MB_READY))
   else $error("ilc_mbx_regs: command accepted outside READY");
   a_pos_write_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_write |-> (w_state == MB_READY))
-  else $error("ilc_mbx_regs: position written outside READY");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pos_write |-> (i_state[w_mslot] == MB_READY || i_state[w_mslot] == MB_FREE))
+  else $error("ilc_mbx_regs: position written outside READY or the cycle after it");
   a_apply_read_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_pos_req && o_pos_gnt) |-> (i_state[i_pos_raddr[POS_AW-1:PIDX_W]] == MB_APPLYING))

@@ -29,6 +29,7 @@ module ilc_mbx_props
   input logic [NUM_MBX-1:0]    timeout,
   input logic [NUM_MBX-1:0]    discard_r,
   input logic                  cmd_apply,
+  input logic                  cmd_release,
   input logic [MBX_W-1:0]      cmd_mslot,
   input logic [NUM_MBX-1:0]    mev_hit,
   input logic [NUM_MBX-1:0]    synd_hit,
@@ -98,7 +99,8 @@ module ilc_mbx_props
       released[m] = news[m] && i_mev.kind == MEV_RELEASE;
       handed[m] = news[m] && i_mev.kind == MEV_FILL;
       end_taken[m] = end_move && owned_r[m] && handed_r[m] && owned_slot_r[m] == o_mdone.slot;
-      times_out[m] = state_r[m] == MB_READY && timeout[m] && !discard_r[m];
+      times_out[m] = state_r[m] == MB_READY && timeout[m] && !discard_r[m]
+                     && !((cmd_apply || cmd_release) && cmd_mslot == MBX_W'(m));
     end
   end
 
@@ -210,7 +212,8 @@ module ilc_mbx_props
         if (owned_r[m] && owned_r[o] && owned_slot_r[m] == owned_slot_r[o]) distinct[m] = 1'b0;
       end
       gen_step[m] = !run_r || gen_r[m] == (granted_r[m] ? gen_prev_r[m] + MBX_GEN_W'(1) : gen_prev_r[m]);
-      no_late_apply[m] = !(cmd_apply && cmd_mslot == MBX_W'(m) && state_r[m] == MB_READY && timeout[m]);
+      no_late_apply[m] = !(cmd_apply && cmd_mslot == MBX_W'(m)
+                           && ((run_r && times_out_r[m]) || state_r[m] != MB_READY));
       timeout_ends[m] = !run_r || !times_out_r[m]
                         || (state_r[m] == MB_FREE && end_pend_r[m] && end_status_r[m] == ST_MBX_TIMEOUT);
       if (end_taken[m] && timed_out_r[m] && o_mdone.status != ST_MBX_TIMEOUT) end_status_ok = 1'b0;
@@ -318,8 +321,9 @@ module ilc_mbx_props
     a_gen_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !granted[m] |=> gen_r[m] == gen_prev_r[m])
       else $error("ilc_mbx_props: GEN of mailbox slot %0d changed without a grant", m);
+    // A command acts one cycle after it reaches the slot.
     a_no_late_apply: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r[m] == MB_READY && timeout[m]) |-> !(cmd_apply && cmd_mslot == MBX_W'(m)))
+      times_out[m] |=> !(cmd_apply && cmd_mslot == MBX_W'(m)))
       else $error("ilc_mbx_props: apply accepted for mailbox slot %0d as it timed out", m);
     a_timeout_ends: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       times_out[m] |=> (state_r[m] == MB_FREE && end_pend_r[m] && end_status_r[m] == ST_MBX_TIMEOUT))
@@ -369,6 +373,7 @@ bind ilc_mbx ilc_mbx_props u_props (
   .timeout           (timeout),
   .discard_r         (discard_r),
   .cmd_apply         (cmd_apply),
+  .cmd_release       (cmd_release),
   .cmd_mslot         (cmd_mslot),
   .mev_hit           (mev_hit),
   .synd_hit          (synd_hit),
