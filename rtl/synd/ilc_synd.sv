@@ -108,33 +108,56 @@ module ilc_synd
 
   // INPUT STAGE
   // Beats are registered with what the mode says about them, to keep the mode
-  // decode out of the packer's cycle.
+  // decode out of the packer's cycle. The word position of every code byte
+  // is decoded here as well, so the packer only selects.
   stream_t                         strm_r;
-  logic [1:0]                      pos0_r;
   logic [META_IDX_W-1:0]           meta_base_r;
   tsel_e                           tsel_r;
   rkind_e                          rkind_r;
   logic                            pass_ok_r;
   logic [SECLEN_W-1:0]             code_end;
+  logic [1:0]                      pos0_in;
+  logic [LANES-1:0]                code_in;
+  logic [PACK_POS-1:0]             put_in;
+  logic [PACK_POS-1:0][LANES-1:0]  take_in;
+  logic [PACK_POS-1:0]             put_r;
+  logic [PACK_POS-1:0][LANES-1:0]  take_r;  // word position p takes lane i
 
   assign code_end = code_bytes(i_strm_ctx.mode);
+  assign pos0_in = i_strm.offset[1:0] + pad_bytes(i_strm_ctx.mode.tsel);
+
+  always_comb begin
+    put_in = '0;
+    take_in = '0;
+    for (int i = 0; i < LANES; i++) begin
+      code_in[i] = i_strm.valid && (i < int'(i_strm.nbytes)) && !i_strm.meta_mask[i];
+      for (int p = 0; p < LANES; p++) begin
+        if (code_in[i] && pos0_in == 2'(p)) begin
+          put_in[p+i] = 1'b1;
+          take_in[p+i][i] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       strm_r <= '0;
-      pos0_r <= '0;
       meta_base_r <= '0;
       tsel_r <= TSEL_8;
       rkind_r <= RK_NORMAL;
       pass_ok_r <= 1'b0;
+      put_r <= '0;
+      take_r <= '0;
     end else begin
       strm_r <= i_strm;
-      pos0_r <= i_strm.offset[1:0] + pad_bytes(i_strm_ctx.mode.tsel);
       meta_base_r <= i_strm.offset[META_IDX_W-1:0] - code_end[META_IDX_W-1:0];
       tsel_r <= i_strm_ctx.mode.tsel;
       rkind_r <= i_strm_ctx.rkind;
       pass_ok_r <= ((i_strm_ctx.mode.kind == KIND_NORMAL) && (i_strm_ctx.rkind == RK_NORMAL))
                    || (i_strm_ctx.mode.kind == KIND_META);
+      put_r <= put_in;
+      take_r <= take_in;
     end
   end
 
@@ -171,15 +194,13 @@ module ilc_synd
   logic                            word_valid_r;
   logic                            word_clear_r;
 
+  assign put = put_r;
+
   always_comb begin
-    put = '0;
     put_byte = '0;
-    for (int i = 0; i < LANES; i++) begin
-      for (int p = 0; p < LANES; p++) begin
-        if (code_lane[i] && pos0_r == 2'(p)) begin
-          put[p+i] = 1'b1;
-          put_byte[p+i] = beat_byte[i];
-        end
+    for (int p = 0; p < PACK_POS; p++) begin
+      for (int i = 0; i < LANES; i++) begin
+        if (take_r[p][i]) put_byte[p] = put_byte[p] | beat_byte[i];
       end
     end
   end
@@ -463,6 +484,9 @@ module ilc_synd
   a_code_ends_on_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (beat && (code_lane != '0) && (meta_lane != '0)) |-> emit)
     else $error("ilc_synd: code bytes end inside a word");
+  a_put_matches: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat |-> ($countones(put) == $countones(code_lane)))
+    else $error("ilc_synd: placed code bytes differ from the beat's");
   a_nbytes_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat |-> (strm_r.nbytes >= 3'd1 && strm_r.nbytes <= 3'(LANES)))
     else $error("ilc_synd: beat size out of range");
