@@ -155,7 +155,11 @@ Buffer ports
 Word port p (0 writer, 1 and 2 the correction stages of Chien engines 0 and 1,
 3 and 4 their recompute readers) takes ``word_req_t`` with valid/ready. A read
 returns its word with ``o_wp_rvalid[p]`` exactly two cycles after the request
-is taken. A write returns nothing. The syndrome store read port works the
+is taken. A write returns nothing. The ready of a word port is decided by
+the bank arbitration in the same cycle, so a correction stage keeps a
+refused request in a register of its own and shows it again, and the ready
+reaches nothing else there. The correction stage ends a job only once the
+buffer has taken its last write. The syndrome store read port works the
 same way. The syndrome store has a second read port for Chase with the same
 timing. The two readers alternate when both wait, and snapshots go first. The metadata read port always takes its request, and answers two
 cycles later.

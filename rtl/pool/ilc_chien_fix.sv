@@ -366,6 +366,8 @@ module ilc_chien_fix
   logic [FLIGHT_W-1:0]             fl_dptr_r;
   logic                            fx_valid_r;
   word_req_t                       fx_req_r;
+  logic                            held_r;     // request refused by the buffer, shown again
+  word_req_t                       held_req_r;
   logic [WORD_W-1:0]               head_word;
   logic [AXI_DW-1:0]               head_mask;
   logic                            hazard;
@@ -379,19 +381,22 @@ module ilc_chien_fix
   assign {head_word, head_mask} = word_head;
 
   always_comb begin
-    hazard = fx_valid_r && fx_req_r.we && (fx_req_r.word == head_word);
+    hazard = (fx_valid_r && fx_req_r.we && (fx_req_r.word == head_word))
+             || (held_r && held_req_r.we && (held_req_r.word == head_word));
     for (int e = 0; e < FLIGHT; e++) begin
       if (fl_busy_r[e] && (fl_word_r[e] == head_word)) hazard = 1'b1;
     end
   end
 
-  assign out_free = !fx_valid_r || i_fix_ready;
+  // The request register moves on whenever nothing is held, so the buffer's
+  // ready only decides whether the outgoing request is held for the next cycle.
+  assign out_free = !fx_valid_r || !held_r;
   assign wr_cand = fl_busy_r[fl_head_r] && fl_data_r[fl_head_r];
   assign rd_cand = !word_empty && !fl_busy_r[fl_tail_r] && !hazard;
   assign load_wr = out_free && wr_cand;
   assign load_rd = out_free && !wr_cand && rd_cand;
   assign word_pop = load_rd;
-  assign rmw_idle = word_empty && (fl_busy_r == '0) && !fx_valid_r;
+  assign rmw_idle = word_empty && (fl_busy_r == '0) && !fx_valid_r && !held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -449,8 +454,18 @@ module ilc_chien_fix
     end
   end
 
-  assign o_fix_valid = fx_valid_r;
-  assign o_fix_req = fx_req_r;
+  // BUFFER EDGE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_r <= 1'b0;
+    else held_r <= o_fix_valid && !i_fix_ready;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!held_r) held_req_r <= fx_req_r;
+  end
+
+  assign o_fix_valid = held_r || fx_valid_r;
+  assign o_fix_req = held_r ? held_req_r : fx_req_r;
 
   // JOB END
   assign job_end = (left_r == '0) && !rd_pend_r && entry_empty && !it_valid_r &&
