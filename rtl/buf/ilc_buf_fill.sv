@@ -130,30 +130,54 @@ module ilc_buf_fill
   end
 
   // QUEUE
+  // The head word sits in flops of its own, so the bank arbitration starts
+  // from a register. A word goes straight to the head when the queue behind
+  // it is empty, which keeps the latency of a queue without the head stage.
   fill_word_t                  head;
+  fill_word_t                  head_r;
+  logic                        head_valid_r;
+  logic                        head_free;
+  logic                        queue_push;
+  logic                        queue_pop;
   logic                        queue_full;
   logic                        queue_empty;
-  logic [$clog2(DEPTH+1)-1:0]  queue_count;
+  logic [$clog2(DEPTH)-1:0]    queue_count;
+
+  assign head_free = !head_valid_r || i_ready;
+  assign queue_pop = head_free && !queue_empty;
+  assign queue_push = emit && !(head_free && queue_empty);
 
   ilc_fifo #(
     .WIDTH ($bits(fill_word_t)),
-    .DEPTH (DEPTH)
+    .DEPTH (DEPTH - 1)
   ) u_queue (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
-    .i_push  (emit),
+    .i_push  (queue_push),
     .i_data  (push_word),
     .o_full  (queue_full),
-    .i_pop   (i_ready),
+    .i_pop   (queue_pop),
     .o_data  (head),
     .o_empty (queue_empty),
     .o_count (queue_count)
   );
 
-  assign o_valid = !queue_empty;
-  assign o_bank = head.bank;
-  assign o_addr = head.addr;
-  assign o_data = head.data;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (head_free) begin
+      head_valid_r <= !queue_empty || emit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_free) head_r <= queue_empty ? push_word : head;
+  end
+
+  assign o_valid = head_valid_r;
+  assign o_bank = head_r.bank;
+  assign o_addr = head_r.addr;
+  assign o_data = head_r.data;
 
   logic unused;
 
@@ -164,7 +188,7 @@ module ilc_buf_fill
   // At most four bytes a cycle arrive, so a word every four cycles, and the
   // bank serves its fill ports first and round-robin, within four cycles.
   a_fill_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    emit |-> !queue_full)
+    queue_push |-> !queue_full)
     else $error("ilc_buf_fill: fill queue overflow");
   a_one_word_a_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(full && flush))
