@@ -88,10 +88,12 @@ module ilc_mbx_regs
   // state of its arrival cycle (ready_seen_r, live_seen_r), and an accepted
   // command wins over a timeout or discard in the cycle it acts.
   logic                      rq_valid_r;
-  logic                      rq_we_r;
   logic      [    MBX_W-1:0] rq_mslot_r;
   logic      [    IDX_W-1:0] rq_index_r;
-  logic      [   CSR_DW-1:0] rq_wdata_r;
+  logic                      wq_valid_r;
+  logic      [    MBX_W-1:0] wq_mslot_r;
+  logic      [    IDX_W-1:0] wq_index_r;
+  logic      [   CSR_DW-1:0] wq_data_r;
   logic      [    MBX_W-1:0] w_mslot;
   logic      [    IDX_W-1:0] w_index;
   logic      [   CSR_DW-1:0] w_data;
@@ -103,18 +105,28 @@ module ilc_mbx_regs
   logic      [  NUM_MBX-1:0] live_seen_r;  // and not leaving in it
   logic      [  NUM_MBX-1:0] cmd_taken;
 
+  // Reads and writes keep separate copies, so the read decode does not
+  // share its drivers with the position flags.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rq_valid_r <= 1'b0;
-    else rq_valid_r <= i_reg_valid;
+    if (!i_rst_n) begin
+      rq_valid_r <= 1'b0;
+      wq_valid_r <= 1'b0;
+    end else begin
+      rq_valid_r <= i_reg_valid && !i_reg.we;
+      wq_valid_r <= i_reg_valid && i_reg.we;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_reg_valid) begin
-      rq_we_r <= i_reg.we;
+    if (i_reg_valid && !i_reg.we) begin
       rq_mslot_r <= i_reg.mslot;
       rq_index_r <= i_reg.index;
     end
-    if (i_reg_valid && i_reg.we) rq_wdata_r <= i_reg.wdata;
+    if (i_reg_valid && i_reg.we) begin
+      wq_mslot_r <= i_reg.mslot;
+      wq_index_r <= i_reg.index;
+      wq_data_r  <= i_reg.wdata;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -126,15 +138,15 @@ module ilc_mbx_regs
 
   assign mslot = rq_mslot_r;
   assign index = rq_index_r;
-  assign rd = rq_valid_r && !rq_we_r && i_rst_n;
-  assign wr = rq_valid_r && rq_we_r && i_rst_n;
+  assign rd = rq_valid_r && i_rst_n;
+  assign wr = wq_valid_r && i_rst_n;
   assign state = i_state[mslot];
   assign gen = i_gen[mslot];
   assign id = i_id[mslot];
 
-  assign w_mslot = rq_mslot_r;
-  assign w_index = rq_index_r;
-  assign w_data = rq_wdata_r;
+  assign w_mslot = wq_mslot_r;
+  assign w_index = wq_index_r;
+  assign w_data = wq_data_r;
   assign w_gen = i_gen[w_mslot];
   assign w_is_pos = (int'(w_index) >= IX_POS) && (int'(w_index) < IX_POS + MBX_POS_MAX);
   assign w_pos_idx = PIDX_W'(w_index);
