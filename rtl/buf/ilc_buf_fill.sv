@@ -133,6 +133,8 @@ module ilc_buf_fill
   // The head word sits in flops of its own, so the bank arbitration starts
   // from a register. A word goes straight to the head when the queue behind
   // it is empty, which keeps the latency of a queue without the head stage.
+  // The queue behind the head keeps DEPTH entries, a power of two, so that
+  // its read pointer covers exactly its entries.
   fill_word_t                  head;
   fill_word_t                  head_r;
   logic                        head_valid_r;
@@ -141,7 +143,7 @@ module ilc_buf_fill
   logic                        queue_pop;
   logic                        queue_full;
   logic                        queue_empty;
-  logic [$clog2(DEPTH)-1:0]    queue_count;
+  logic [$clog2(DEPTH+1)-1:0]  queue_count;
 
   assign head_free = !head_valid_r || i_ready;
   assign queue_pop = head_free && !queue_empty;
@@ -149,7 +151,7 @@ module ilc_buf_fill
 
   ilc_fifo #(
     .WIDTH ($bits(fill_word_t)),
-    .DEPTH (DEPTH - 1)
+    .DEPTH (DEPTH)
   ) u_queue (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
