@@ -1,5 +1,3 @@
-# Blocks of make pnr and the flow settings of each.
-
 # BLOCKS
 # Units of up to 40,000 cells after synthesis are laid out whole: the
 # syndrome unit, one sequencer channel, the writer and the register block.
