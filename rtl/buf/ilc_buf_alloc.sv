@@ -10,6 +10,8 @@ module ilc_buf_alloc
   input  logic                              i_rst_n,
   input  logic [NUM_QUEUES-1:0][5:0]        i_shared_cap,
   input  logic [4:0]                        i_die_rcv_cap,
+  input  logic [NUM_QUEUES-1:0]             i_q_aborting,
+  input  logic [NUM_CHAN-1:0]               i_chan_rst,
   input  logic [NUM_CHAN-1:0]               i_alloc_req,
   input  sect_ctx_t                         i_alloc_ctx [NUM_CHAN],
   output logic [NUM_CHAN-1:0]               o_alloc_ack,
@@ -20,7 +22,10 @@ module ilc_buf_alloc
   input  logic                              i_rcvmark_valid,
   input  logic [SLOT_W-1:0]                 i_rcvmark_slot,
   output sect_ctx_t                         o_slot_ctx [SLOTS],
-  output logic [SLOTS-1:0]                  o_slot_busy
+  output logic [SLOTS-1:0]                  o_slot_busy,
+  output logic [NUM_DIES-1:0][NUM_QUEUES-1:0] o_park_wait,
+  input  logic                              i_park_end,     // a job that had parked ended
+  input  logic [GDIE_W+QUEUE_W-1:0]         i_park_end_dq
 );
 
   localparam int BANK_SLOTS = SLOTS / NUM_BANKS;
@@ -36,6 +41,8 @@ module ilc_buf_alloc
   localparam int DQ_W = $clog2(NUM_DQ);
   localparam int RCNT_W = $clog2(RSV_CHAN + SHARED + 1);  // slots one channel can hold
   localparam int FCNT_W = $clog2(NUM_FREE + 1);
+  localparam int HCNT_W = $clog2(RSV_CHAN + 1);           // reserved slots of one channel
+  localparam int DQ_CHAN = DIES_PER_CHAN * NUM_QUEUES;     // die and queue pairs of one channel
 
   // Reserved and shared slots, by slot number.
   function automatic logic [SLOTS-1:0] shared_map();
@@ -129,6 +136,10 @@ module ilc_buf_alloc
   logic [NUM_CHAN-1:0]                rsv_valid_r;
   logic [NUM_CHAN-1:0]                rsv_odd_r;
   logic [SLOT_W-1:0]                  rsv_slot_r [NUM_CHAN];
+  logic [NUM_CHAN-1:0][HCNT_W-1:0]    rsv_free;
+  logic [NUM_CHAN-1:0][HCNT_W-1:0]    rsv_hold_r;     // reserved slots held for parked jobs
+  logic [NUM_CHAN-1:0]                rsv_room;
+  logic [NUM_CHAN-1:0]                rsv_room_r;     // a free reserved slot beyond the held ones
 
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_rsv
     localparam logic [BANK_W-1:0] BANK_EVEN = BANK_W'(2 * c);
@@ -146,14 +157,18 @@ module ilc_buf_alloc
     end
 
     assign use_odd = (rsv_pref_r[c] && free_odd != '0) || (free_even == '0);
+    assign rsv_free[c] = HCNT_W'($countones({free_even, free_odd}));
+    assign rsv_room[c] = rsv_free[c] > rsv_hold_r[c];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         rsv_valid_r[c] <= 1'b0;
+        rsv_room_r[c] <= 1'b0;
         rsv_odd_r[c] <= 1'b0;
         rsv_slot_r[c] <= '0;
       end else begin
         rsv_valid_r[c] <= (free_even != '0) || (free_odd != '0);
+        rsv_room_r[c] <= rsv_room[c];
         rsv_odd_r[c] <= use_odd;
         rsv_slot_r[c] <= use_odd ? slot_of(BANK_ODD, SLOT_W'(first_set(free_odd)))
                                  : slot_of(BANK_EVEN, SLOT_W'(first_set(free_even)));
@@ -174,8 +189,9 @@ module ilc_buf_alloc
   logic [LIST_W-1:0]                  tail_nxt;
   logic [LCNT_W-1:0]                  push_cnt;
   logic [LCNT_W-1:0]                  pop_cnt;
-  logic [SH_CANDS-1:0]                sh_valid_r;
   logic [SLOT_W-1:0]                  sh_slot_r [SH_CANDS];
+  logic [LCNT_W-1:0]                  sh_hold_r;      // shared slots held for parked jobs
+  logic [SH_CANDS-1:0]                sh_room_r;      // free shared slots beyond the held ones
 
   always_comb begin
     for (int k = 0; k < NUM_FREE; k++) begin
@@ -192,7 +208,7 @@ module ilc_buf_alloc
       head_r <= '0;
       tail_r <= LIST_W'(SHARED);
       list_cnt_r <= LCNT_W'(SHARED);
-      sh_valid_r <= '0;
+      sh_room_r <= '0;
       for (int r = 0; r < SH_CANDS; r++) sh_slot_r[r] <= '0;
     end else begin
       for (int e = 0; e < LIST_DEPTH; e++) begin
@@ -204,7 +220,7 @@ module ilc_buf_alloc
       tail_r <= tail_nxt;
       list_cnt_r <= list_cnt_r + push_cnt - pop_cnt;
       for (int r = 0; r < SH_CANDS; r++) begin
-        sh_valid_r[r] <= list_cnt_r > LCNT_W'(r);
+        sh_room_r[r] <= (LCNT_W + 1)'(list_cnt_r) > (LCNT_W + 1)'(sh_hold_r) + (LCNT_W + 1)'(r);
         sh_slot_r[r] <= list_r[head_r+LIST_W'(r)];
       end
     end
@@ -253,47 +269,73 @@ module ilc_buf_alloc
   end
 
   // DECISION
-  // Candidates come from the state of the previous cycle, so a decision is
-  // made only when the previous cycle made none.
+  // Candidates and rooms come from the state of the previous cycle, so a
+  // decision or a hold is made only when the previous cycle made neither.
+  // When both wait, they take turns.
   logic                                decided_r;
+  logic                                gave_r;
+  logic                                gave_last_r;    // the last action was a hold
   logic                                decide;
+  logic                                give;
+  logic                                want_hold;
   logic [NUM_CHAN-1:0]                 take_rsv;
   logic [NUM_CHAN-1:0]                 take_sh;
+  logic [NUM_CHAN-1:0]                 take_free_sh;   // shared takes without a hold
   logic [NUM_CHAN-1:0]                 take;
   logic [SLOT_W-1:0]                   take_slot [NUM_CHAN];
   logic [NUM_CHAN-1:0][QUEUE_W-1:0]    req_queue;
+  logic [NUM_CHAN-1:0][DQ_W-1:0]       req_dq;
   logic [NUM_CHAN-1:0]                 rcv_block;
+  logic [NUM_CHAN-1:0]                 holder;
+  logic [NUM_CHAN-1:0]                 holder_sh;
+  logic [NUM_DQ-1:0]                   hold_r;
+  logic [NUM_DQ-1:0]                   hold_sh_r;      // kind of each hold, shared when set
+  logic [NUM_DQ-1:0]                   elig_r;
+  logic                                elig_any_r;
 
-  assign decide = !decided_r && (i_alloc_req != '0);
+  assign want_hold = elig_any_r;
+  assign decide = !decided_r && !gave_r && (i_alloc_req != '0) && (!want_hold || gave_last_r);
+  assign give = !decided_r && !gave_r && want_hold && !decide;
 
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
       req_queue[c] = i_alloc_ctx[c].queue;
-      rcv_block[c] = rcv_full_r[dq_index(CHAN_W'(c), i_alloc_ctx[c].die, i_alloc_ctx[c].queue)];
+      req_dq[c] = dq_index(CHAN_W'(c), i_alloc_ctx[c].die, i_alloc_ctx[c].queue);
+      rcv_block[c] = rcv_full_r[req_dq[c]];
+      holder[c] = i_alloc_req[c] && hold_r[req_dq[c]];
+      holder_sh[c] = hold_sh_r[req_dq[c]];
     end
   end
 
+  // A request that holds a slot takes it whatever the caps, because the hold
+  // was given under them. Other requests see held slots as taken.
   always_comb begin
     logic [$clog2(SH_CANDS)-1:0] next_cand;
+    logic [$clog2(SH_CANDS)-1:0] next_room;
     logic [SCNT_W:0]             held;
     logic [NUM_CHAN-1:0]         taken;
     next_cand = '0;
+    next_room = '0;
     pop_cnt = '0;
     taken = '0;
+    take_free_sh = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
-      take_rsv[c] = decide && i_alloc_req[c] && !rcv_block[c] && rsv_valid_r[c];
+      take_rsv[c] = decide && i_alloc_req[c]
+                    && (holder[c] ? !holder_sh[c] : (!rcv_block[c] && rsv_room_r[c]));
       held = (SCNT_W + 1)'(shared_cnt_r[req_queue[c]]);
       for (int p = 0; p < c; p++) begin
-        if (taken[p] && req_queue[p] == req_queue[c]) held = held + 1'b1;
+        if (take_free_sh[p] && req_queue[p] == req_queue[c]) held = held + 1'b1;
       end
-      taken[c] = decide && i_alloc_req[c] && !rcv_block[c] && !rsv_valid_r[c]
-                   && (held < (SCNT_W + 1)'(i_shared_cap[req_queue[c]]))
-                   && sh_valid_r[next_cand];
+      take_free_sh[c] = decide && i_alloc_req[c] && !holder[c] && !rcv_block[c] && !rsv_room_r[c]
+                        && (held < (SCNT_W + 1)'(i_shared_cap[req_queue[c]]))
+                        && sh_room_r[next_room];
+      taken[c] = take_free_sh[c] || (decide && holder[c] && holder_sh[c]);
       take_slot[c] = taken[c] ? sh_slot_r[next_cand] : rsv_slot_r[c];
       if (taken[c]) begin
         next_cand = next_cand + 1'b1;
         pop_cnt = pop_cnt + 1'b1;
       end
+      if (take_free_sh[c]) next_room = next_room + 1'b1;
       take[c] = take_rsv[c] || taken[c];
     end
     take_sh = taken;
@@ -303,18 +345,140 @@ module ilc_buf_alloc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decided_r <= 1'b0;
+      gave_r <= 1'b0;
+      gave_last_r <= 1'b0;
       o_alloc_ack <= '0;
       o_alloc_ok <= '0;
       rsv_pref_r <= '0;
       for (int c = 0; c < NUM_CHAN; c++) o_alloc_slot[c] <= '0;
     end else begin
       decided_r <= decide;
+      gave_r <= give;
+      if (decide || give) gave_last_r <= give;
       o_alloc_ack <= decide ? i_alloc_req : '0;
       o_alloc_ok <= take;
       for (int c = 0; c < NUM_CHAN; c++) begin
         o_alloc_slot[c] <= take[c] ? take_slot[c] : '0;
         if (take_rsv[c]) rsv_pref_r[c] <= !rsv_odd_r[c];
       end
+    end
+  end
+
+  // PARK WAITS AND HOLDS
+  // A refusal sets the wait bit of its die and queue from the answer cycle,
+  // while the request and its context are still held, so the bit shows from
+  // the cycle after the answer. Eligibility is registered to keep the pick
+  // off the counts, and is only used in a cycle after one without action.
+  logic [NUM_DQ-1:0]                   wait_r;
+  logic [NUM_DQ-1:0]                   drop;
+  logic [NUM_DQ-1:0]                   drop_r;         // holds dropped, still in the counts
+  logic [NUM_DQ-1:0]                   refused;
+  logic [NUM_DQ-1:0]                   take_hold;
+  logic [NUM_DQ-1:0]                   elig;
+  logic [NUM_DQ-1:0]                   pick;
+  logic [DQ_W-1:0]                     pick_idx;
+  logic [DQ_W-1:0]                     hold_ptr_r;
+  logic [NUM_QUEUES-1:0]               queue_room;
+  logic                                sh_room;
+  logic                                give_sh;
+  logic [NUM_CHAN-1:0]                 give_rsv_chan;
+  logic [NUM_QUEUES-1:0]               give_sh_queue;
+  logic [NUM_CHAN-1:0][HCNT_W-1:0]     drop_rsv_cnt;
+  logic [NUM_QUEUES-1:0][SCNT_W-1:0]   drop_sh_cnt;
+  logic [LCNT_W-1:0]                   drop_sh_total;
+
+  function automatic logic [CHAN_W-1:0] chan_of_dq(int i);
+    return CHAN_W'(i / DQ_CHAN);
+  endfunction
+
+  function automatic logic [QUEUE_W-1:0] queue_of_dq(int i);
+    return QUEUE_W'(i % NUM_QUEUES);
+  endfunction
+
+  assign o_park_wait = wait_r;
+
+  always_comb begin
+    sh_room = list_cnt_r > sh_hold_r;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_room[q] = shared_cnt_r[q] < i_shared_cap[q];
+    end
+    refused = '0;
+    take_hold = '0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (o_alloc_ack[c] && !o_alloc_ok[c]) refused[req_dq[c]] = 1'b1;
+      if (decide && holder[c]) take_hold[req_dq[c]] = 1'b1;
+    end
+    for (int i = 0; i < NUM_DQ; i++) begin
+      drop[i] = i_q_aborting[queue_of_dq(i)] || i_chan_rst[chan_of_dq(i)]
+                || (i_park_end && i_park_end_dq == (GDIE_W + QUEUE_W)'(i));
+      elig[i] = wait_r[i] && !drop[i] && !rcv_full_r[i]
+                && (rsv_room[chan_of_dq(i)] || (sh_room && queue_room[queue_of_dq(i)]));
+    end
+  end
+
+  // Round-robin from the die and queue after the last hold.
+  always_comb begin
+    logic [NUM_DQ-1:0] upper;
+    logic [NUM_DQ-1:0] pool;
+    for (int i = 0; i < NUM_DQ; i++) upper[i] = elig_r[i] && DQ_W'(i) >= hold_ptr_r;
+    pool = (upper != '0) ? upper : elig_r;
+    pick = pool & (~pool + 1'b1);
+    pick_idx = '0;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      if (pick[i]) pick_idx = pick_idx | DQ_W'(i);
+    end
+    give_rsv_chan = '0;
+    give_sh_queue = '0;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      if (give && pick[i] && rsv_room_r[chan_of_dq(i)]) give_rsv_chan[chan_of_dq(i)] = 1'b1;
+      if (give && pick[i] && !rsv_room_r[chan_of_dq(i)]) give_sh_queue[queue_of_dq(i)] = 1'b1;
+    end
+    give_sh = give_sh_queue != '0;
+  end
+
+  always_comb begin
+    drop_rsv_cnt = '0;
+    drop_sh_cnt = '0;
+    drop_sh_total = '0;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      if (drop_r[i] && !hold_sh_r[i]) begin
+        drop_rsv_cnt[chan_of_dq(i)] = drop_rsv_cnt[chan_of_dq(i)] + 1'b1;
+      end
+      if (drop_r[i] && hold_sh_r[i]) begin
+        drop_sh_cnt[queue_of_dq(i)] = drop_sh_cnt[queue_of_dq(i)] + 1'b1;
+        drop_sh_total = drop_sh_total + 1'b1;
+      end
+    end
+  end
+
+  // A hold taken in the cycle its queue starts aborting is taken, not dropped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+      hold_r <= '0;
+      hold_sh_r <= '0;
+      drop_r <= '0;
+      elig_r <= '0;
+      elig_any_r <= 1'b0;
+      hold_ptr_r <= '0;
+      rsv_hold_r <= '0;
+      sh_hold_r <= '0;
+    end else begin
+      wait_r <= ((wait_r & ~(give ? pick : '0)) | refused) & ~drop;
+      hold_r <= ((hold_r & ~take_hold) | (give ? pick : '0)) & ~drop;
+      drop_r <= ((hold_r & ~take_hold) | (give ? pick : '0)) & drop;
+      for (int i = 0; i < NUM_DQ; i++) begin
+        if (give && pick[i]) hold_sh_r[i] <= !rsv_room_r[chan_of_dq(i)];
+      end
+      elig_r <= elig;
+      elig_any_r <= elig != '0;
+      if (give) hold_ptr_r <= pick_idx + 1'b1;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        rsv_hold_r[c] <= rsv_hold_r[c] + HCNT_W'(give_rsv_chan[c])
+                         - HCNT_W'(decide && holder[c] && !holder_sh[c]) - drop_rsv_cnt[c];
+      end
+      sh_hold_r <= sh_hold_r + LCNT_W'(give_sh) - LCNT_W'($countones(take_sh & holder))
+                   - drop_sh_total;
     end
   end
 
@@ -408,7 +572,9 @@ module ilc_buf_alloc
   // A free of a shared slot is looked up and registered, then counted per
   // queue, and only then lowers the count, so the slot lookup stays off the
   // count's adders. A queue's shared count therefore drops from the third
-  // cycle after the free, which is the fourth after the port.
+  // cycle after the free, which is the fourth after the port. The count
+  // also holds the queue's shared holds, so a hold taken leaves it as it is,
+  // and a dropped hold leaves it one cycle after the drop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sh_rel_r <= '0;
@@ -426,9 +592,9 @@ module ilc_buf_alloc
           if (sh_rel_r[k] && sh_rel_queue_r[k] == QUEUE_W'(q)) dec = dec + 1'b1;
         end
         sh_dec_r[q] <= dec;
-        cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]);
+        cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]) - drop_sh_cnt[q] + SCNT_W'(give_sh_queue[q]);
         for (int c = 0; c < NUM_CHAN; c++) begin
-          if (take_sh[c] && req_queue[c] == QUEUE_W'(q)) cnt = cnt + 1'b1;
+          if (take_free_sh[c] && req_queue[c] == QUEUE_W'(q)) cnt = cnt + 1'b1;
         end
         shared_cnt_r[q] <= cnt;
       end
@@ -464,9 +630,21 @@ module ilc_buf_alloc
       o_alloc_ack[c] |-> (i_alloc_req[c] && i_alloc_ctx[c] == req_ctx_last))
       else $error("ilc_buf_alloc: request dropped or changed before its answer");
     a_answer_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_alloc_req[c] && !o_alloc_ack[c]) ##1 (i_alloc_req[c] && !o_alloc_ack[c])
-      |=> o_alloc_ack[c])
-      else $error("ilc_buf_alloc: request not answered within two cycles");
+      (i_alloc_req[c] && !o_alloc_ack[c])[*4] |=> o_alloc_ack[c])
+      else $error("ilc_buf_alloc: request not answered within four cycles");
+    a_holder_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (decide && holder[c]) |-> take[c])
+      else $error("ilc_buf_alloc: request refused while its die and queue hold a slot");
+    a_holder_candidate: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (decide && holder[c] && !holder_sh[c]) |-> rsv_valid_r[c])
+      else $error("ilc_buf_alloc: held reserved slot missing from the candidates");
+    a_hold_room_rsv: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsv_hold_r[c] <= rsv_free[c])
+      else $error("ilc_buf_alloc: more reserved holds than free reserved slots");
+    a_hold_count_rsv: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(rsv_hold_r[c]) == $countones((hold_r | drop_r) & ~hold_sh_r
+                                        & (NUM_DQ'({DQ_CHAN{1'b1}}) << (c * DQ_CHAN))))
+      else $error("ilc_buf_alloc: reserved hold count disagrees with the holds");
     for (genvar p = 0; p < c; p++) begin : g_pair
       a_distinct: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (take[c] && take[p]) |-> (take_slot[c] != take_slot[p]))
@@ -499,11 +677,30 @@ module ilc_buf_alloc
     return sum;
   endfunction
 
-  // Frees still on their way to the counts are counted as held.
+  // Frees still on their way to the counts are counted as held, and so are
+  // shared holds and holds dropped in the cycle before.
   a_shared_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $countones(busy_r & SHARED_MAP) + $countones(sh_rel_r) + dec_total(sh_dec_r)
-      == shared_total(shared_cnt_r))
-    else $error("ilc_buf_alloc: shared counts disagree with the busy slots");
+      + $countones((hold_r | drop_r) & hold_sh_r) == shared_total(shared_cnt_r))
+    else $error("ilc_buf_alloc: shared counts disagree with the busy slots and holds");
+  a_hold_count_sh: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(sh_hold_r) == $countones((hold_r | drop_r) & hold_sh_r))
+    else $error("ilc_buf_alloc: shared hold count disagrees with the holds");
+  a_hold_room_sh: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sh_hold_r <= list_cnt_r)
+    else $error("ilc_buf_alloc: more shared holds than free shared slots");
+  a_wait_or_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wait_r & hold_r) == '0)
+    else $error("ilc_buf_alloc: die and queue both wait and hold");
+  a_drop_clear: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (hold_r & drop_r) == '0)
+    else $error("ilc_buf_alloc: dropped hold still held");
+  a_one_action: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(decide && give) && !((decide || give) && (decided_r || gave_r)))
+    else $error("ilc_buf_alloc: decision or hold on stale state");
+  a_hold_waits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    give |-> (pick & ~wait_r) == '0)
+    else $error("ilc_buf_alloc: hold given to a die and queue that does not wait");
   a_lookup_after_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((free_hit | mark_hit) & write_hit) == '0)
     else $error("ilc_buf_alloc: slot freed or marked before its context was written");

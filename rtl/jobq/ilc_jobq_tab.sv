@@ -1,4 +1,4 @@
-// Job table entries, per-die job lists, dispatch and cancellation of waiting jobs.
+// Job table entries, per-die and per-queue job lists, dispatch and cancellation of waiting jobs.
 module ilc_jobq_tab
   import ilc_pkg::*;
   import ilc_jobq_pkg::*;
@@ -38,6 +38,15 @@ module ilc_jobq_tab
   output logic [NUM_JOBS-1:0][COUNT_W-1:0]        o_job_count,
   output logic [NUM_JOBS-1:0]                     o_job_crhit,
   output logic [NUM_JOBS-1:0]                     o_job_alloc,
+  output logic [NUM_JOBS-1:0][SECT_W-1:0]         o_job_skip,
+
+  // PARKED JOBS
+  input  logic                                    i_park,
+  input  logic [JOB_W-1:0]                        i_park_job,
+  input  logic [SECT_W-1:0]                       i_park_resume,
+  input  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]     i_park_wait,
+  output logic                                    o_park_end,
+  output logic [GDIE_W+QUEUE_W-1:0]               o_park_end_dq,
 
   // DISPATCH
   output logic [NUM_CHAN-1:0]                     o_disp_valid,
@@ -60,6 +69,11 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0]                    fin_r;
   logic [NUM_JOBS-1:0]                    done_r;         // completion has its response
   logic [NUM_JOBS-1:0]                    crhit_r;
+  logic [NUM_JOBS-1:0]                    parked_r;       // handed back, waiting to resume
+  logic [NUM_JOBS-1:0]                    was_parked_r;   // parked at least once
+  logic                                   park_end_r;
+  logic [GDIE_W+QUEUE_W-1:0]              park_end_dq_r;
+  logic [NUM_JOBS-1:0][SECT_W-1:0]        skip_r;         // sectors read before the job parked
   logic [NUM_JOBS-1:0]                    doom_now;
   logic [NUM_JOBS-1:0]                    head_bad;
   logic [NUM_JOBS-1:0]                    kill_cand;
@@ -80,29 +94,61 @@ module ilc_jobq_tab
   logic [1:0][NUM_JOBS-1:0]               free_hot_r;     // per pick
   logic [1:0][NUM_JOBS-1:0]               free_below_r;
 
-  // DIE LISTS
-  logic [NUM_DIES-1:0][JOB_W-1:0]         head_r;
-  logic [NUM_DIES-1:0][JOB_W-1:0]         tail_r;
-  logic [NUM_DIES-1:0]                    ne_r;
-  logic [NUM_JOBS-1:0][JOB_W-1:0]         next_r;
-  logic                                   list_ok_r;      // clean list result of the last cycle
-  logic [JOB_W-1:0]                       list_job_r;
-  logic [NUM_JOBS-1:0]                    list_onehot_r;
-  logic [GDIE_W-1:0]                      list_die_r;
-  logic [NUM_DIES-1:0]                    list_die_onehot_r;
-  logic                                   push;
-  logic [GDIE_W-1:0]                      push_die;
-  logic [NUM_CHAN-1:0]                    pop;
-  logic [NUM_CHAN-1:0][DIE_W-1:0]         pop_die;
-  logic [NUM_CHAN-1:0][JOB_W-1:0]         pop_job;
-  logic [NUM_CHAN-1:0][JOB_W-1:0]         pop_next;
-  logic [NUM_CHAN-1:0][DIE_W-1:0]         dead_die;       // lowest die with a killed head
-  logic [NUM_CHAN-1:0][JOB_W-1:0]         dead_job;
-  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] dead_head;
-  logic [NUM_DIES-1:0]                    head_dead_r;    // head killed, as of the last cycle
-  logic [NUM_DIES-1:0]                    head_moved_r;   // head written in the last cycle
+  // JOB LISTS, ONE PER DIE AND QUEUE
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0][JOB_W-1:0] head_r;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0][JOB_W-1:0] tail_r;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            ne_r;
+  logic [NUM_JOBS-1:0][JOB_W-1:0]                 next_r;
+  logic                                           list_ok_r;      // clean list result of the last cycle
+  logic [JOB_W-1:0]                               list_job_r;
+  logic                                           list_bad_r;     // job doomed or killed by the push
+  logic [GDIE_W-1:0]                              list_die_r;
+  logic [QUEUE_W-1:0]                             list_queue_r;
+  logic [NUM_DIES-1:0]                            list_die_onehot_r;
+  logic [NUM_QUEUES-1:0]                          list_queue_onehot_r;
+  logic                                           push;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            push_list;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            pop_list;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            single;         // one job listed
+  logic [NUM_CHAN-1:0]                            pop;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]                 pop_job;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]                 pop_next;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            dead_head;
+  logic [NUM_CHAN-1:0]                            dead_r;         // dead head picked in the last cycle
+  logic [NUM_CHAN-1:0][DIE_W-1:0]                 dead_die_r;
+  logic [NUM_CHAN-1:0][QUEUE_W-1:0]               dead_queue_r;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]                 dead_job_r;
+  logic [NUM_CHAN-1:0]                            dead_pop;       // that pick still names its list's head
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            dead_list;      // list of each dead pop, one-hot
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            disp_list;      // per channel, list of the offered job
+  logic [NUM_CHAN-1:0]                            disp_last;      // offered job is alone in the pushed list
+  logic [NUM_CHAN-1:0]                            dead_last;
+  logic                                           push_last;      // push meets the pop of its list's only job
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_bad_r;     // head doomed or killed, as of the last cycle
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_moved_r;   // head written in the last cycle
+
+  // PARKED JOBS
+  logic                                           park_r;         // parked job linked back in this cycle
+  logic [JOB_W-1:0]                               park_job_r;
+  logic [SECT_W-1:0]                              park_resume_r;
+  logic [NUM_DIES-1:0]                            park_die_onehot_r;  // zero without a link
+  logic [NUM_QUEUES-1:0]                          park_queue_onehot_r;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            park_list;      // list taking the parked job, one-hot
+  logic                                           park_ne;        // that list not empty
+  logic [JOB_W-1:0]                               park_head;      // and its head
+  logic                                           park_link_r;    // successor of the last linked job due
+  logic [JOB_W-1:0]                               park_link_job_r;
+  logic [JOB_W-1:0]                               park_next_r;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            park_wait_r;
 
   // DISPATCH
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_cand;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_after_r;  // queues after each die's last pick
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    head_parked_r;  // list head is a parked job
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_pick;     // parked heads first, else every candidate
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_hot;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_after;
+  logic [NUM_DIES-1:0][JOB_W-1:0]         queue_job;      // head of each die's picked queue
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] cand;
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_idle_r;
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_after_r;    // dies after each channel's last pick
@@ -127,6 +173,7 @@ module ilc_jobq_tab
   disp_t                                  disp_r [NUM_CHAN];
   logic [NUM_CHAN-1:0]                    disp_bad_r;     // offered job doomed or killed
   logic [NUM_CHAN-1:0]                    disp_take;
+  logic [NUM_CHAN-1:0]                    take_r;         // offer taken in the last cycle, its pop due
 
   // KILLS
   logic                                   kill_valid_r;
@@ -263,6 +310,8 @@ module ilc_jobq_tab
       fin_r <= '0;
       done_r <= '0;
       crhit_r <= '0;
+      parked_r <= '0;
+      was_parked_r <= '0;
       for (int j = 0; j < NUM_JOBS; j++) segerr_r[j] <= SR_OK;
     end else begin
       for (int j = 0; j < NUM_JOBS; j++) begin
@@ -279,11 +328,18 @@ module ilc_jobq_tab
         if (i_seg_res != SR_OK && !killed_r[i_seg_job]) segerr_r[i_seg_job] <= i_seg_res;
       end
       if (push) listed_r[list_job_r] <= 1'b1;
+      if (park_r) begin
+        listed_r[park_job_r] <= 1'b1;
+        wait_r[park_job_r] <= 1'b1;
+        parked_r[park_job_r] <= 1'b1;
+        was_parked_r[park_job_r] <= 1'b1;
+      end
       for (int c = 0; c < NUM_CHAN; c++) begin
         if (pop[c]) listed_r[pop_job[c]] <= 1'b0;
         if (disp_take[c]) begin
-          wait_r[pop_job[c]] <= 1'b0;
-          doomed_r[pop_job[c]] <= 1'b0;
+          wait_r[disp_r[c].job] <= 1'b0;
+          doomed_r[disp_r[c].job] <= 1'b0;
+          parked_r[disp_r[c].job] <= 1'b0;
         end
       end
       if (i_fin) fin_r[i_fin_job] <= 1'b1;
@@ -299,9 +355,28 @@ module ilc_jobq_tab
         fin_r[i_alloc_disp.job] <= 1'b0;
         done_r[i_alloc_disp.job] <= 1'b0;
         crhit_r[i_alloc_disp.job] <= 1'b0;
+        parked_r[i_alloc_disp.job] <= 1'b0;
+        was_parked_r[i_alloc_disp.job] <= 1'b0;
       end
     end
   end
+
+  // PARKED JOB ENDS
+  // The final end of a job that had parked lets the allocator drop a hold
+  // that the job never used, for example after a die timeout in its array
+  // read. Kills need no such pulse, because an abort or a channel reset
+  // drops the holds of its queue or channel.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) park_end_r <= 1'b0;
+    else park_end_r <= i_fin && was_parked_r[i_fin_job];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fin) park_end_dq_r <= {gdie_r[i_fin_job], queue_r[i_fin_job]};
+  end
+
+  assign o_park_end = park_end_r;
+  assign o_park_end_dq = park_end_dq_r;
 
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
@@ -309,12 +384,15 @@ module ilc_jobq_tab
       gdie_r[i_alloc_disp.job] <= {i_alloc_chan, i_alloc_disp.die};
       count_r[i_alloc_disp.job] <= i_alloc_disp.count;
     end
+    if (park_r) skip_r[park_job_r] <= park_resume_r;
+    if (i_alloc) skip_r[i_alloc_disp.job] <= '0;
   end
 
   assign o_job_queue = queue_r;
   assign o_job_count = count_r;
   assign o_job_crhit = crhit_r;
   assign o_job_alloc = alloc_r;
+  assign o_job_skip = skip_r;
 
   // DISPATCH INFORMATION
   ilc_ram_1r1w #(
@@ -330,125 +408,253 @@ module ilc_jobq_tab
     .o_rdata (info_rdata)
   );
 
-  // DIE LIST HEADS
-  // The killed flag of each head is looked up a cycle ahead, to keep the
-  // 64-way flag mux off the pops and the head writes. The flag is ignored in
-  // the cycle after the head changes. A listed job is never allocated, so its
-  // killed flag is never cleared and an older flag of the same head holds.
+  // LIST HEADS
+  // The doomed and killed flags of each head are looked up a cycle ahead, to
+  // keep the 64-way flag mux off the picks, the pops and the head writes. The
+  // flag is ignored in the cycle after the head changes. A listed job is never
+  // allocated or offered while doomed, so its flags are never cleared and an
+  // older flag of the same head holds.
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < NUM_DIES; g++) head_dead_r[g] <= ne_r[g] && killed_r[head_r[g]];
+    for (int g = 0; g < NUM_DIES; g++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) head_bad_r[g][q] <= ne_r[g][q] && head_bad[head_r[g][q]];
+    end
   end
 
+  // The die taking a parked job is left out of the pops and the picks of the
+  // link cycle, so the link never meets a pop of its list. The die's one-hot
+  // flop masks them directly, which keeps the link strobe's fan-out off the
+  // pop and pick paths.
   always_comb begin
+    for (int g = 0; g < NUM_DIES; g++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        park_list[g][q] = park_die_onehot_r[g] && park_queue_onehot_r[q];
+        dead_head[g][q] = head_bad_r[g][q] && !head_moved_r[g][q];
+        queue_cand[g][q] = ne_r[g][q] && !dead_head[g][q] && !park_wait_r[g][q];
+      end
+    end
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
-        dead_head[c][d] = head_dead_r[c*DIES_PER_CHAN+d] && !head_moved_r[c*DIES_PER_CHAN+d];
-        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && die_idle_r[c][d];
+        cand[c][d] = (|queue_cand[c*DIES_PER_CHAN+d]) && die_idle_r[c][d] && !park_die_onehot_r[c*DIES_PER_CHAN+d];
       end
     end
   end
 
   // LIST POPS
-  // A channel pops one head a cycle: its dispatched job, else a killed job.
-  // Killed heads leave even while the die is busy. Both candidates and their
-  // successors are looked up from registers, and the take, which depends on
-  // the sequencer's live idle flag, only picks between them. The offered job
-  // is the head of its die.
+  // A channel pops one head a cycle: its dispatched job, else a doomed or
+  // killed job. Those heads leave even while the die is busy, and their kill
+  // may come later. The lowest list with such a head is picked and its head
+  // looked up a cycle ahead, and the pop is dropped if the list was written
+  // since or takes a parked job.
+  // The dispatched job is popped in the cycle after the take, which depends
+  // on the sequencer's live idle flag and would otherwise reach every list
+  // write. The offer registers hold it until then, because its channel is not
+  // selected again in the take cycle. A pick of the job in that cycle is not
+  // offered, because the job no longer waits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dead_r <= '0;
+      take_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHAN; c++) dead_r[c] <= |dead_head[c*DIES_PER_CHAN+:DIES_PER_CHAN];
+      take_r <= disp_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      logic [DIE_W-1:0]   low_die;
+      logic [QUEUE_W-1:0] low_queue;
+      low_die = '0;
+      low_queue = '0;
+      for (int d = DIES_PER_CHAN - 1; d >= 0; d--) begin
+        for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+          if (dead_head[c*DIES_PER_CHAN+d][q]) begin
+            low_die = DIE_W'(d);
+            low_queue = QUEUE_W'(q);
+          end
+        end
+      end
+      dead_die_r[c] <= low_die;
+      dead_queue_r[c] <= low_queue;
+      dead_job_r[c] <= head_r[{CHAN_W'(c), low_die}][low_queue];
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
       disp_take[c] = o_disp_valid[c] && i_disp_ready[c];
-      pop[c] = disp_take[c] || (|dead_head[c]);
-      dead_die[c] = '0;
-      for (int d = DIES_PER_CHAN - 1; d >= 0; d--) begin
-        if (dead_head[c][d]) dead_die[c] = DIE_W'(d);
+      dead_pop[c] = dead_r[c] && !head_moved_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] &&
+                    !park_die_onehot_r[{CHAN_W'(c), dead_die_r[c]}];
+      for (int d = 0; d < DIES_PER_CHAN; d++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          dead_list[c*DIES_PER_CHAN+d][q] = dead_pop[c] && (dead_die_r[c] == DIE_W'(d)) &&
+                                            (dead_queue_r[c] == QUEUE_W'(q));
+          disp_list[c*DIES_PER_CHAN+d][q] = (pend_die_r[c] == DIE_W'(d)) && (disp_r[c].queue == QUEUE_W'(q));
+        end
       end
-      dead_job[c] = head_r[{CHAN_W'(c), dead_die[c]}];
-      if (disp_take[c]) begin
-        pop_die[c] = pend_die_r[c];
-        pop_job[c] = disp_r[c].job;
-        pop_next[c] = next_r[disp_r[c].job];
-      end else begin
-        pop_die[c] = dead_die[c];
-        pop_job[c] = dead_job[c];
-        pop_next[c] = next_r[dead_job[c]];
-      end
+      pop[c] = take_r[c] || dead_pop[c];
+      pop_job[c] = take_r[c] ? disp_r[c].job : dead_job_r[c];
+      pop_next[c] = take_r[c] ? next_r[disp_r[c].job] : next_r[dead_job_r[c]];
     end
   end
 
   // LIST PUSHES
-  // A clean list result is registered with its job's die, decoded, and the
-  // job is linked in the next cycle. This keeps the result's job number off
-  // the die-list writes. A job doomed or killed by then is not linked.
+  // A clean list result is registered with its job's die and queue, decoded,
+  // and the job is linked at the tail in the next cycle. This keeps the
+  // result's job number off the list writes. A job doomed or killed by then
+  // is not linked.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) list_ok_r <= 1'b0;
     else list_ok_r <= i_seg_done && (i_seg_res == SR_OK);
   end
 
+  // A job that is doomed or killed in the cycle of the push was doomed or
+  // about to be in the cycle before, so the check is registered with the
+  // result, which keeps the 64 entries' flags off the list writes.
   always_ff @(posedge i_clk) begin
     if (i_seg_done) begin
+      list_bad_r <= killed_r[i_seg_job] || doomed_r[i_seg_job] || doom_now[i_seg_job];
       list_job_r <= i_seg_job;
       list_die_r <= gdie_r[i_seg_job];
-      for (int j = 0; j < NUM_JOBS; j++) list_onehot_r[j] <= (i_seg_job == JOB_W'(j));
+      list_queue_r <= queue_r[i_seg_job];
       for (int g = 0; g < NUM_DIES; g++) list_die_onehot_r[g] <= (gdie_r[i_seg_job] == GDIE_W'(g));
+      for (int q = 0; q < NUM_QUEUES; q++) list_queue_onehot_r[q] <= (queue_r[i_seg_job] == QUEUE_W'(q));
     end
   end
 
-  assign push = list_ok_r && ((list_onehot_r & (killed_r | doomed_r)) == '0);
-  assign push_die = list_die_r;
+  assign push = list_ok_r && !list_bad_r;
+
+  // PARKED JOBS
+  // A parking job end is registered with its job's die and queue, decoded,
+  // and the job is linked back at the head of its list in the next cycle,
+  // ahead of the later jobs of its queue on that die. The die is idle from the
+  // cycle after the event is taken, so the first pick that sees it idle runs
+  // in the link cycle, which leaves the die out.
+  // The old head is gathered from the 256 lists into a register, and the
+  // job's successor is written one cycle after the link, which keeps that
+  // gather off the successor flops. The job cannot leave its list before
+  // then, because its head was just written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_r <= 1'b0;
+      park_die_onehot_r <= '0;
+      park_link_r <= 1'b0;
+      park_wait_r <= '0;
+    end else begin
+      park_r <= i_park;
+      for (int g = 0; g < NUM_DIES; g++) park_die_onehot_r[g] <= i_park && (gdie_r[i_park_job] == GDIE_W'(g));
+      park_link_r <= park_r;
+      park_wait_r <= i_park_wait;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_park) begin
+      park_job_r <= i_park_job;
+      park_resume_r <= i_park_resume;
+      for (int q = 0; q < NUM_QUEUES; q++) park_queue_onehot_r[q] <= (queue_r[i_park_job] == QUEUE_W'(q));
+    end
+    if (park_r) begin
+      park_link_job_r <= park_job_r;
+      park_next_r <= park_ne ? park_head : list_job_r;
+    end
+  end
+
+  always_comb begin
+    park_ne = 1'b0;
+    park_head = '0;
+    for (int g = 0; g < NUM_DIES; g++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (park_list[g][q]) begin
+          park_ne = park_ne | ne_r[g][q];
+          park_head = park_head | head_r[g][q];
+        end
+      end
+    end
+  end
+
+  // LIST WRITES
+  always_comb begin
+    for (int g = 0; g < NUM_DIES; g++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        pop_list[g][q] = take_r[g/DIES_PER_CHAN] ? disp_list[g][q] : dead_list[g][q];
+        push_list[g][q] = push && list_die_onehot_r[g] && list_queue_onehot_r[q];
+        single[g][q] = head_r[g][q] == tail_r[g][q];
+      end
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      disp_last[c] = |(disp_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] &
+                       single[c*DIES_PER_CHAN+:DIES_PER_CHAN]);
+      dead_last[c] = |(dead_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] &
+                       single[c*DIES_PER_CHAN+:DIES_PER_CHAN]);
+    end
+    push_last = 1'b0;
+    for (int c = 0; c < NUM_CHAN; c++) push_last = push_last | (take_r[c] ? disp_last[c] : dead_last[c]);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ne_r <= '0;
       head_moved_r <= '0;
+      head_parked_r <= '0;
     end else begin
       for (int g = 0; g < NUM_DIES; g++) begin
-        logic pop_here;
-        logic push_here;
-        logic single;
-        pop_here = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN));
-        push_here = push && list_die_onehot_r[g];
-        single = head_r[g] == tail_r[g];
-        if (pop_here && single && !push_here) ne_r[g] <= 1'b0;
-        if (push_here) ne_r[g] <= 1'b1;
-        head_moved_r[g] <= pop_here || (push_here && !ne_r[g]);
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (park_list[g][q]) head_parked_r[g][q] <= 1'b1;
+          else if (pop_list[g][q]) head_parked_r[g][q] <= 1'b0;
+          if (pop_list[g][q] && single[g][q] && !push_list[g][q]) ne_r[g][q] <= 1'b0;
+          if (push_list[g][q] || park_list[g][q]) ne_r[g][q] <= 1'b1;
+          head_moved_r[g][q] <= pop_list[g][q] || park_list[g][q] || (push_list[g][q] && !ne_r[g][q]);
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < NUM_DIES; g++) begin
-      logic pop_here;
-      logic push_here;
-      logic single;
-      pop_here = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN));
-      push_here = push && list_die_onehot_r[g];
-      single = head_r[g] == tail_r[g];
-      if (pop_here) begin
-        head_r[g] <= (single && push_here) ? list_job_r : pop_next[g/DIES_PER_CHAN];
-      end else if (push_here && !ne_r[g]) begin
-        head_r[g] <= list_job_r;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (park_list[g][q]) begin
+          head_r[g][q] <= park_job_r;
+        end else if (pop_list[g][q]) begin
+          head_r[g][q] <= (single[g][q] && push_list[g][q]) ? list_job_r : pop_next[g/DIES_PER_CHAN];
+        end else if (push_list[g][q] && !ne_r[g][q]) begin
+          head_r[g][q] <= list_job_r;
+        end
+        if (push_list[g][q]) tail_r[g][q] <= list_job_r;
+        else if (park_list[g][q] && !ne_r[g][q]) tail_r[g][q] <= park_job_r;
       end
-      if (push_here) tail_r[g] <= list_job_r;
     end
-    if (push && ne_r[push_die] &&
-        !(pop[push_die[GDIE_W-1:DIE_W]] && pop_die[push_die[GDIE_W-1:DIE_W]] == push_die[DIE_W-1:0] &&
-          head_r[push_die] == tail_r[push_die])) begin
-      next_r[tail_r[push_die]] <= list_job_r;
-    end
+
+    // A parked job linked into an empty list is followed by a job pushed in
+    // the same cycle. A push in the cycle after the link finds the job as the
+    // tail, and its write wins.
+    if (park_link_r) next_r[park_link_job_r] <= park_next_r;
+    if (push && ne_r[list_die_r][list_queue_r] && !push_last) next_r[tail_r[list_die_r][list_queue_r]] <= list_job_r;
   end
 
   // DISPATCH SELECTION
   // One channel a cycle reads the info RAM. The job is offered one cycle
   // later, and only while its die is idle; otherwise it is selected again.
   // The pick sees the idle flags of the last cycle, to keep the sequencers'
-  // allocation off the pick, and the offer checks the live flag.
-  // The pick does not look up the head's doomed flag, which would put a
-  // 64-way mux in front of the round-robin. A doomed head that is picked
-  // before its kill pops it is not offered.
-  // Both round-robin picks are one-hot and steer AND-OR muxes, and each
+  // allocation off the pick, and the offer checks the live flag. Each die
+  // offers the head of one of its queues, round-robin over the queues whose
+  // list is not empty, whose head is not known to be doomed or killed, and
+  // whose parked job is not waiting for a slot, and among those a parked head
+  // first, which holds a slot by then. A doomed head that is picked
+  // before its flag is seen is not offered.
+  // All round-robin picks are one-hot and steer AND-OR muxes, and each
   // pointer is kept as the mask of the entries after its last pick, so no
   // index decode sits between the pointers and the info RAM's read address.
   always_comb begin
+    for (int g = 0; g < NUM_DIES; g++) begin
+      queue_pick[g] = (|(queue_cand[g] & head_parked_r[g])) ? (queue_cand[g] & head_parked_r[g]) : queue_cand[g];
+      queue_hot[g] = NUM_QUEUES'(rr_onehot(8'(queue_pick[g]), 8'(queue_after_r[g])));
+      queue_after[g] = NUM_QUEUES'(rr_after(8'(queue_hot[g])));
+      queue_job[g] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_hot[g][q]) queue_job[g] = queue_job[g] | head_r[g][q];
+      end
+    end
     for (int c = 0; c < NUM_CHAN; c++) begin
       chan_want[c] = (|cand[c]) && !pend_r[c] && !(sel_r && sel_chan_r == CHAN_W'(c));
       die_hot[c] = DIES_PER_CHAN'(rr_onehot(8'(cand[c]), 8'(die_after_r[c])));
@@ -457,7 +663,7 @@ module ilc_jobq_tab
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
         if (die_hot[c][d]) begin
           die_pick[c] = die_pick[c] | DIE_W'(d);
-          die_job[c] = die_job[c] | head_r[c*DIES_PER_CHAN+d];
+          die_job[c] = die_job[c] | queue_job[c*DIES_PER_CHAN+d];
         end
       end
     end
@@ -484,6 +690,7 @@ module ilc_jobq_tab
       sel_r <= 1'b0;
       chan_after_r <= '1;
       die_after_r <= '1;
+      queue_after_r <= '1;
       pend_r <= '0;
     end else begin
       sel_r <= sel;
@@ -491,6 +698,9 @@ module ilc_jobq_tab
         chan_after_r <= chan_after;
         for (int c = 0; c < NUM_CHAN; c++) begin
           if (chan_hot[c]) die_after_r[c] <= die_after[c];
+          for (int d = 0; d < DIES_PER_CHAN; d++) begin
+            if (chan_hot[c] && die_hot[c][d]) queue_after_r[c*DIES_PER_CHAN+d] <= queue_after[c*DIES_PER_CHAN+d];
+          end
         end
       end
       pend_r <= '0;
@@ -512,7 +722,8 @@ module ilc_jobq_tab
       pend_die_r[sel_chan_r] <= sel_die_r;
       disp_r[sel_chan_r] <= info_rdata;
       disp_r[sel_chan_r].job <= sel_job_r;
-      disp_bad_r[sel_chan_r] <= head_bad[sel_job_r] || doom_now[sel_job_r];
+      disp_r[sel_chan_r].skip <= skip_r[sel_job_r];
+      disp_bad_r[sel_chan_r] <= head_bad[sel_job_r] || doom_now[sel_job_r] || !wait_r[sel_job_r];
     end
   end
 
@@ -552,29 +763,71 @@ module ilc_jobq_tab
   a_kill_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_kill_valid && !i_kill_ready |=> o_kill_valid && $stable(o_kill_job))
     else $error("ilc_jobq_tab: kill event changed before it was taken");
+  a_push_bad: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_ok_r |-> (list_bad_r == (killed_r[list_job_r] || doomed_r[list_job_r])))
+    else $error("ilc_jobq_tab: registered push check differs from the job's flags");
   a_push_free_entry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push |-> !listed_r[list_job_r])
-    else $error("ilc_jobq_tab: job linked into a die list twice");
+    else $error("ilc_jobq_tab: job linked into a list twice");
+  a_park_running: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park |-> alloc_r[i_park_job] && !wait_r[i_park_job] && !listed_r[i_park_job] &&
+               !killed_r[i_park_job] && !fin_r[i_park_job])
+    else $error("ilc_jobq_tab: parking job end for a job that is not dispatched");
+  a_park_resume: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park |-> (i_park_resume >= skip_r[i_park_job]) && (COUNT_W'(i_park_resume) < count_r[i_park_job]))
+    else $error("ilc_jobq_tab: parked job resumes outside its unread sectors");
+  a_park_no_pop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (park_list & pop_list) == '0)
+    else $error("ilc_jobq_tab: parked job linked into a list that pops");
+  a_park_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_r ? $onehot(park_die_onehot_r) && $onehot(park_queue_onehot_r) : (park_die_onehot_r == '0))
+    else $error("ilc_jobq_tab: parked job's list is not one list");
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk
     a_disp_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> i_disp_ready[c])
       else $error("ilc_jobq_tab: dispatch offered to a die that does not take it");
     a_disp_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_disp_valid[c] |-> ne_r[{CHAN_W'(c), pend_die_r[c]}] &&
-                          (head_r[{CHAN_W'(c), pend_die_r[c]}] == o_disp[c].job) &&
+      o_disp_valid[c] |-> ne_r[{CHAN_W'(c), pend_die_r[c]}][o_disp[c].queue] &&
+                          (head_r[{CHAN_W'(c), pend_die_r[c]}][o_disp[c].queue] == o_disp[c].job) &&
                           wait_r[o_disp[c].job] && listed_r[o_disp[c].job])
-      else $error("ilc_jobq_tab: dispatched job is not the head of its die list");
+      else $error("ilc_jobq_tab: dispatched job is not the head of its list");
     a_disp_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> !head_bad[o_disp[c].job])
       else $error("ilc_jobq_tab: doomed or killed job offered");
     a_disp_die: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> (o_disp[c].die == pend_die_r[c]))
       else $error("ilc_jobq_tab: dispatched job names another die");
+    a_disp_park_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disp_valid[c] |-> !i_park_wait[{CHAN_W'(c), pend_die_r[c]}][o_disp[c].queue])
+      else $error("ilc_jobq_tab: job offered while its queue's parked job waits for a slot");
+    a_park_link_pop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_link_r && pop[c] |-> (pop_job[c] != park_link_job_r))
+      else $error("ilc_jobq_tab: parked job left its list before its successor was written");
+    a_disp_skip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disp_valid[c] |-> (o_disp[c].skip == (parked_r[o_disp[c].job] ? skip_r[o_disp[c].job] : '0)))
+      else $error("ilc_jobq_tab: skip of the offered job differs from its resume point");
+  end
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk_dead
+    a_dead_pop_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dead_pop[c] |-> ne_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] &&
+                      (head_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] == dead_job_r[c]) &&
+                      head_bad[dead_job_r[c]])
+      else $error("ilc_jobq_tab: dead pop of channel %0d names a live job or not the head", c);
   end
   for (genvar g = 0; g < NUM_DIES; g++) begin : g_chk_head
-    a_dead_head_killed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dead_head[g/DIES_PER_CHAN][g%DIES_PER_CHAN] |-> ne_r[g] && killed_r[head_r[g]])
-      else $error("ilc_jobq_tab: live head of die %0d popped as killed", g);
+    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+      a_dead_head_doomed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dead_head[g][q] |-> ne_r[g][q] && head_bad[head_r[g][q]])
+        else $error("ilc_jobq_tab: live head of die %0d queue %0d popped as doomed", g, q);
+    end
+  end
+
+  // A parked job stays the head of its list until it leaves, so a die and
+  // queue have at most one.
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : g_chk_park
+    a_parked_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      parked_r[j] && listed_r[j] |-> ne_r[gdie_r[j]][queue_r[j]] && (head_r[gdie_r[j]][queue_r[j]] == JOB_W'(j)))
+      else $error("ilc_jobq_tab: parked job %0d is not the head of its list", j);
   end
   a_free_unlisted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (free_now & (listed_r | segp_r | ~fin_r)) == '0)
