@@ -55,6 +55,8 @@ module ilc_jobq_tab
   input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0]  i_die_idle
 );
 
+  localparam int CHAN_LISTS = DIES_PER_CHAN * NUM_QUEUES;
+
   // JOB ENTRIES
   logic [NUM_JOBS-1:0]                    alloc_r;
   logic [NUM_JOBS-1:0][QUEUE_W-1:0]       queue_r;
@@ -96,9 +98,10 @@ module ilc_jobq_tab
 
   // JOB LISTS, ONE PER DIE AND QUEUE
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0][JOB_W-1:0] head_r;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0][JOB_W-1:0] tail_r;
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            ne_r;
   logic [NUM_JOBS-1:0][JOB_W-1:0]                 next_r;
+  logic [NUM_JOBS-1:0]                            last_r;         // job is the tail of its list
+  logic [NUM_JOBS-1:0]                            tail_hit;       // tail of the list taking the push
   logic                                           list_ok_r;      // clean list result of the last cycle
   logic [JOB_W-1:0]                               list_job_r;
   logic                                           list_bad_r;     // job doomed or killed by the push
@@ -109,23 +112,28 @@ module ilc_jobq_tab
   logic                                           push;
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            push_list;
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            pop_list;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            single;         // one job listed
   logic [NUM_CHAN-1:0]                            pop;
   logic [NUM_CHAN-1:0][JOB_W-1:0]                 pop_job;
   logic [NUM_CHAN-1:0][JOB_W-1:0]                 pop_next;
+  logic [NUM_CHAN-1:0]                            pop_single;     // popped job is alone in its list
+  logic [NUM_CHAN-1:0]                            pop_next_bad;   // its successor is doomed or killed
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            dead_head;
   logic [NUM_CHAN-1:0]                            dead_r;         // dead head picked in the last cycle
   logic [NUM_CHAN-1:0][DIE_W-1:0]                 dead_die_r;
   logic [NUM_CHAN-1:0][QUEUE_W-1:0]               dead_queue_r;
   logic [NUM_CHAN-1:0][JOB_W-1:0]                 dead_job_r;
   logic [NUM_CHAN-1:0]                            dead_pop;       // that pick still names its list's head
+  logic [NUM_CHAN-1:0][CHAN_LISTS-1:0]    dead_low;       // lowest dead head of each channel, one-hot
+  logic [NUM_CHAN-1:0]                            dead_moved_r;   // its head was written in the pick cycle
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            dead_list;      // list of each dead pop, one-hot
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            disp_list;      // per channel, list of the offered job
   logic [NUM_CHAN-1:0]                            disp_last;      // offered job is alone in the pushed list
   logic [NUM_CHAN-1:0]                            dead_last;
   logic                                           push_last;      // push meets the pop of its list's only job
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_bad_r;     // head doomed or killed, as of the last cycle
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_moved_r;   // head written in the last cycle
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_bad_r;     // head doomed or killed
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_bad_nxt;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_written;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            list_cause;     // abort or channel reset of the list
 
   // PARKED JOBS
   logic                                           park_r;         // parked job linked back in this cycle
@@ -136,6 +144,7 @@ module ilc_jobq_tab
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            park_list;      // list taking the parked job, one-hot
   logic                                           park_ne;        // that list not empty
   logic [JOB_W-1:0]                               park_head;      // and its head
+  logic                                           park_push;      // a job is pushed into that list too
   logic                                           park_link_r;    // successor of the last linked job due
   logic [JOB_W-1:0]                               park_link_job_r;
   logic [JOB_W-1:0]                               park_next_r;
@@ -409,14 +418,35 @@ module ilc_jobq_tab
   );
 
   // LIST HEADS
-  // The doomed and killed flags of each head are looked up a cycle ahead, to
-  // keep the 64-way flag mux off the picks, the pops and the head writes. The
-  // flag is ignored in the cycle after the head changes. A listed job is never
-  // allocated or offered while doomed, so its flags are never cleared and an
-  // older flag of the same head holds.
-  always_ff @(posedge i_clk) begin
+  // Each list keeps the doomed or killed flag of its head, so no list looks
+  // up the 64 entries' flags. Every job of a list has the list's queue and
+  // channel, and a listed job is killed only after its doom, so a head turns
+  // bad exactly when its list's abort or channel reset is seen while it
+  // waits. A new head brings its own flag, which is looked up only for the
+  // one successor each channel pops and for the parked job. A job pushed
+  // into a list was clean in the cycle before.
+  always_comb begin
+    logic park_bad;
+    park_bad = head_bad[park_job_r];
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      pop_single[c] = last_r[pop_job[c]];
+      pop_next_bad[c] = head_bad[pop_next[c]];
+    end
     for (int g = 0; g < NUM_DIES; g++) begin
-      for (int q = 0; q < NUM_QUEUES; q++) head_bad_r[g][q] <= ne_r[g][q] && head_bad[head_r[g][q]];
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        list_cause[g][q] = i_aborting[q] || i_chan_reset[g/DIES_PER_CHAN];
+        if (park_list[g][q]) begin
+          head_bad_nxt[g][q] = park_bad;
+        end else if (pop_list[g][q]) begin
+          head_bad_nxt[g][q] = pop_single[g/DIES_PER_CHAN] ? push_list[g][q] && list_cause[g][q]
+                                                           : pop_next_bad[g/DIES_PER_CHAN] || list_cause[g][q];
+        end else if (push_list[g][q] && !ne_r[g][q]) begin
+          head_bad_nxt[g][q] = list_cause[g][q];
+        end else begin
+          head_bad_nxt[g][q] = ne_r[g][q] && (head_bad_r[g][q] || list_cause[g][q])
+                               && !(disp_take[g/DIES_PER_CHAN] && disp_list[g][q]);
+        end
+      end
     end
   end
 
@@ -428,7 +458,7 @@ module ilc_jobq_tab
     for (int g = 0; g < NUM_DIES; g++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         park_list[g][q] = park_die_onehot_r[g] && park_queue_onehot_r[q];
-        dead_head[g][q] = head_bad_r[g][q] && !head_moved_r[g][q];
+        dead_head[g][q] = head_bad_r[g][q];
         queue_cand[g][q] = ne_r[g][q] && !dead_head[g][q] && !park_wait_r[g][q];
       end
     end
@@ -450,12 +480,29 @@ module ilc_jobq_tab
   // write. The offer registers hold it until then, because its channel is not
   // selected again in the take cycle. A pick of the job in that cycle is not
   // offered, because the job no longer waits.
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      logic [CHAN_LISTS-1:0] dead_vec;
+      logic                  seen;
+      dead_vec = dead_head[c*DIES_PER_CHAN+:DIES_PER_CHAN];
+      seen = 1'b0;
+      for (int i = 0; i < CHAN_LISTS; i++) begin
+        dead_low[c][i] = dead_vec[i] && !seen;
+        seen = seen || dead_vec[i];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dead_r <= '0;
+      dead_moved_r <= '0;
       take_r <= '0;
     end else begin
-      for (int c = 0; c < NUM_CHAN; c++) dead_r[c] <= |dead_head[c*DIES_PER_CHAN+:DIES_PER_CHAN];
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        dead_r[c] <= |dead_head[c*DIES_PER_CHAN+:DIES_PER_CHAN];
+        dead_moved_r[c] <= |(dead_low[c] & head_written[c*DIES_PER_CHAN+:DIES_PER_CHAN]);
+      end
       take_r <= disp_take;
     end
   end
@@ -483,8 +530,7 @@ module ilc_jobq_tab
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
       disp_take[c] = o_disp_valid[c] && i_disp_ready[c];
-      dead_pop[c] = dead_r[c] && !head_moved_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] &&
-                    !park_die_onehot_r[{CHAN_W'(c), dead_die_r[c]}];
+      dead_pop[c] = dead_r[c] && !dead_moved_r[c] && !park_die_onehot_r[{CHAN_W'(c), dead_die_r[c]}];
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
         for (int q = 0; q < NUM_QUEUES; q++) begin
           dead_list[c*DIES_PER_CHAN+d][q] = dead_pop[c] && (dead_die_r[c] == DIE_W'(d)) &&
@@ -561,6 +607,7 @@ module ilc_jobq_tab
   end
 
   always_comb begin
+    park_push = push && (|(list_die_onehot_r & park_die_onehot_r)) && (|(list_queue_onehot_r & park_queue_onehot_r));
     park_ne = 1'b0;
     park_head = '0;
     for (int g = 0; g < NUM_DIES; g++) begin
@@ -574,39 +621,60 @@ module ilc_jobq_tab
   end
 
   // LIST WRITES
+  // The tail of each list is kept as a flag of its job rather than a job
+  // number per list. A push finds it by the die and queue of the listed jobs,
+  // and a pop reads the flag of the job it takes out.
   always_comb begin
     for (int g = 0; g < NUM_DIES; g++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         pop_list[g][q] = take_r[g/DIES_PER_CHAN] ? disp_list[g][q] : dead_list[g][q];
         push_list[g][q] = push && list_die_onehot_r[g] && list_queue_onehot_r[q];
-        single[g][q] = head_r[g][q] == tail_r[g][q];
+        head_written[g][q] = pop_list[g][q] || park_list[g][q] || (push_list[g][q] && !ne_r[g][q]);
       end
     end
     for (int c = 0; c < NUM_CHAN; c++) begin
-      disp_last[c] = |(disp_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] &
-                       single[c*DIES_PER_CHAN+:DIES_PER_CHAN]);
-      dead_last[c] = |(dead_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] &
-                       single[c*DIES_PER_CHAN+:DIES_PER_CHAN]);
+      disp_last[c] = (|(disp_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN]))
+                     && pop_single[c];
+      dead_last[c] = (|(dead_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN]))
+                     && pop_single[c];
     end
     push_last = 1'b0;
     for (int c = 0; c < NUM_CHAN; c++) push_last = push_last | (take_r[c] ? disp_last[c] : dead_last[c]);
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      tail_hit[j] = last_r[j] && (gdie_r[j] == list_die_r) && (queue_r[j] == list_queue_r);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ne_r <= '0;
-      head_moved_r <= '0;
+      head_bad_r <= '0;
       head_parked_r <= '0;
     end else begin
       for (int g = 0; g < NUM_DIES; g++) begin
         for (int q = 0; q < NUM_QUEUES; q++) begin
           if (park_list[g][q]) head_parked_r[g][q] <= 1'b1;
           else if (pop_list[g][q]) head_parked_r[g][q] <= 1'b0;
-          if (pop_list[g][q] && single[g][q] && !push_list[g][q]) ne_r[g][q] <= 1'b0;
+          if (pop_list[g][q] && pop_single[g/DIES_PER_CHAN] && !push_list[g][q]) ne_r[g][q] <= 1'b0;
           if (push_list[g][q] || park_list[g][q]) ne_r[g][q] <= 1'b1;
-          head_moved_r[g][q] <= pop_list[g][q] || park_list[g][q] || (push_list[g][q] && !ne_r[g][q]);
         end
       end
+      head_bad_r <= head_bad_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_r <= '0;
+    end else begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (push && tail_hit[j]) last_r[j] <= 1'b0;
+      end
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (pop[c]) last_r[pop_job[c]] <= 1'b0;
+      end
+      if (push) last_r[list_job_r] <= 1'b1;
+      if (park_r && !park_ne && !park_push) last_r[park_job_r] <= 1'b1;
     end
   end
 
@@ -616,20 +684,20 @@ module ilc_jobq_tab
         if (park_list[g][q]) begin
           head_r[g][q] <= park_job_r;
         end else if (pop_list[g][q]) begin
-          head_r[g][q] <= (single[g][q] && push_list[g][q]) ? list_job_r : pop_next[g/DIES_PER_CHAN];
+          head_r[g][q] <= (pop_single[g/DIES_PER_CHAN] && push_list[g][q]) ? list_job_r : pop_next[g/DIES_PER_CHAN];
         end else if (push_list[g][q] && !ne_r[g][q]) begin
           head_r[g][q] <= list_job_r;
         end
-        if (push_list[g][q]) tail_r[g][q] <= list_job_r;
-        else if (park_list[g][q] && !ne_r[g][q]) tail_r[g][q] <= park_job_r;
       end
     end
 
     // A parked job linked into an empty list is followed by a job pushed in
     // the same cycle. A push in the cycle after the link finds the job as the
     // tail, and its write wins.
-    if (park_link_r) next_r[park_link_job_r] <= park_next_r;
-    if (push && ne_r[list_die_r][list_queue_r] && !push_last) next_r[tail_r[list_die_r][list_queue_r]] <= list_job_r;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (push && tail_hit[j] && !push_last) next_r[j] <= list_job_r;
+      else if (park_link_r && (park_link_job_r == JOB_W'(j))) next_r[j] <= park_next_r;
+    end
   end
 
   // DISPATCH SELECTION
@@ -682,7 +750,8 @@ module ilc_jobq_tab
   end
 
   always_ff @(posedge i_clk) begin
-    die_idle_r <= i_die_idle;
+    if (!i_rst_n) die_idle_r <= '0;
+    else die_idle_r <= i_die_idle;
   end
 
   always_ff @(posedge i_clk) begin
@@ -821,6 +890,31 @@ module ilc_jobq_tab
         else $error("ilc_jobq_tab: live head of die %0d queue %0d popped as doomed", g, q);
     end
   end
+
+  // The list flags match the entries they stand for: the head's doomed or
+  // killed flag, and one tail flag in each list that is not empty.
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0][1:0] tail_count;
+
+  always_comb begin
+    tail_count = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (last_r[j] && tail_count[gdie_r[j]][queue_r[j]] != 2'd3) tail_count[gdie_r[j]][queue_r[j]] += 2'd1;
+    end
+  end
+
+  for (genvar g = 0; g < NUM_DIES; g++) begin : g_chk_list
+    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+      a_head_bad_flag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_bad_r[g][q] == (ne_r[g][q] && head_bad[head_r[g][q]]))
+        else $error("ilc_jobq_tab: doomed flag of the head of die %0d queue %0d differs from its job's", g, q);
+      a_one_tail: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tail_count[g][q] == {1'b0, ne_r[g][q]})
+        else $error("ilc_jobq_tab: list of die %0d queue %0d has %0d tails", g, q, tail_count[g][q]);
+    end
+  end
+  a_tail_listed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (last_r & ~listed_r) == '0)
+    else $error("ilc_jobq_tab: tail flag of a job that is not listed");
 
   // A parked job stays the head of its list until it leaves, so a die and
   // queue have at most one.
