@@ -537,10 +537,15 @@ module tb_seq;
     return int'(flash_bytes(m));
   endfunction
 
+  // Bounded draws go through a variable before they reach a field of a
+  // wide struct, because Verilator 5.052 splits an assignment to a field that
+  // crosses a 32-bit word and evaluates $urandom once for each part.
   function automatic disp_t make_job(int id, int d);
     disp_t j;
     int spp;
     int cnt;
+    int tsel;
+    int first;
     j.job = JOB_W'(id);
     j.queue = QUEUE_W'($urandom);
     j.die = DIE_W'(d);
@@ -548,13 +553,17 @@ module tb_seq;
     j.row = ROW_W'($urandom);
     j.mode = '0;
     j.mode.sect_1k = ($urandom % 4) == 0;
-    j.mode.tsel = tsel_e'($urandom % 6);
+    tsel = int'($urandom % 6);
+    j.mode.tsel = tsel_e'(tsel);
     if (int'($urandom % 100) < meta_pct) j.mode.kind = KIND_META;
     spp = j.mode.sect_1k ? 16 : 32;
     cnt = count_min + int'($urandom % (count_max - count_min + 1));
     if (cnt > spp) cnt = spp;
     j.count = COUNT_W'(cnt);
-    j.first = SECT_W'($urandom % (spp - cnt + 1));
+    first = int'($urandom % (spp - cnt + 1));
+    j.first = SECT_W'(first);
+    if (int'(j.first) + cnt > spp)
+      fail($sformatf("job %0d made with sectors %0d to %0d of %0d", id, j.first, int'(j.first) + cnt - 1, spp));
     j.skip = '0;
     return j;
   endfunction
@@ -933,6 +942,8 @@ module tb_seq;
   function automatic void rr_queue(int s);
     reread_t r;
     sect_ctx_t c;
+    int soft_base;
+    int rowsel;
     c = slot_ctx[s];
     if (chan_rst || q_aborting[c.queue]) return;
     r.slot = SLOT_W'(s);
@@ -941,9 +952,11 @@ module tb_seq;
     // the sequencer takes the page type from the re-read, never from the die's job
     if ($urandom % 2) r.ctx.ptype = PTYPE_W'($urandom);
     r.ctx.mode.soft5 = 1'($urandom);
-    r.ctx.mode.soft_base = ROWSEL_W'(1 + $urandom % (RETRY_ROWS - 1));
+    soft_base = 1 + int'($urandom % (RETRY_ROWS - 1));
+    r.ctx.mode.soft_base = ROWSEL_W'(soft_base);
     r.soft_read = int'($urandom % 100) < soft_pct;
-    r.rowsel = ROWSEL_W'(1 + $urandom % (RETRY_ROWS - 1));
+    rowsel = 1 + int'($urandom % (RETRY_ROWS - 1));
+    r.rowsel = ROWSEL_W'(rowsel);
     r.soft_slot = SOFT_W'($urandom);
     slot_state[s] = SL_RR;
     rr_slot[s] = '{queued: 1, taken: 0, r: r, reads: 0, confirms: 0, chan_seen: 0, abort_seen: 0, trouble_seen: 0,
@@ -957,6 +970,8 @@ module tb_seq;
   function automatic void rr_inject();
     int s;
     int start;
+    int tsel;
+    int sector;
     sect_ctx_t c;
     if (inject == 0 || chan_rst || jobs_made >= num_jobs || ($urandom % inject) != 0 || slots_held >= slot_cap) return;
     s = -1;
@@ -973,8 +988,10 @@ module tb_seq;
     c.ptype = PTYPE_W'($urandom);
     c.row = ROW_W'($urandom);
     c.mode.sect_1k = ($urandom % 4) == 0;
-    c.mode.tsel = tsel_e'($urandom % 6);
-    c.sector = SECT_W'($urandom % (c.mode.sect_1k ? 16 : 32));
+    tsel = int'($urandom % 6);
+    c.mode.tsel = tsel_e'(tsel);
+    sector = int'($urandom % (c.mode.sect_1k ? 16 : 32));
+    c.sector = SECT_W'(sector);
     if (q_aborting[c.queue]) return;
     slot_ctx[s] = c;
     slot_state[s] = SL_RR;
