@@ -80,21 +80,17 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0]                    head_bad;
   logic [NUM_JOBS-1:0]                    kill_cand;
   logic [NUM_JOBS-1:0]                    free_now;
-  logic [NUM_JOBS-1:0]                    taken_r;        // entry taken in the last cycle, one-hot
-  logic [NUM_JOBS-1:0]                    free_cand;
-  logic [NUM_JOBS-1:0]                    free_rest;      // candidates without the offered entry
-  logic                                   free_second;
+  logic                                   release_any;
+  logic [JOB_W-1:0]                       release_job;
+  logic [NUM_JOBS-1:0][JOB_W-1:0]         free_fifo_r;    // entry numbers behind the offered one
+  logic [JOB_W-1:0]                       free_rd_r;
+  logic [JOB_W-1:0]                       free_wr_r;
+  logic [JOB_W:0]                         free_count_r;   // entries in the FIFO
+  logic                                   free_load;      // offer register takes a new entry
+  logic                                   free_pop;
+  logic                                   free_push;
   logic [JOB_W-1:0]                       free_job_r;
   logic                                   free_ok_r;
-  logic [NUM_JOBS-1:0]                    free_hot;       // offered entry, one-hot
-  logic [NUM_JOBS-1:0]                    free_below;     // entries below the offered one
-  logic [NUM_JOBS-1:0]                    free_below0;
-  logic [1:0][NUM_JOBS-1:0]               free_below1;    // per pick, below the lowest of the rest
-  logic                                   free_second_r;
-  logic [1:0]                             free_hit;       // per pick, offered entry is the lowest
-  logic [1:0]                             free_more;      // per pick, another candidate left
-  logic [1:0][NUM_JOBS-1:0]               free_hot_r;     // per pick
-  logic [1:0][NUM_JOBS-1:0]               free_below_r;
 
   // JOB LISTS, ONE PER DIE AND QUEUE
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0][JOB_W-1:0] head_r;
@@ -244,64 +240,39 @@ module ilc_jobq_tab
   end
 
   // ALLOCATION
-  // The entry is taken in one cycle and written in the next, so the entry
-  // being written is not free either. Its flag is registered from the take
-  // itself, not decoded behind the allocate strobe, which keeps that strobe's
-  // fan-out off the picks. Two picks are made from the table, the lowest
-  // candidate and the lowest one without the offered entry, and the second
-  // is used when the offered entry is taken and is still the lowest. That
-  // test reads the offered entry's one-hot and below-mask from registers, so
-  // it waits on no encoder or compare, and the take only steers a late mux.
-  // Both picks' masks are registered and the previous cycle's choice selects
-  // them, which keeps the take off those 256 flops. Everything behind that
-  // choice is formed for both picks and selected last.
+  // Free entry numbers wait in a FIFO, which reset fills with every entry.
+  // The offered entry is a register of its own, and a take loads it from the
+  // FIFO's read pointer or, with the FIFO empty, from the entry released in
+  // that cycle, so no search lies between a take and the next offer. Entries
+  // are released one a cycle, the lowest first, and stay allocated until then.
   always_comb begin
-    free_cand = ~alloc_r & ~taken_r;
-    free_below0 = below_first(free_cand);
-    for (int k = 0; k < 2; k++) begin
-      free_hit[k] = (|(free_cand & free_hot_r[k])) && !(|(free_cand & free_below_r[k]));
-      free_more[k] = |(free_cand & ~free_hot_r[k]);
-      free_below1[k] = below_first(free_cand & ~free_hot_r[k]);
-    end
-    free_hot = free_hot_r[free_second_r];
-    free_below = free_below_r[free_second_r];
-    free_rest = free_cand & ~free_hot;
-    free_second = i_take && free_hit[free_second_r];
+    release_any = |free_now;
+    release_job = first_one(free_now);
+    free_load = !free_ok_r || i_take;
+    free_pop = free_load && (free_count_r != '0);
+    free_push = release_any && !(free_load && (free_count_r == '0));
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_job_r <= '0;
-      free_ok_r <= 1'b0;
-      free_second_r <= 1'b0;
-    end else if (free_second) begin
-      free_job_r <= first_one(free_rest);
-      free_ok_r <= free_more[free_second_r];
-      free_second_r <= 1'b1;
+      free_ok_r <= 1'b1;
+      free_rd_r <= JOB_W'(1);
+      free_wr_r <= '0;
+      free_count_r <= (JOB_W + 1)'(NUM_JOBS - 1);
+      for (int j = 0; j < NUM_JOBS; j++) free_fifo_r[j] <= JOB_W'(j);
     end else begin
-      free_job_r <= first_one(free_cand);
-      free_ok_r <= |free_cand;
-      free_second_r <= 1'b0;
+      if (free_load) begin
+        free_ok_r <= free_pop || release_any;
+        free_job_r <= free_pop ? free_fifo_r[free_rd_r] : release_job;
+      end
+      if (free_pop) free_rd_r <= free_rd_r + JOB_W'(1);
+      if (free_push) begin
+        free_fifo_r[free_wr_r] <= release_job;
+        free_wr_r <= free_wr_r + JOB_W'(1);
+      end
+      free_count_r <= free_count_r + (JOB_W + 1)'(free_push) - (JOB_W + 1)'(free_pop);
     end
-  end
-
-  // The second pick's masks are only used when the offered entry was the
-  // lowest candidate, so they are formed as if it were.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_hot_r <= '0;
-      free_below_r <= '1;
-    end else begin
-      free_hot_r[0] <= free_cand & {free_below0[NUM_JOBS-2:0], 1'b1};
-      free_below_r[0] <= free_below0;
-      free_hot_r[1] <= free_cand & ~free_hot & {free_below1[free_second_r][NUM_JOBS-2:0], 1'b1};
-      free_below_r[1] <= free_below1[free_second_r];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) taken_r <= '0;
-    else for (int j = 0; j < NUM_JOBS; j++) taken_r[j] <= i_take && (free_job_r == JOB_W'(j));
   end
 
   assign o_free_ok = free_ok_r;
@@ -326,8 +297,8 @@ module ilc_jobq_tab
       for (int j = 0; j < NUM_JOBS; j++) begin
         if (doom_now[j]) doomed_r[j] <= 1'b1;
         if (alloc_r[j] && !fin_r[j] && i_chan_reset[gdie_r[j][GDIE_W-1:DIE_W]]) crhit_r[j] <= 1'b1;
-        if (free_now[j]) alloc_r[j] <= 1'b0;
       end
+      if (release_any) alloc_r[release_job] <= 1'b0;
       if (kill_pick) begin
         killed_r[first_one(kill_cand)] <= 1'b1;
         wait_r[first_one(kill_cand)] <= 1'b0;
@@ -806,14 +777,35 @@ module ilc_jobq_tab
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_take_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> o_free_ok && !alloc_r[free_job_r] && !taken_r[free_job_r])
+    i_take |-> o_free_ok && !alloc_r[free_job_r])
     else $error("ilc_jobq_tab: entry taken twice");
-  a_free_hot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_hot == (o_free_ok ? (NUM_JOBS'(1) << free_job_r) : '0))
-    else $error("ilc_jobq_tab: offered entry's one-hot differs from the entry");
-  a_free_below: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_below == (o_free_ok ? ((NUM_JOBS'(1) << free_job_r) - NUM_JOBS'(1)) : '1))
-    else $error("ilc_jobq_tab: offered entry's below-mask differs from the entry");
+
+  // Every entry is allocated, taken for the next cycle's write, offered or
+  // in the FIFO, exactly once.
+  logic [NUM_JOBS-1:0] free_seen;
+  logic [JOB_W:0]      free_held;
+  logic                free_twice;
+
+  always_comb begin
+    free_seen = alloc_r;
+    free_twice = 1'b0;
+    free_held = '0;
+    for (int k = 0; k <= NUM_JOBS; k++) begin
+      logic [JOB_W-1:0] entry;
+      logic             held;
+      entry = (k == NUM_JOBS) ? free_job_r : free_fifo_r[JOB_W'(free_rd_r + JOB_W'(k))];
+      held = (k == NUM_JOBS) ? free_ok_r : (k < int'(free_count_r));
+      if (held) begin
+        free_twice = free_twice || free_seen[entry];
+        free_seen[entry] = 1'b1;
+        free_held = free_held + 1'b1;
+      end
+    end
+  end
+
+  a_free_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !free_twice && (int'(free_held) + $countones(alloc_r) + int'($past(i_take)) == NUM_JOBS))
+    else $error("ilc_jobq_tab: free entry lost or held twice");
   a_alloc_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> $past(i_take) && (i_alloc_disp.job == $past(free_job_r)))
     else $error("ilc_jobq_tab: entry written without its take");
