@@ -144,6 +144,8 @@ module ilc_buf_alloc
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_rsv
     localparam logic [BANK_W-1:0] BANK_EVEN = BANK_W'(2 * c);
     localparam logic [BANK_W-1:0] BANK_ODD = BANK_W'(2 * c + 1);
+    localparam int FIRST_EVEN = 2 * c * BANK_SLOTS;
+    localparam int FIRST_ODD = (2 * c + 1) * BANK_SLOTS;
 
     logic [RSV_BANK-1:0] free_even;
     logic [RSV_BANK-1:0] free_odd;
@@ -151,8 +153,8 @@ module ilc_buf_alloc
 
     always_comb begin
       for (int e = 0; e < RSV_BANK; e++) begin
-        free_even[e] = !busy_r[slot_of(BANK_EVEN, SLOT_W'(e))];
-        free_odd[e] = !busy_r[slot_of(BANK_ODD, SLOT_W'(e))];
+        free_even[e] = !busy_r[FIRST_EVEN+e];
+        free_odd[e] = !busy_r[FIRST_ODD+e];
       end
     end
 
@@ -268,6 +270,32 @@ module ilc_buf_alloc
     end
   end
 
+  // REQUEST REGISTER
+  // Requests and contexts are registered where they enter, because the
+  // decision does not fit in the cycle together with the wires from the
+  // sequencers. A request is held until its answer, so the register still
+  // shows it in the cycle after the answer, and that copy is masked.
+  logic [NUM_CHAN-1:0]                 req_r;
+  logic [NUM_CHAN-1:0]                 ack_r;
+  logic [NUM_CHAN-1:0]                 alloc_req;
+  sect_ctx_t                           alloc_ctx [NUM_CHAN];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r <= '0;
+      ack_r <= '0;
+    end else begin
+      req_r <= i_alloc_req;
+      ack_r <= o_alloc_ack;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHAN; c++) alloc_ctx[c] <= i_alloc_ctx[c];
+  end
+
+  assign alloc_req = req_r & ~ack_r;
+
   // DECISION
   // Candidates and rooms come from the state of the previous cycle, so a
   // decision or a hold is made only when the previous cycle made neither.
@@ -291,18 +319,26 @@ module ilc_buf_alloc
   logic [NUM_DQ-1:0]                   hold_r;
   logic [NUM_DQ-1:0]                   hold_sh_r;      // kind of each hold, shared when set
   logic [NUM_DQ-1:0]                   elig_r;
-  logic                                elig_any_r;
+  logic                                cand_any_r;
+  logic                                offer_turn;     // the cycle is the offers' turn
+  logic                                offer_ok;
+  logic                                wake;
+  logic                                cand_woken;
+  logic [CHAN_W-1:0]                   cand_chan;
+  logic [QUEUE_W-1:0]                  cand_queue;
 
-  assign want_hold = elig_any_r;
-  assign decide = !decided_r && !gave_r && (i_alloc_req != '0) && (!want_hold || gave_last_r);
-  assign give = !decided_r && !gave_r && want_hold && !decide;
+  assign want_hold = cand_any_r;
+  assign decide = !decided_r && !gave_r && (alloc_req != '0) && (!want_hold || gave_last_r);
+  assign offer_turn = !decided_r && !gave_r && want_hold && !decide;
+  assign give = offer_turn && offer_ok && cand_woken;
+  assign wake = offer_turn && offer_ok && !cand_woken;
 
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      req_queue[c] = i_alloc_ctx[c].queue;
-      req_dq[c] = dq_index(CHAN_W'(c), i_alloc_ctx[c].die, i_alloc_ctx[c].queue);
+      req_queue[c] = alloc_ctx[c].queue;
+      req_dq[c] = dq_index(CHAN_W'(c), alloc_ctx[c].die, alloc_ctx[c].queue);
       rcv_block[c] = rcv_full_r[req_dq[c]];
-      holder[c] = i_alloc_req[c] && hold_r[req_dq[c]];
+      holder[c] = alloc_req[c] && hold_r[req_dq[c]];
       holder_sh[c] = hold_sh_r[req_dq[c]];
     end
   end
@@ -320,13 +356,13 @@ module ilc_buf_alloc
     taken = '0;
     take_free_sh = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
-      take_rsv[c] = decide && i_alloc_req[c]
+      take_rsv[c] = decide && alloc_req[c]
                     && (holder[c] ? !holder_sh[c] : (!rcv_block[c] && rsv_room_r[c]));
       held = (SCNT_W + 1)'(shared_cnt_r[req_queue[c]]);
       for (int p = 0; p < c; p++) begin
         if (take_free_sh[p] && req_queue[p] == req_queue[c]) held = held + 1'b1;
       end
-      take_free_sh[c] = decide && i_alloc_req[c] && !holder[c] && !rcv_block[c] && !rsv_room_r[c]
+      take_free_sh[c] = decide && alloc_req[c] && !holder[c] && !rcv_block[c] && !rsv_room_r[c]
                         && (held < (SCNT_W + 1)'(i_shared_cap[req_queue[c]]))
                         && sh_room_r[next_room];
       taken[c] = take_free_sh[c] || (decide && holder[c] && holder_sh[c]);
@@ -354,8 +390,8 @@ module ilc_buf_alloc
     end else begin
       decided_r <= decide;
       gave_r <= give;
-      if (decide || give) gave_last_r <= give;
-      o_alloc_ack <= decide ? i_alloc_req : '0;
+      if (decide || offer_turn) gave_last_r <= offer_turn;
+      o_alloc_ack <= decide ? alloc_req : '0;
       o_alloc_ok <= take;
       for (int c = 0; c < NUM_CHAN; c++) begin
         o_alloc_slot[c] <= take[c] ? take_slot[c] : '0;
@@ -364,22 +400,33 @@ module ilc_buf_alloc
     end
   end
 
-  // PARK WAITS AND HOLDS
+  // PARK WAITS AND OFFERS
   // A refusal sets the wait bit of its die and queue from the answer cycle,
   // while the request and its context are still held, so the bit shows from
-  // the cycle after the answer. Eligibility is registered to keep the pick
-  // off the counts, and is only used in a cycle after one without action.
+  // the cycle after the answer. A waiting pair whose job could now take a
+  // slot is offered again. The first offer after a grant only lowers the wait
+  // bit, and a pair refused again after such an offer gets a hold with its
+  // next offer. A hold keeps its slot idle through the job's array read, so
+  // it is kept for the job that has already lost its slot once.
   logic [NUM_DQ-1:0]                   wait_r;
+  logic [NUM_DQ-1:0]                   woken_r;        // offered without a hold since its last grant
   logic [NUM_DQ-1:0]                   drop;
   logic [NUM_DQ-1:0]                   drop_r;         // holds dropped, still in the counts
   logic [NUM_DQ-1:0]                   refused;
+  logic [NUM_DQ-1:0]                   granted;
   logic [NUM_DQ-1:0]                   take_hold;
   logic [NUM_DQ-1:0]                   elig;
   logic [NUM_DQ-1:0]                   pick;
   logic [DQ_W-1:0]                     pick_idx;
   logic [DQ_W-1:0]                     hold_ptr_r;
   logic [NUM_QUEUES-1:0]               queue_room;
+  logic [NUM_QUEUES-1:0]               queue_room_r;
   logic                                sh_room;
+  logic [NUM_DQ-1:0]                   cand_r;         // one-hot pick of the eligible pairs
+  logic [DQ_W-1:0]                     cand_idx_r;
+  logic                                cand_live;
+  logic                                cand_drop;
+  logic                                cand_rsv;
   logic                                give_sh;
   logic [NUM_CHAN-1:0]                 give_rsv_chan;
   logic [NUM_QUEUES-1:0]               give_sh_queue;
@@ -403,9 +450,11 @@ module ilc_buf_alloc
       queue_room[q] = shared_cnt_r[q] < i_shared_cap[q];
     end
     refused = '0;
+    granted = '0;
     take_hold = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (o_alloc_ack[c] && !o_alloc_ok[c]) refused[req_dq[c]] = 1'b1;
+      if (o_alloc_ack[c] && o_alloc_ok[c]) granted[req_dq[c]] = 1'b1;
       if (decide && holder[c]) take_hold[req_dq[c]] = 1'b1;
     end
     for (int i = 0; i < NUM_DQ; i++) begin
@@ -416,7 +465,11 @@ module ilc_buf_alloc
     end
   end
 
-  // Round-robin from the die and queue after the last hold.
+  // CANDIDATE
+  // Round-robin from the pair after the last offer, over the eligible pairs
+  // of the cycle before. The pick is registered, and the offer checks its
+  // room again against the counts of the cycle before the offer, which no
+  // action has changed since.
   always_comb begin
     logic [NUM_DQ-1:0] upper;
     logic [NUM_DQ-1:0] pool;
@@ -427,13 +480,23 @@ module ilc_buf_alloc
     for (int i = 0; i < NUM_DQ; i++) begin
       if (pick[i]) pick_idx = pick_idx | DQ_W'(i);
     end
+  end
+
+  assign cand_chan = cand_idx_r[DQ_W-1-:CHAN_W];
+  assign cand_queue = cand_idx_r[QUEUE_W-1:0];
+  assign cand_drop = i_q_aborting[cand_queue] || i_chan_rst[cand_chan]
+                     || (i_park_end && i_park_end_dq == (GDIE_W + QUEUE_W)'(cand_idx_r));
+  assign cand_live = ((cand_r & wait_r & ~rcv_full_r) != '0) && !cand_drop;
+  assign cand_woken = (cand_r & woken_r) != '0;
+  assign cand_rsv = rsv_room_r[cand_chan];
+  assign offer_ok = cand_live && (cand_rsv || (sh_room_r[0] && queue_room_r[cand_queue]));
+
+  always_comb begin
     give_rsv_chan = '0;
     give_sh_queue = '0;
-    for (int i = 0; i < NUM_DQ; i++) begin
-      if (give && pick[i] && rsv_room_r[chan_of_dq(i)]) give_rsv_chan[chan_of_dq(i)] = 1'b1;
-      if (give && pick[i] && !rsv_room_r[chan_of_dq(i)]) give_sh_queue[queue_of_dq(i)] = 1'b1;
-    end
-    give_sh = give_sh_queue != '0;
+    if (give && cand_rsv) give_rsv_chan[cand_chan] = 1'b1;
+    if (give && !cand_rsv) give_sh_queue[cand_queue] = 1'b1;
+    give_sh = give && !cand_rsv;
   end
 
   always_comb begin
@@ -455,24 +518,32 @@ module ilc_buf_alloc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r <= '0;
+      woken_r <= '0;
       hold_r <= '0;
       hold_sh_r <= '0;
       drop_r <= '0;
       elig_r <= '0;
-      elig_any_r <= 1'b0;
+      cand_r <= '0;
+      cand_idx_r <= '0;
+      cand_any_r <= 1'b0;
+      queue_room_r <= '0;
       hold_ptr_r <= '0;
       rsv_hold_r <= '0;
       sh_hold_r <= '0;
     end else begin
-      wait_r <= ((wait_r & ~(give ? pick : '0)) | refused) & ~drop;
-      hold_r <= ((hold_r & ~take_hold) | (give ? pick : '0)) & ~drop;
-      drop_r <= ((hold_r & ~take_hold) | (give ? pick : '0)) & drop;
+      wait_r <= ((wait_r & ~((give || wake) ? cand_r : '0)) | refused) & ~drop;
+      woken_r <= ((woken_r | (wake ? cand_r : '0)) & ~granted) & ~drop;
+      hold_r <= ((hold_r & ~take_hold) | (give ? cand_r : '0)) & ~drop;
+      drop_r <= ((hold_r & ~take_hold) | (give ? cand_r : '0)) & drop;
       for (int i = 0; i < NUM_DQ; i++) begin
-        if (give && pick[i]) hold_sh_r[i] <= !rsv_room_r[chan_of_dq(i)];
+        if (give && cand_r[i]) hold_sh_r[i] <= !cand_rsv;
       end
       elig_r <= elig;
-      elig_any_r <= elig != '0;
-      if (give) hold_ptr_r <= pick_idx + 1'b1;
+      cand_r <= pick;
+      cand_idx_r <= pick_idx;
+      cand_any_r <= elig_r != '0;
+      queue_room_r <= queue_room;
+      if (offer_turn) hold_ptr_r <= cand_idx_r + 1'b1;
       for (int c = 0; c < NUM_CHAN; c++) begin
         rsv_hold_r[c] <= rsv_hold_r[c] + HCNT_W'(give_rsv_chan[c])
                          - HCNT_W'(decide && holder[c] && !holder_sh[c]) - drop_rsv_cnt[c];
@@ -500,7 +571,7 @@ module ilc_buf_alloc
         if (take[c] && take_slot[c] == SLOT_W'(s)) grant_hit[s] = 1'b1;
         if (o_alloc_ok[c] && o_alloc_slot[c] == SLOT_W'(s)) begin
           write_hit[s] = 1'b1;
-          write_ctx[s] = write_ctx[s] | i_alloc_ctx[c];
+          write_ctx[s] = write_ctx[s] | alloc_ctx[c];
         end
       end
     end
@@ -603,21 +674,28 @@ module ilc_buf_alloc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  function automatic logic [SLOTS-1:0][CHAN_W-1:0] owner_map();
-    logic [SLOTS-1:0][CHAN_W-1:0] m;
-    for (int s = 0; s < SLOTS; s++) m[s] = CHAN_W'(s / BANK_SLOTS / 2);
+  localparam int CODES = 1 << SLOT_W;
+
+  // Maps by slot code, so a slot number of any value indexes them in range.
+  function automatic logic [CODES-1:0][CHAN_W-1:0] owner_map();
+    logic [CODES-1:0][CHAN_W-1:0] m;
+    for (int s = 0; s < CODES; s++) m[s] = CHAN_W'(s / BANK_SLOTS / 2);
     return m;
   endfunction
 
-  localparam logic [SLOTS-1:0][CHAN_W-1:0] OWNER_MAP = owner_map();
+  localparam logic [CODES-1:0][CHAN_W-1:0] OWNER_MAP = owner_map();
+
+  logic [CODES-1:0] busy_code;
+
+  assign busy_code = CODES'(busy_r);
 
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chan_checks
     a_rsv_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (take[c] && !SHARED_MAP[take_slot[c]])
+      (take[c] && !SHARED_LOOKUP[take_slot[c]])
       |-> (OWNER_MAP[take_slot[c]] == CHAN_W'(c)))
       else $error("ilc_buf_alloc: reserved slot given to another channel");
     a_grant_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take[c] |-> !busy_r[take_slot[c]])
+      take[c] |-> !busy_code[take_slot[c]])
       else $error("ilc_buf_alloc: busy slot granted");
     a_ctx_chan: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_req[c] |-> (i_alloc_ctx[c].chan == CHAN_W'(c)))
@@ -630,8 +708,8 @@ module ilc_buf_alloc
       o_alloc_ack[c] |-> (i_alloc_req[c] && i_alloc_ctx[c] == req_ctx_last))
       else $error("ilc_buf_alloc: request dropped or changed before its answer");
     a_answer_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_alloc_req[c] && !o_alloc_ack[c])[*4] |=> o_alloc_ack[c])
-      else $error("ilc_buf_alloc: request not answered within four cycles");
+      (i_alloc_req[c] && !o_alloc_ack[c])[*5] |=> o_alloc_ack[c])
+      else $error("ilc_buf_alloc: request not answered within five cycles");
     a_holder_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (decide && holder[c]) |-> take[c])
       else $error("ilc_buf_alloc: request refused while its die and queue hold a slot");
@@ -654,7 +732,7 @@ module ilc_buf_alloc
 
   for (genvar k = 0; k < NUM_FREE; k++) begin : g_free_checks
     a_free_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_valid_r[k] |-> busy_r[free_slot_r[k]])
+      free_valid_r[k] |-> busy_code[free_slot_r[k]])
       else $error("ilc_buf_alloc: free of a free slot");
     for (genvar p = 0; p < k; p++) begin : g_pair
       a_free_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -699,7 +777,7 @@ module ilc_buf_alloc
     !(decide && give) && !((decide || give) && (decided_r || gave_r)))
     else $error("ilc_buf_alloc: decision or hold on stale state");
   a_hold_waits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    give |-> (pick & ~wait_r) == '0)
+    (give || wake) |-> (cand_r & ~wait_r) == '0)
     else $error("ilc_buf_alloc: hold given to a die and queue that does not wait");
   a_lookup_after_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((free_hit | mark_hit) & write_hit) == '0)

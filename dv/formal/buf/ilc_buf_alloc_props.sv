@@ -53,7 +53,14 @@ module ilc_buf_alloc_props
   input logic [NUM_DQ-1:0]                 rtl_drop,
   input logic [NUM_CHAN-1:0][HCNT_W-1:0]   rtl_rsv_hold,
   input logic [LCNT_W-1:0]                 rtl_sh_hold,
-  input logic [NUM_CHAN-1:0]               rtl_rsv_room
+  input logic [NUM_CHAN-1:0]               rtl_rsv_room,
+  input logic [NUM_DQ-1:0]                 rtl_woken,
+  input logic [NUM_DQ-1:0]                 rtl_cand,
+  input logic [$clog2(NUM_DQ)-1:0]         rtl_cand_idx,
+  input logic                              rtl_cand_any,
+  input logic [NUM_CHAN-1:0]               rtl_req,
+  input logic [NUM_CHAN-1:0]               rtl_ack,
+  input sect_ctx_t                         rtl_req_ctx [NUM_CHAN]
 );
 
   localparam int CNT_W = 8;
@@ -108,6 +115,11 @@ module ilc_buf_alloc_props
     if (!started_r) m_reset_first: assume (!i_rst_n);
   end
 `endif
+
+  // Requests of the cycle before, which the allocator registers
+  logic [NUM_CHAN-1:0] req_prev_r;
+  logic [NUM_CHAN-1:0] ack_prev_r;
+  sect_ctx_t           ctx_prev_r [NUM_CHAN];
 
   // SECTORS HOLDING SLOTS
   // A slot is held from the cycle after its answer until its free.
@@ -164,6 +176,7 @@ module ilc_buf_alloc_props
   logic [NUM_QUEUES-1:0][CNT_W-1:0] queue_holds_late;
   logic [NUM_DQ-1:0]                drop_cond;
   logic [NUM_DQ-1:0]                refused;
+  logic [NUM_DQ-1:0]                granted;
 
   always_comb begin
     rsv_holds = '0;
@@ -187,8 +200,10 @@ module ilc_buf_alloc_props
       end
     end
     refused = '0;
+    granted = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (o_alloc_ack[c] && !o_alloc_ok[c]) refused[dq_of(i_alloc_ctx[c])] = 1'b1;
+      if (o_alloc_ack[c] && o_alloc_ok[c]) granted[dq_of(i_alloc_ctx[c])] = 1'b1;
     end
   end
 
@@ -199,6 +214,9 @@ module ilc_buf_alloc_props
   logic [NUM_DQ-1:0]   drop_prev_r;
   logic [NUM_DQ-1:0]   wait_prev_r;
   logic [NUM_DQ-1:0]   refused_prev_r;
+  logic [NUM_DQ-1:0]   granted_prev_r;
+  logic [NUM_DQ-1:0]   woken_prev_r;     // offered without a hold since the last grant
+  logic [NUM_DQ-1:0]   woken;
 
   // Cleared by reset, so the first cycle after it checks nothing stale.
   always_ff @(posedge i_clk) begin
@@ -210,6 +228,8 @@ module ilc_buf_alloc_props
     drop_prev_r <= drop_cond;
     wait_prev_r <= i_rst_n ? o_park_wait : '0;
     refused_prev_r <= i_rst_n ? refused : '0;
+    granted_prev_r <= i_rst_n ? granted : '0;
+    woken_prev_r <= i_rst_n ? woken : '0;
   end
 
   // SHARED SLOTS PER QUEUE
@@ -354,6 +374,7 @@ module ilc_buf_alloc_props
   logic hold_kept;
   logic hold_taken;
   logic wait_ok;
+  logic offer_ok;
 
   always_comb begin
     logic [CNT_W-1:0] free_sh;
@@ -379,6 +400,19 @@ module ilc_buf_alloc_props
       if (hold_prev_r[i] && !rtl_hold[i] && !drop_prev_r[i]
           && !(o_alloc_ack[c] && o_alloc_ok[c] && dq_of(i_alloc_ctx[c]) == i))
         hold_taken = 1'b0;
+    end
+
+    // An offer lowers a wait bit. The first one after a grant comes without
+    // a hold, and the next one with a hold.
+    offer_ok = 1'b1;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      logic fell;
+      logic rose;
+      fell = wait_prev_r[i] && !o_park_wait[i] && !drop_prev_r[i];
+      rose = rtl_hold[i] && !hold_prev_r[i];
+      if (rose && !(fell && woken_prev_r[i])) offer_ok = 1'b0;
+      if (fell && !rose && woken_prev_r[i]) offer_ok = 1'b0;
+      woken[i] = (woken_prev_r[i] || (fell && !rose)) && !granted_prev_r[i] && !drop_prev_r[i];
     end
 
     wait_ok = (o_park_wait & rtl_hold) == '0
@@ -412,6 +446,13 @@ module ilc_buf_alloc_props
       if (held_r[s] && o_slot_ctx[s].queue != held_queue_r[s]) state_ok = 1'b0;
     end
     if ((rtl_hold & rtl_drop) != '0 || CNT_W'(rtl_sh_hold) != sh_holds_late) state_ok = 1'b0;
+    if (rtl_woken != woken) state_ok = 1'b0;
+    if (rtl_cand != '0 && rtl_cand != (NUM_DQ'(1) << rtl_cand_idx)) state_ok = 1'b0;
+    if (rtl_cand_any != (rtl_cand != '0)) state_ok = 1'b0;
+    if (rtl_req != req_prev_r || rtl_ack != ack_prev_r) state_ok = 1'b0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (rtl_req[c] && rtl_req_ctx[c] != ctx_prev_r[c]) state_ok = 1'b0;
+    end
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (CNT_W'(rtl_rsv_hold[c]) != rsv_holds_late[c]) state_ok = 1'b0;
     end
@@ -466,16 +507,13 @@ module ilc_buf_alloc_props
   // Sequencer c names channel c and holds its request with its context
   // until the answer. Only a slot's owner frees or marks it, from the cycle
   // after the answer, and never two ports one slot.
-  logic [NUM_CHAN-1:0] req_prev_r;
-  logic [NUM_CHAN-1:0] ack_prev_r;
-  sect_ctx_t           ctx_prev_r [NUM_CHAN];
   logic [NUM_CHAN-1:0] req_ok;
   logic [NUM_FREE-1:0] free_ok;
   logic                mark_ok;
 
   always_ff @(posedge i_clk) begin
     req_prev_r <= i_rst_n ? i_alloc_req : '0;
-    ack_prev_r <= o_alloc_ack;
+    ack_prev_r <= i_rst_n ? o_alloc_ack : '0;
     ctx_prev_r <= i_alloc_ctx;
   end
 
@@ -526,6 +564,7 @@ module ilc_buf_alloc_props
   always_comb if (checking) a_hold_kept: assert (hold_kept);
   always_comb if (checking) a_hold_taken: assert (hold_taken);
   always_comb if (checking) a_wait: assert (wait_ok);
+  always_comb if (checking) a_offer: assert (offer_ok);
   always_comb if (checking) a_busy: assert (o_slot_busy == holds);
   always_comb if (checking) a_state: assert (state_ok);
   always_comb if (checking) a_list: assert (list_ok);
@@ -572,6 +611,8 @@ module ilc_buf_alloc_props
     else $error("ilc_buf_alloc_props: a hold ended without its own grant or a drop");
   a_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> wait_ok)
     else $error("ilc_buf_alloc_props: park wait bit set or kept against its refusals and holds");
+  a_offer: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> offer_ok)
+    else $error("ilc_buf_alloc_props: hold given at a first offer, or a second offer without a hold");
   a_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_slot_busy == holds)
     else $error("ilc_buf_alloc_props: busy slots differ from the slots held");
   a_state: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> state_ok)
@@ -629,5 +670,12 @@ bind ilc_buf_alloc ilc_buf_alloc_props #(
   .rtl_drop         (drop_r),
   .rtl_rsv_hold     (rsv_hold_r),
   .rtl_sh_hold      (sh_hold_r),
-  .rtl_rsv_room     (rsv_room_r)
+  .rtl_rsv_room     (rsv_room_r),
+  .rtl_woken        (woken_r),
+  .rtl_cand         (cand_r),
+  .rtl_cand_idx     (cand_idx_r),
+  .rtl_cand_any     (cand_any_r),
+  .rtl_req          (req_r),
+  .rtl_ack          (ack_r),
+  .rtl_req_ctx      (alloc_ctx)
 );

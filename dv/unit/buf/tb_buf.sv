@@ -283,7 +283,9 @@ module tb_buf;
   int                q_hold_h [HIST][NUM_QUEUES];
   int                q_hold_late_h [HIST][NUM_QUEUES];
   logic [NUM_DQ-1:0] refused_now;
+  logic [NUM_DQ-1:0] woken_m = '0;                    // offered without a hold since the last grant
   int                waits_set = 0;
+  int                wakes = 0;
   int                holds_given = 0;
   int                holds_taken = 0;
   int                holds_dropped = 0;
@@ -527,10 +529,23 @@ module tb_buf;
           errors++;
         end
       end
-      if (!waits[i] && wait_h[0][i] && !dropped[i] && !(hold[i] && !hold_h[0][i])) begin
-        $error("wait bit of die %0d queue %0d cleared without a hold", i / NUM_QUEUES, i % NUM_QUEUES);
-        errors++;
+      // The first offer after a grant lowers the wait bit alone, and the
+      // next one brings a hold.
+      if (!waits[i] && wait_h[0][i] && !dropped[i]) begin
+        if (hold[i] && !hold_h[0][i] && !woken_m[i]) begin
+          $error("hold given to die %0d queue %0d at its first offer", i / NUM_QUEUES, i % NUM_QUEUES);
+          errors++;
+        end
+        if (!(hold[i] && !hold_h[0][i]) && woken_m[i]) begin
+          $error("die %0d queue %0d offered again without a hold", i / NUM_QUEUES, i % NUM_QUEUES);
+          errors++;
+        end
+        if (!hold[i]) begin
+          wakes++;
+          woken_m[i] = 1'b1;
+        end
       end
+      if (taken || dropped[i]) woken_m[i] = 1'b0;
       if (refused_h[0][i] && !dropped[i] && !waits[i]) begin
         $error("refusal of die %0d queue %0d left its wait bit low", i / NUM_QUEUES, i % NUM_QUEUES);
         errors++;
@@ -1228,10 +1243,14 @@ module tb_buf;
           ctx.row = ROW_W'($urandom());
           ctx.mode = random_mode();
 
-          // Parked jobs come back once they hold a slot. Like the job
-          // manager, the bench mostly leaves a waiting die and queue alone.
+          // Parked jobs come back once they are offered, with or without a
+          // hold. Like the job manager, the bench leaves a waiting die and
+          // queue alone, because a request of a waiting pair would hide an
+          // offer from the wait bit.
           for (int i = c * DIES_PER_CHAN * NUM_QUEUES; i < (c + 1) * DIES_PER_CHAN * NUM_QUEUES; i++) begin
-            if (u_dut.u_alloc.hold_r[i]) held.push_back(i);
+            if (u_dut.u_alloc.hold_r[i] || (woken_m[i] && !park_wait[i/NUM_QUEUES][i%NUM_QUEUES])) begin
+              held.push_back(i);
+            end
           end
           if (held.size() != 0 && $urandom_range(1) == 0) begin
             int i;
@@ -1239,7 +1258,7 @@ module tb_buf;
             ctx.die = DIE_W'((i / NUM_QUEUES) % DIES_PER_CHAN);
             ctx.queue = QUEUE_W'(i % NUM_QUEUES);
           end
-          if (park_wait[dq_of(ctx)/NUM_QUEUES][ctx.queue] && $urandom_range(7) != 0) begin
+          if (park_wait[dq_of(ctx)/NUM_QUEUES][ctx.queue]) begin
             alloc_req[c] <= 1'b0;
           end else begin
             alloc_req[c] <= 1'b1;
@@ -1473,7 +1492,8 @@ module tb_buf;
     $display("allocation: %0d reserved, %0d shared, %0d refused (%0d at the recovery cap)",
              grants_rsv, grants_sh, refusals, refusals_die);
     $display("grants on a die where another queue is at its recovery cap: %0d", grants_beside_cap);
-    $display("park waits set %0d, holds given %0d, taken %0d, dropped %0d", waits_set, holds_given,
+    $display("park waits set %0d, offers without a hold %0d, holds given %0d, taken %0d, dropped %0d",
+             waits_set, wakes, holds_given,
              holds_taken, holds_dropped);
     $display("soft slots: %0d reserved, %0d shared, %0d freed, %0d cycles of a queue at its cap",
              ss_grants_rsv, ss_grants_sh, ss_frees, ss_cap_waits);
@@ -1497,7 +1517,7 @@ module tb_buf;
       $error("the recovery allowance was not exercised");
       errors++;
     end
-    if (!fill_stress && (waits_set == 0 || holds_given == 0 || holds_taken == 0)) begin
+    if (!fill_stress && (waits_set == 0 || wakes == 0 || holds_given == 0 || holds_taken == 0)) begin
       $error("park waits and holds were not exercised");
       errors++;
     end
