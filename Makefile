@@ -52,13 +52,25 @@ ci-mutants:
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
+# Blocks that layout takes at a reduced size are linted at that size too.
+LINT_BLOCKS := $(patsubst PNR_PARAMS_%,%,$(filter PNR_PARAMS_%,$(.VARIABLES)))
+
+lint-verilator: $(addprefix lint-verilator-,$(LINT_BLOCKS))
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
+
+lint-verilator-%:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt rtl/lint/waivers_block.vlt -f $(RTL_F) \
+	  --top-module $* $(foreach param,$(call pnr_params,$*),-G$(param))
 
 # Casts that pin the width of a wrapping difference are kept for the reader,
 # although the operands already have that width.
-lint-slang:
-	slang --quiet -Wextra -Wno-useless-cast -Werror -f $(RTL_F) --top $(TOP)
+SLANG_OPTS := --quiet -Wextra -Wno-useless-cast -Werror
+
+lint-slang: $(addprefix lint-slang-,$(LINT_BLOCKS))
+	slang $(SLANG_OPTS) -f $(RTL_F) --top $(TOP)
+
+lint-slang-%:
+	slang $(SLANG_OPTS) -f $(RTL_F) --top $* $(foreach param,$(call pnr_params,$*),-G $(param))
 
 elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
