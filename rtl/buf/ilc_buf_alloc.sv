@@ -43,6 +43,10 @@ module ilc_buf_alloc
   localparam int FCNT_W = $clog2(NUM_FREE + 1);
   localparam int HCNT_W = $clog2(RSV_CHAN + 1);           // reserved slots of one channel
   localparam int DQ_CHAN = DIES_PER_CHAN * NUM_QUEUES;     // die and queue pairs of one channel
+  localparam int MEMBER_W = DQ_W / 2;                      // pairs of one group in the offer pick
+  localparam int MEMBERS = 1 << MEMBER_W;
+  localparam int GROUP_W = DQ_W - MEMBER_W;
+  localparam int GROUPS = 1 << GROUP_W;
 
   // Reserved and shared slots, by slot number.
   function automatic logic [SLOTS-1:0] shared_map();
@@ -274,11 +278,15 @@ module ilc_buf_alloc
   // Requests and contexts are registered where they enter, because the
   // decision does not fit in the cycle together with the wires from the
   // sequencers. A request is held until its answer, so the register still
-  // shows it in the cycle after the answer, and that copy is masked.
+  // shows it in the cycle after the answer, and that copy is masked. The
+  // die and queue are also registered one-hot, which keeps the lookups of
+  // the pair's hold and recovery bits off the context's fan-out.
   logic [NUM_CHAN-1:0]                 req_r;
   logic [NUM_CHAN-1:0]                 ack_r;
   logic [NUM_CHAN-1:0]                 alloc_req;
   sect_ctx_t                           alloc_ctx [NUM_CHAN];
+  logic [NUM_CHAN-1:0][DQ_CHAN-1:0]    req_pair_r;     // die and queue within the channel
+  logic [NUM_CHAN-1:0][NUM_DQ-1:0]     req_hot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -291,10 +299,17 @@ module ilc_buf_alloc
   end
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CHAN; c++) alloc_ctx[c] <= i_alloc_ctx[c];
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      alloc_ctx[c] <= i_alloc_ctx[c];
+      req_pair_r[c] <= DQ_CHAN'(1) << {i_alloc_ctx[c].die, i_alloc_ctx[c].queue};
+    end
   end
 
   assign alloc_req = req_r & ~ack_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) req_hot[c] = NUM_DQ'(req_pair_r[c]) << (c * DQ_CHAN);
+  end
 
   // DECISION
   // Candidates and rooms come from the state of the previous cycle, so a
@@ -311,8 +326,9 @@ module ilc_buf_alloc
   logic [NUM_CHAN-1:0]                 take_free_sh;   // shared takes without a hold
   logic [NUM_CHAN-1:0]                 take;
   logic [SLOT_W-1:0]                   take_slot [NUM_CHAN];
-  logic [NUM_CHAN-1:0][QUEUE_W-1:0]    req_queue;
-  logic [NUM_CHAN-1:0][DQ_W-1:0]       req_dq;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] req_queue;      // one-hot
+  logic [NUM_CHAN-1:0][SCNT_W-1:0]     req_cnt;        // the queue's shared count
+  logic [NUM_CHAN-1:0][5:0]            req_cap;
   logic [NUM_CHAN-1:0]                 rcv_block;
   logic [NUM_CHAN-1:0]                 holder;
   logic [NUM_CHAN-1:0]                 holder_sh;
@@ -335,11 +351,21 @@ module ilc_buf_alloc
 
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      req_queue[c] = alloc_ctx[c].queue;
-      req_dq[c] = dq_index(CHAN_W'(c), alloc_ctx[c].die, alloc_ctx[c].queue);
-      rcv_block[c] = rcv_full_r[req_dq[c]];
-      holder[c] = alloc_req[c] && hold_r[req_dq[c]];
-      holder_sh[c] = hold_sh_r[req_dq[c]];
+      req_queue[c] = '0;
+      for (int d = 0; d < DIES_PER_CHAN; d++) begin
+        req_queue[c] = req_queue[c] | req_pair_r[c][d*NUM_QUEUES+:NUM_QUEUES];
+      end
+      req_cnt[c] = '0;
+      req_cap[c] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (req_queue[c][q]) begin
+          req_cnt[c] = req_cnt[c] | shared_cnt_r[q];
+          req_cap[c] = req_cap[c] | i_shared_cap[q];
+        end
+      end
+      rcv_block[c] = (req_hot[c] & rcv_full_r) != '0;
+      holder[c] = alloc_req[c] && (req_hot[c] & hold_r) != '0;
+      holder_sh[c] = (req_hot[c] & hold_sh_r) != '0;
     end
   end
 
@@ -358,12 +384,12 @@ module ilc_buf_alloc
     for (int c = 0; c < NUM_CHAN; c++) begin
       take_rsv[c] = decide && alloc_req[c]
                     && (holder[c] ? !holder_sh[c] : (!rcv_block[c] && rsv_room_r[c]));
-      held = (SCNT_W + 1)'(shared_cnt_r[req_queue[c]]);
+      held = (SCNT_W + 1)'(req_cnt[c]);
       for (int p = 0; p < c; p++) begin
-        if (take_free_sh[p] && req_queue[p] == req_queue[c]) held = held + 1'b1;
+        if (take_free_sh[p] && (req_queue[p] & req_queue[c]) != '0) held = held + 1'b1;
       end
       take_free_sh[c] = decide && alloc_req[c] && !holder[c] && !rcv_block[c] && !rsv_room_r[c]
-                        && (held < (SCNT_W + 1)'(i_shared_cap[req_queue[c]]))
+                        && (held < (SCNT_W + 1)'(req_cap[c]))
                         && sh_room_r[next_room];
       taken[c] = take_free_sh[c] || (decide && holder[c] && holder_sh[c]);
       take_slot[c] = taken[c] ? sh_slot_r[next_cand] : rsv_slot_r[c];
@@ -453,9 +479,9 @@ module ilc_buf_alloc
     granted = '0;
     take_hold = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
-      if (o_alloc_ack[c] && !o_alloc_ok[c]) refused[req_dq[c]] = 1'b1;
-      if (o_alloc_ack[c] && o_alloc_ok[c]) granted[req_dq[c]] = 1'b1;
-      if (decide && holder[c]) take_hold[req_dq[c]] = 1'b1;
+      if (o_alloc_ack[c] && !o_alloc_ok[c]) refused = refused | req_hot[c];
+      if (o_alloc_ack[c] && o_alloc_ok[c]) granted = granted | req_hot[c];
+      if (decide && holder[c]) take_hold = take_hold | req_hot[c];
     end
     for (int i = 0; i < NUM_DQ; i++) begin
       drop[i] = i_q_aborting[queue_of_dq(i)] || i_chan_rst[chan_of_dq(i)]
@@ -469,17 +495,46 @@ module ilc_buf_alloc
   // Round-robin from the pair after the last offer, over the eligible pairs
   // of the cycle before. The pick is registered, and the offer checks its
   // room again against the counts of the cycle before the offer, which no
-  // action has changed since.
-  always_comb begin
-    logic [NUM_DQ-1:0] upper;
-    logic [NUM_DQ-1:0] pool;
-    for (int i = 0; i < NUM_DQ; i++) upper[i] = elig_r[i] && DQ_W'(i) >= hold_ptr_r;
-    pool = (upper != '0) ? upper : elig_r;
-    pick = pool & (~pool + 1'b1);
-    pick_idx = '0;
-    for (int i = 0; i < NUM_DQ; i++) begin
-      if (pick[i]) pick_idx = pick_idx | DQ_W'(i);
+  // action has changed since. The pairs are searched in groups, so the pick
+  // takes two short priority encoders instead of one across every pair.
+  function automatic logic [MEMBER_W-1:0] first_member(logic [MEMBERS-1:0] bits);
+    logic [MEMBER_W-1:0] idx;
+    idx = '0;
+    for (int i = MEMBERS - 1; i >= 0; i--) begin
+      if (bits[i]) idx = MEMBER_W'(i);
     end
+    return idx;
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] first_group(logic [GROUPS-1:0] bits);
+    logic [GROUP_W-1:0] idx;
+    idx = '0;
+    for (int i = GROUPS - 1; i >= 0; i--) begin
+      if (bits[i]) idx = GROUP_W'(i);
+    end
+    return idx;
+  endfunction
+
+  always_comb begin
+    logic [GROUPS-1:0][MEMBERS-1:0]   members;
+    logic [GROUPS-1:0][MEMBER_W-1:0]  firsts;
+    logic [GROUPS-1:0]                group_any;
+    logic [GROUPS-1:0]                group_after;
+    logic [MEMBERS-1:0]               own;       // the pointer's group from the pointer on
+    logic [GROUP_W-1:0]               ptr_group;
+    logic [MEMBER_W-1:0]              ptr_member;
+    logic [GROUP_W-1:0]               group;
+    {ptr_group, ptr_member} = hold_ptr_r;
+    members = elig_r;
+    for (int g = 0; g < GROUPS; g++) begin
+      firsts[g] = first_member(members[g]);
+      group_any[g] = members[g] != '0;
+      group_after[g] = group_any[g] && GROUP_W'(g) > ptr_group;
+    end
+    for (int m = 0; m < MEMBERS; m++) own[m] = members[ptr_group][m] && MEMBER_W'(m) >= ptr_member;
+    group = (group_after != '0) ? first_group(group_after) : first_group(group_any);
+    pick_idx = (own != '0) ? {ptr_group, first_member(own)} : {group, firsts[group]};
+    pick = (elig_r != '0) ? NUM_DQ'(1) << pick_idx : '0;
   end
 
   assign cand_chan = cand_idx_r[DQ_W-1-:CHAN_W];
@@ -665,7 +720,7 @@ module ilc_buf_alloc
         sh_dec_r[q] <= dec;
         cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]) - drop_sh_cnt[q] + SCNT_W'(give_sh_queue[q]);
         for (int c = 0; c < NUM_CHAN; c++) begin
-          if (take_free_sh[c] && req_queue[c] == QUEUE_W'(q)) cnt = cnt + 1'b1;
+          if (take_free_sh[c] && req_queue[c][q]) cnt = cnt + 1'b1;
         end
         shared_cnt_r[q] <= cnt;
       end

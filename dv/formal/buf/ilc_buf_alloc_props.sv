@@ -11,7 +11,8 @@ module ilc_buf_alloc_props
   localparam int LCNT_W = $clog2(SHARED + 1),
   localparam int FCNT_W = $clog2(NUM_FREE + 1),
   localparam int HCNT_W = $clog2(2 * RSV_BANK + 1),
-  localparam int NUM_DQ = NUM_DIES * NUM_QUEUES
+  localparam int NUM_DQ = NUM_DIES * NUM_QUEUES,
+  localparam int PAIRS = NUM_DQ / NUM_CHAN
 ) (
   input logic                              i_clk,
   input logic                              i_rst_n,
@@ -60,7 +61,8 @@ module ilc_buf_alloc_props
   input logic                              rtl_cand_any,
   input logic [NUM_CHAN-1:0]               rtl_req,
   input logic [NUM_CHAN-1:0]               rtl_ack,
-  input sect_ctx_t                         rtl_req_ctx [NUM_CHAN]
+  input sect_ctx_t                         rtl_req_ctx [NUM_CHAN],
+  input logic [NUM_CHAN-1:0][PAIRS-1:0]    rtl_req_pair
 );
 
   localparam int CNT_W = 8;
@@ -452,6 +454,8 @@ module ilc_buf_alloc_props
     if (rtl_req != req_prev_r || rtl_ack != ack_prev_r) state_ok = 1'b0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (rtl_req[c] && rtl_req_ctx[c] != ctx_prev_r[c]) state_ok = 1'b0;
+      if (rtl_req[c] && rtl_req_pair[c] != (PAIRS'(1) << (int'(ctx_prev_r[c].die) * NUM_QUEUES + int'(ctx_prev_r[c].queue))))
+        state_ok = 1'b0;
     end
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (CNT_W'(rtl_rsv_hold[c]) != rsv_holds_late[c]) state_ok = 1'b0;
@@ -677,5 +681,6 @@ bind ilc_buf_alloc ilc_buf_alloc_props #(
   .rtl_cand_any     (cand_any_r),
   .rtl_req          (req_r),
   .rtl_ack          (ack_r),
-  .rtl_req_ctx      (alloc_ctx)
+  .rtl_req_ctx      (alloc_ctx),
+  .rtl_req_pair     (req_pair_r)
 );
