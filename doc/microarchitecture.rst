@@ -167,30 +167,40 @@ when the queue's slots marked in recovery on the sector's die number
 third cycle after it, and a free from the fourth. The slot table shows a new slot's context from the
 cycle after the answer.
 
-The allocator decides in the cycle before the answer, from candidates
-registered in the cycle before the decision. It makes a decision or gives a
-hold only in a cycle that follows one with neither, and when requests and an
-eligible hold both wait in such a cycle, the one that did not act last goes
-first. A request first held in cycle n is therefore answered at the latest
-in cycle n + 4.
+The allocator registers each request and its context where they enter. It
+decides in the cycle before the answer, from the registered request and
+from candidates registered in the cycle before the decision. The registered
+copy of a request in the cycle after its answer is ignored. The allocator
+makes a decision or gives a hold only in a cycle that follows one with
+neither, and when requests and an offer both wait in such a cycle, the one
+that did not act last goes first. A request first held in cycle n is
+therefore answered at the latest in cycle n + 5.
 
 A refusal answered in cycle n sets the allocator's ``o_park_wait[g][q]``
 bit, from flops, for the sector's die g (channel times dies per channel
 plus die) and queue q. The bit is high from cycle n + 1. A die and queue is
-eligible for a hold in cycle m when, in cycle m - 1, its bit was high, its
-queue was not aborting, its channel was not in reset, the queue was under
-``DIE_RCV_CAP`` on the die, and either the channel had more free reserved
-slots than reserved holds or the shared pool had more free slots than shared
-holds while the queue's shared slots and shared holds together were fewer
-than its ``SHARED_CAP``. Free slots and a queue's shared slots are counted
-with the lags of the refusal rule (Sharing rules in the interface
-specification). The allocator gives at most one hold a cycle, in a cycle it
-may act in, round-robin over the eligible pairs in the order of g times the
-number of queues plus q, starting after the pair that had the last hold. The hold is
-of the reserved kind when the channel had a reserved slot to spare, and
-shared otherwise. A hold given in cycle m clears the bit from cycle m + 1.
-So a bit set from cycle n + 1 takes its hold at the earliest in cycle n + 2,
-and falls in cycle n + 3.
+eligible in cycle m when its bit is high, its queue is not aborting, its
+channel is not in reset, the queue is under ``DIE_RCV_CAP`` on the die, and
+either the channel has more free reserved slots than reserved holds or the
+shared pool has more free slots than shared holds while the queue's shared
+slots and shared holds together are fewer than its ``SHARED_CAP``. Free
+slots and a queue's shared slots are counted with the lags of the refusal
+rule (Sharing rules in the interface specification). In every cycle the
+allocator picks one pair that was eligible in the cycle before,
+round-robin in the order of g times the number of queues plus q, starting
+after the pair of the last offer, and registers the pick.
+
+An offer in cycle m goes to the pair picked in cycle m - 1, in a cycle the
+allocator may act in. It is made only if the pair still waits, its queue
+is not aborting, its channel is not in reset and its job has not ended in
+cycle m, and the counts of cycle m - 1 still leave it a slot. The first
+offer after the pair's last grant only clears the bit. A pair refused
+again after such an offer gets a hold with its next offer. The hold is of the
+reserved kind when the channel had a reserved slot to spare in cycle m - 1,
+and shared otherwise. An offer in cycle m clears the bit from cycle m + 1,
+so a bit set from cycle n + 1 is offered at the earliest in cycle n + 3 and
+falls in cycle n + 4. The mark of an offer without a hold is cleared by a
+grant to the pair or by a drop.
 
 A hold is a count, not a slot number. Every other request sees one slot of
 that kind as taken, and a shared hold counts against its queue's
