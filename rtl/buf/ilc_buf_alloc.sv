@@ -340,14 +340,15 @@ module ilc_buf_alloc
   logic                                offer_ok;
   logic                                wake;
   logic                                cand_woken;
+  logic                                cand_woken_twice;
   logic [CHAN_W-1:0]                   cand_chan;
   logic [QUEUE_W-1:0]                  cand_queue;
 
   assign want_hold = cand_any_r;
   assign decide = !decided_r && !gave_r && (alloc_req != '0) && (!want_hold || gave_last_r);
   assign offer_turn = !decided_r && !gave_r && want_hold && !decide;
-  assign give = offer_turn && offer_ok && cand_woken;
-  assign wake = offer_turn && offer_ok && !cand_woken;
+  assign give = offer_turn && offer_ok && cand_woken_twice;
+  assign wake = offer_turn && offer_ok && !cand_woken_twice;
 
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
@@ -430,12 +431,13 @@ module ilc_buf_alloc
   // A refusal sets the wait bit of its die and queue from the answer cycle,
   // while the request and its context are still held, so the bit shows from
   // the cycle after the answer. A waiting pair whose job could now take a
-  // slot is offered again. The first offer after a grant only lowers the wait
-  // bit, and a pair refused again after such an offer gets a hold with its
-  // next offer. A hold keeps its slot idle through the job's array read, so
-  // it is kept for the job that has already lost its slot once.
+  // slot is offered again. The first two offers after a grant only lower the
+  // wait bit, and a pair refused again after both gets a hold with its next
+  // offer. A hold keeps its slot idle through the job's array read, which
+  // cost more supply than the repeated reads when holds came earlier.
   logic [NUM_DQ-1:0]                   wait_r;
   logic [NUM_DQ-1:0]                   woken_r;        // offered without a hold since its last grant
+  logic [NUM_DQ-1:0]                   woken_twice_r;  // and offered so twice
   logic [NUM_DQ-1:0]                   drop;
   logic [NUM_DQ-1:0]                   drop_r;         // holds dropped, still in the counts
   logic [NUM_DQ-1:0]                   refused;
@@ -543,6 +545,7 @@ module ilc_buf_alloc
                      || (i_park_end && i_park_end_dq == (GDIE_W + QUEUE_W)'(cand_idx_r));
   assign cand_live = ((cand_r & wait_r & ~rcv_full_r) != '0) && !cand_drop;
   assign cand_woken = (cand_r & woken_r) != '0;
+  assign cand_woken_twice = (cand_r & woken_twice_r) != '0;
   assign cand_rsv = rsv_room_r[cand_chan];
   assign offer_ok = cand_live && (cand_rsv || (sh_room_r[0] && queue_room_r[cand_queue]));
 
@@ -574,6 +577,7 @@ module ilc_buf_alloc
     if (!i_rst_n) begin
       wait_r <= '0;
       woken_r <= '0;
+      woken_twice_r <= '0;
       hold_r <= '0;
       hold_sh_r <= '0;
       drop_r <= '0;
@@ -588,6 +592,7 @@ module ilc_buf_alloc
     end else begin
       wait_r <= ((wait_r & ~((give || wake) ? cand_r : '0)) | refused) & ~drop;
       woken_r <= ((woken_r | (wake ? cand_r : '0)) & ~granted) & ~drop;
+      woken_twice_r <= ((woken_twice_r | ((wake && cand_woken) ? cand_r : '0)) & ~granted) & ~drop;
       hold_r <= ((hold_r & ~take_hold) | (give ? cand_r : '0)) & ~drop;
       drop_r <= ((hold_r & ~take_hold) | (give ? cand_r : '0)) & drop;
       for (int i = 0; i < NUM_DQ; i++) begin

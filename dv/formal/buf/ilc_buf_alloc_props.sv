@@ -56,6 +56,7 @@ module ilc_buf_alloc_props
   input logic [LCNT_W-1:0]                 rtl_sh_hold,
   input logic [NUM_CHAN-1:0]               rtl_rsv_room,
   input logic [NUM_DQ-1:0]                 rtl_woken,
+  input logic [NUM_DQ-1:0]                 rtl_woken_twice,
   input logic [NUM_DQ-1:0]                 rtl_cand,
   input logic [$clog2(NUM_DQ)-1:0]         rtl_cand_idx,
   input logic                              rtl_cand_any,
@@ -219,6 +220,8 @@ module ilc_buf_alloc_props
   logic [NUM_DQ-1:0]   granted_prev_r;
   logic [NUM_DQ-1:0]   woken_prev_r;     // offered without a hold since the last grant
   logic [NUM_DQ-1:0]   woken;
+  logic [NUM_DQ-1:0]   woken_twice_prev_r;
+  logic [NUM_DQ-1:0]   woken_twice;
 
   // Cleared by reset, so the first cycle after it checks nothing stale.
   always_ff @(posedge i_clk) begin
@@ -232,6 +235,7 @@ module ilc_buf_alloc_props
     refused_prev_r <= i_rst_n ? refused : '0;
     granted_prev_r <= i_rst_n ? granted : '0;
     woken_prev_r <= i_rst_n ? woken : '0;
+    woken_twice_prev_r <= i_rst_n ? woken_twice : '0;
   end
 
   // SHARED SLOTS PER QUEUE
@@ -404,7 +408,7 @@ module ilc_buf_alloc_props
         hold_taken = 1'b0;
     end
 
-    // An offer lowers a wait bit. The first one after a grant comes without
+    // An offer lowers a wait bit. The first two after a grant come without
     // a hold, and the next one with a hold.
     offer_ok = 1'b1;
     for (int i = 0; i < NUM_DQ; i++) begin
@@ -412,9 +416,11 @@ module ilc_buf_alloc_props
       logic rose;
       fell = wait_prev_r[i] && !o_park_wait[i] && !drop_prev_r[i];
       rose = rtl_hold[i] && !hold_prev_r[i];
-      if (rose && !(fell && woken_prev_r[i])) offer_ok = 1'b0;
-      if (fell && !rose && woken_prev_r[i]) offer_ok = 1'b0;
+      if (rose && !(fell && woken_twice_prev_r[i])) offer_ok = 1'b0;
+      if (fell && !rose && woken_twice_prev_r[i]) offer_ok = 1'b0;
       woken[i] = (woken_prev_r[i] || (fell && !rose)) && !granted_prev_r[i] && !drop_prev_r[i];
+      woken_twice[i] = (woken_twice_prev_r[i] || (fell && !rose && woken_prev_r[i])) && !granted_prev_r[i]
+                       && !drop_prev_r[i];
     end
 
     wait_ok = (o_park_wait & rtl_hold) == '0
@@ -448,7 +454,7 @@ module ilc_buf_alloc_props
       if (held_r[s] && o_slot_ctx[s].queue != held_queue_r[s]) state_ok = 1'b0;
     end
     if ((rtl_hold & rtl_drop) != '0 || CNT_W'(rtl_sh_hold) != sh_holds_late) state_ok = 1'b0;
-    if (rtl_woken != woken) state_ok = 1'b0;
+    if (rtl_woken != woken || rtl_woken_twice != woken_twice || (woken_twice & ~woken) != '0) state_ok = 1'b0;
     if (rtl_cand != '0 && rtl_cand != (NUM_DQ'(1) << rtl_cand_idx)) state_ok = 1'b0;
     if (rtl_cand_any != (rtl_cand != '0)) state_ok = 1'b0;
     if (rtl_req != req_prev_r || rtl_ack != ack_prev_r) state_ok = 1'b0;
@@ -616,7 +622,7 @@ module ilc_buf_alloc_props
   a_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> wait_ok)
     else $error("ilc_buf_alloc_props: park wait bit set or kept against its refusals and holds");
   a_offer: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> offer_ok)
-    else $error("ilc_buf_alloc_props: hold given at a first offer, or a second offer without a hold");
+    else $error("ilc_buf_alloc_props: hold given at a first or second offer, or a third offer without a hold");
   a_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_slot_busy == holds)
     else $error("ilc_buf_alloc_props: busy slots differ from the slots held");
   a_state: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> state_ok)
@@ -676,6 +682,7 @@ bind ilc_buf_alloc ilc_buf_alloc_props #(
   .rtl_sh_hold      (sh_hold_r),
   .rtl_rsv_room     (rsv_room_r),
   .rtl_woken        (woken_r),
+  .rtl_woken_twice  (woken_twice_r),
   .rtl_cand         (cand_r),
   .rtl_cand_idx     (cand_idx_r),
   .rtl_cand_any     (cand_any_r),

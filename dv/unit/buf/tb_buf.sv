@@ -283,7 +283,7 @@ module tb_buf;
   int                q_hold_h [HIST][NUM_QUEUES];
   int                q_hold_late_h [HIST][NUM_QUEUES];
   logic [NUM_DQ-1:0] refused_now;
-  logic [NUM_DQ-1:0] woken_m = '0;                    // offered without a hold since the last grant
+  int                woken_m [NUM_DQ];                // offers without a hold since the last grant
   int                waits_set = 0;
   int                wakes = 0;
   int                holds_given = 0;
@@ -529,23 +529,24 @@ module tb_buf;
           errors++;
         end
       end
-      // The first offer after a grant lowers the wait bit alone, and the
-      // next one brings a hold.
+      // The first two offers after a grant lower the wait bit alone, and
+      // the next one brings a hold.
       if (!waits[i] && wait_h[0][i] && !dropped[i]) begin
-        if (hold[i] && !hold_h[0][i] && !woken_m[i]) begin
-          $error("hold given to die %0d queue %0d at its first offer", i / NUM_QUEUES, i % NUM_QUEUES);
+        if (hold[i] && !hold_h[0][i] && woken_m[i] < 2) begin
+          $error("hold given to die %0d queue %0d at offer %0d", i / NUM_QUEUES, i % NUM_QUEUES,
+                 woken_m[i] + 1);
           errors++;
         end
-        if (!(hold[i] && !hold_h[0][i]) && woken_m[i]) begin
-          $error("die %0d queue %0d offered again without a hold", i / NUM_QUEUES, i % NUM_QUEUES);
+        if (!(hold[i] && !hold_h[0][i]) && woken_m[i] >= 2) begin
+          $error("die %0d queue %0d offered a third time without a hold", i / NUM_QUEUES, i % NUM_QUEUES);
           errors++;
         end
         if (!hold[i]) begin
           wakes++;
-          woken_m[i] = 1'b1;
+          woken_m[i]++;
         end
       end
-      if (taken || dropped[i]) woken_m[i] = 1'b0;
+      if (taken || dropped[i]) woken_m[i] = 0;
       if (refused_h[0][i] && !dropped[i] && !waits[i]) begin
         $error("refusal of die %0d queue %0d left its wait bit low", i / NUM_QUEUES, i % NUM_QUEUES);
         errors++;
@@ -1248,7 +1249,7 @@ module tb_buf;
           // queue alone, because a request of a waiting pair would hide an
           // offer from the wait bit.
           for (int i = c * DIES_PER_CHAN * NUM_QUEUES; i < (c + 1) * DIES_PER_CHAN * NUM_QUEUES; i++) begin
-            if (u_dut.u_alloc.hold_r[i] || (woken_m[i] && !park_wait[i/NUM_QUEUES][i%NUM_QUEUES])) begin
+            if (u_dut.u_alloc.hold_r[i] || (woken_m[i] != 0 && !park_wait[i/NUM_QUEUES][i%NUM_QUEUES])) begin
               held.push_back(i);
             end
           end
