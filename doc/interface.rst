@@ -962,19 +962,19 @@ Sharing rules
   ``DIE_RCV_CAP`` on the die. Only a free, a recovery end of its queue on
   that die, or a write of ``SHARED_CAP`` or ``DIE_RCV_CAP`` can bring that
   about, so a parked job never repeats an array read while nothing has
-  changed. The first offer after the job's last grant holds no slot, so
+  changed. The first two offers after the job's last grant hold no slot, so
   no slot stays idle through the job's array read, and its next slot
-  request is decided like any other. A job that is refused again after such
-  an offer is offered with a hold: the allocator holds one slot for it from
-  the cycle after the offer. The held slot counts as taken for every other
-  request and, if shared, against the job's queue, until the job's next slot
-  request. That request is granted a slot of the held kind, even if the
-  queue has since reached a cap. So a job is refused at most twice between
-  two grants, and a parked job repeats its array read at most twice before
-  it gets its slot. The allocator makes at most one offer a cycle,
-  round-robin over the parked jobs that can take a slot, so once a slot is
-  free for it a parked job waits for at most one offer to each other parked
-  job that can take a slot.
+  request is decided like any other. A job that is refused again after two
+  such offers is offered with a hold: the allocator holds one slot for it
+  from the cycle after the offer. The held slot counts as taken for every
+  other request and, if shared, against the job's queue, until the job's
+  next slot request. That request is granted a slot of the held kind, even
+  if the queue has since reached a cap. So a job is refused at most three
+  times between two grants, and a parked job repeats its array read at most
+  three times before it gets its slot. The allocator makes at most one
+  offer a cycle, round-robin over the parked jobs that can take a slot, so
+  once a slot is free for it a parked job waits for at most one offer to
+  each other parked job that can take a slot.
 * A hold that its job does not use is dropped when the job ends (a die
   timeout before its first slot request, for example), and a hold and a
   parked job are dropped when the job's queue aborts or its channel resets.

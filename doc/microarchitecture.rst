@@ -193,13 +193,13 @@ after the pair of the last offer, and registers the pick.
 An offer in cycle m goes to the pair picked in cycle m - 1, in a cycle the
 allocator may act in. It is made only if the pair still waits, its queue
 is not aborting, its channel is not in reset and its job has not ended in
-cycle m, and the counts of cycle m - 1 still leave it a slot. The first
-offer after the pair's last grant only clears the bit. A pair refused
-again after such an offer gets a hold with its next offer. The hold is of the
+cycle m, and the counts of cycle m - 1 still leave it a slot. The first two
+offers after the pair's last grant only clear the bit. A pair refused again
+after two such offers gets a hold with its next offer. The hold is of the
 reserved kind when the channel had a reserved slot to spare in cycle m - 1,
 and shared otherwise. An offer in cycle m clears the bit from cycle m + 1,
 so a bit set from cycle n + 1 is offered at the earliest in cycle n + 3 and
-falls in cycle n + 4. The mark of an offer without a hold is cleared by a
+falls in cycle n + 4. The count of offers without a hold is cleared by a
 grant to the pair or by a drop.
 
 A hold is a count, not a slot number. Every other request sees one slot of
