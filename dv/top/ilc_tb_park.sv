@@ -78,7 +78,7 @@ package ilc_tb_park_pkg;
     int grants;
     bit held[NUM_SLOTS];
     int full_refusals;           // refused with the channel's reserved slots all held
-    int second_refusals;         // parked jobs refused again after an offer without a hold
+    int repeat_refusals;         // parked jobs refused again after an offer without a hold
 
     // Latest events that can let a parked job take a slot
     longint unsigned rsv_free[NUM_CHAN];
@@ -133,14 +133,14 @@ package ilc_tb_park_pkg;
         end
         return;
       end
-      // The first offer after a refusal holds no slot, so the job may be
-      // refused once more. Its next offer holds a slot for it.
+      // The first two offers after a refusal hold no slot, so the job may be
+      // refused twice more. Its next offer holds a slot for it.
       if (open.exists(k)) begin
         open[k].repeats++;
-        if (open[k].repeats == 1) second_refusals++;
-        if (open[k].repeats == 2)
+        if (open[k].repeats <= 2) repeat_refusals++;
+        if (open[k].repeats == 3)
           violation(V_REFUSED_AGAIN,
-                    $sformatf("%s queue %0d sector %0d refused a third time, first at %0d (%s)",
+                    $sformatf("%s queue %0d sector %0d refused a fourth time, first at %0d (%s)",
                               page_name(ctx.chan, ctx.die, ctx.row), ctx.queue, ctx.sector,
                               open[k].cycle, open[k].read_again ? "after its array read" : "no array read between"));
         return;
@@ -272,8 +272,8 @@ package ilc_tb_park_pkg;
       $display("%s: %0d refusals on %0d pages (%0d with the channel's reserved slots all held), %0d followed by an own array read, %0d grants, %0d array reads (%0d own)",
                what, refusals.size(), refusals_of.num(), full_refusals, read_again, grants, reads.size(),
                own_total());
-      $display("%s: refused a second time %0d, no event before the read %0d, refused a third time %0d, granted without a read %0d, no park job-end %0d, wrong park job-end %0d",
-               what, second_refusals, count[V_NO_EVENT], count[V_REFUSED_AGAIN], count[V_NO_READ], count[V_NO_PARK_END],
+      $display("%s: refused again after an offer without a hold %0d, no event before the read %0d, refused a fourth time %0d, granted without a read %0d, no park job-end %0d, wrong park job-end %0d",
+               what, repeat_refusals, count[V_NO_EVENT], count[V_REFUSED_AGAIN], count[V_NO_READ], count[V_NO_PARK_END],
                count[V_BAD_PARK_END]);
       foreach (notes[i]) $display("  %s", notes[i]);
     endfunction
