@@ -294,3 +294,14 @@ allocator was reviewed from the specification alone before it was merged.
      - minor
      - Reworded for a job parked beneath a re-read, the only park that keeps its die.
      - ``top.park_shared_cap`` (the resumed job's array read comes before its slot request)
+   * - 10
+     - Queue 0 holds ``DIE_RCV_CAP`` sectors of die 0.0 in recovery with firmware stopped, and its next job there parks. The parked job keeps the sequencer's one job slot of the die, so a clean queue 1 job on die 0.0 never reads until firmware acts. The same happens to a job parked at its queue's ``SHARED_CAP``.
+     - serious
+     - A parked job is handed back to the job table with its resume sector and keeps its place in its own queue's list of that die, so the die takes other queues' jobs. It is offered again only after a free or a recovery end that can change its refusal.
+     - ``top.rcv_cap8_other``, ``top.park_shared_cap``, ``top.park_random`` (parked jobs meeting other queues' jobs on the same dies, with the park probe), ``unit.jobq.park*``, ``unit.seq.park*``
+   * - 11
+     - A hold given at the first offer keeps its slot idle while the parked job is dispatched again and does its array read. With eight saturating queues and shared caps adding up to 60 of the 48 shared slots, one queue had a sector waiting only 79% of the time and the grant error reached 16.75%.
+     - serious
+     - The first two offers after a job's last grant hold no slot. A job refused again after two such offers gets a hold with its next offer, so a parked job is refused at most three times between two grants.
+     - ``top.dec_grant8`` (every queue saturated, 0.15% in the simulator), ``top.dec_grant8_over`` (2.10% on seed 1 with one queue at 97.3% against the test's 99% rule, listed as a known failure), ``buf_alloc`` proofs (``a_offer``), ``unit.buf.*``
+
