@@ -182,7 +182,7 @@ Recovery lists
 
 ``ilc_rcv`` keeps these lists in one next-pointer array: decode wait per
 queue, the writer list, re-read wait per die, soft-slot wait per queue,
-Chase wait per queue and mailbox wait per queue. A sector that fails hard decode is marked once to the
+Chase wait per queue, mailbox wait per queue and rebuild wait per queue. A sector that fails hard decode is marked once to the
 buffer (``rcvmark``), which counts marked slots per die and queue until the
 slot is freed.
 
@@ -193,6 +193,18 @@ is therefore written as well. That link is never read, because a link is
 read only while another entry stands behind its slot, and the push of that
 entry writes it again. The assertion ``a_link_written`` in ``ilc_rcv_list``
 checks this in every simulation of the unit and top-level testbenches.
+
+A rebuild-wait head is dropped like a discarded head while ``XOR_SHARE`` is
+zero, and that drop ends the sector ``UNCORRECTABLE`` unless it is
+discarded. The controller offers a head to ``ilc_xor`` only when its copy of
+``XOR_SHARE`` was above zero in the cycle before as well, because a drop
+chosen in that cycle may still pop the head. Its group test keeps, for every
+die, whether the die's own group (the bits of ``XOR_GROUP[k]`` that no lower
+group has) holds two or more dies, one cycle after its copy of the masks.
+The result of a rebuild enters the controller's event pick after the
+mailbox answers. The rebuilt flag is kept per slot beside the recovered
+flag and travels in ``rec_t``, through the writer's ``sect_end_t`` and into
+the ``REBUILT`` bitmap of the completion.
 
 Every read of the slot table, the slot contexts and the lists is either
 decoded through a one-hot head or made only for an index inside the array,

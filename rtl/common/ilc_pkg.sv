@@ -132,6 +132,7 @@ package ilc_pkg;
 
   // Matches the mode-table register layout, bit 0 first.
   typedef struct packed {
+    logic                xor_en;
     logic                mbx_en;
     logic [ROWSEL_W-1:0] soft_base;
     logic [ROWSEL_W-1:0] retries;
@@ -316,6 +317,7 @@ package ilc_pkg;
     status_e           status;
     logic              meta_dbl;
     logic              recovered;
+    logic              rebuilt;
     logic [7:0]        bits;
   } sect_end_t;
 
@@ -364,6 +366,7 @@ package ilc_pkg;
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic              recovered;
+    logic              rebuilt;
     logic [7:0]        bits;
   } rec_t;
 

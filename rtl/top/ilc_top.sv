@@ -301,6 +301,21 @@ module ilc_top
   logic                               cpl_done_valid;
   cpl_done_t                          cpl_done;
 
+  // XOR REBUILD
+  logic [XSHARE_W-1:0]                xor_share;
+  logic [NUM_DIES-1:0]                xor_group [NUM_XOR_GROUPS];
+  logic [NUM_QUEUES-1:0]              xw_req;
+  logic [SLOT_W-1:0]                  xw_slot [NUM_QUEUES];
+  logic                               xw_grant;
+  logic [QUEUE_W-1:0]                 xw_grant_q;
+  logic                               xres_valid;
+  logic                               xres_ready;
+  xor_res_t                           xres;
+  xor_status_t                        xor_status;
+  logic                               xor_count_valid;
+  logic [QUEUE_W-1:0]                 xor_count_queue;
+  logic                               xor_count_ok;
+
   // BACKGROUND DECODES
   logic                               bg_req;
   logic                               bg_grant;
@@ -361,6 +376,12 @@ module ilc_top
     .i_cq_halt        (cq_halt),
     .i_chan_busy      (chan_busy),
     .i_chan_rst_busy  (chan_rst_busy),
+    .o_xor_share      (xor_share),
+    .o_xor_group      (xor_group),
+    .i_xor_status     (xor_status),
+    .i_xor_count_valid(xor_count_valid),
+    .i_xor_count_queue(xor_count_queue),
+    .i_xor_count_ok   (xor_count_ok),
     .o_mbx_reg_valid  (mbx_reg_valid),
     .o_mbx_reg        (mbx_reg),
     .i_mbx_reg_rvalid (mbx_reg_rvalid),
@@ -619,6 +640,15 @@ module ilc_top
     .o_rcvmark_valid (rcvmark_valid),
     .o_rcvmark_slot  (rcvmark_slot),
     .i_chase_share   (gcfg.chase_share),
+    .i_xor_share     (xor_share),
+    .i_xor_group     (xor_group),
+    .o_xw_req        (xw_req),
+    .o_xw_slot       (xw_slot),
+    .i_xw_grant      (xw_grant),
+    .i_xw_grant_q    (xw_grant_q),
+    .i_xres_valid    (xres_valid),
+    .o_xres_ready    (xres_ready),
+    .i_xres          (xres),
     .o_rr_pend       (rr_pend),
     .i_rr_open       (rr_open),
     .o_rr_valid      (rr_valid),
@@ -654,6 +684,61 @@ module ilc_top
     .o_mdone_ready   (mdone_ready),
     .i_mdone         (mdone)
   );
+
+  // XOR REBUILD
+  // The member-read ports (sequencers) and the member decode, check and bank
+  // rule ports (pool, syndrome units, buffer) are tied idle until those
+  // units take them. A rebuild that starts sends its member reads into the
+  // void and ends only by a discard of its target or XOR_SHARE at zero.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ilc_xor u_xor (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_xor_share      (xor_share),
+    .i_xor_group      (xor_group),
+    .i_chan_reset     (gcfg.chan_reset),
+    .i_slot_ctx       (slot_ctx),
+    .i_discard        (discard),
+    .i_xw_req         (xw_req),
+    .i_xw_slot        (xw_slot),
+    .o_xw_grant       (xw_grant),
+    .o_xw_grant_q     (xw_grant_q),
+    .o_mr_valid       (),
+    .o_mr             (),
+    .o_cancel         (),
+    .o_cancel_num     (),
+    .i_ask_valid      ('0),
+    .o_ask_ready      (),
+    .i_ask            ('{default: xor_ask_t'('0)}),
+    .o_grant_valid    (),
+    .o_grant          (),
+    .i_mend_valid     ('0),
+    .i_mend           ('{default: xor_mend_t'('0)}),
+    .i_msynd_valid    ('0),
+    .i_msynd          ('{default: xor_synd_t'('0)}),
+    .o_mdec_req       (),
+    .o_mdec           (),
+    .i_mdec_grant     (1'b0),
+    .i_mdec_res_valid (1'b0),
+    .o_mdec_res_ready (),
+    .i_mdec_res       ('0),
+    .o_chk_valid      (),
+    .i_chk_ready      (1'b0),
+    .o_chk            (),
+    .i_chk_res_valid  (1'b0),
+    .o_chk_res_ready  (),
+    .i_chk_res        ('0),
+    .o_xres_valid     (xres_valid),
+    .i_xres_ready     (xres_ready),
+    .o_xres           (xres),
+    .o_acc_active     (),
+    .o_acc_slot       (),
+    .o_status         (xor_status),
+    .o_count_valid    (xor_count_valid),
+    .o_count_queue    (xor_count_queue),
+    .o_count_ok       (xor_count_ok)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // CHASE
   ilc_chase u_chase (
