@@ -138,6 +138,10 @@ backpressure. ``sof`` and ``eof`` mark the first and last beat of a sector.
 ``meta_mask`` bit k marks byte k as a metadata byte. Parity and check bytes are
 already inverted back. ``slot`` is valid on every beat and ``o_strm_ctx`` holds
 the sector's context from ``sof`` to ``eof``.
+The stream of a rebuild member also carries ``xor_tag_t`` (``o_strm_xor``),
+held from ``sof`` to ``eof`` with ``valid`` set. Its ``slot`` is the target
+slot, the same as the beats' ``slot``. The tag is clear on every other
+stream.
 
 Syndrome unit results
 ~~~~~~~~~~~~~~~~~~~~~
@@ -151,6 +155,12 @@ normal read (read kind ``RK_NORMAL`` or ``RK_RETRY`` or ``RK_CENTRE``) or any
 sector of a metadata-only read it pulses ``o_pass`` in the same cycle. The ``o_pass`` pulse is the pass
 decision. ``ilc_wr`` keeps a 64-entry pass FIFO per channel, which cannot
 overflow because a channel holds at most 60 slots.
+
+A rebuild member goes through the same steps on the target slot, whatever
+the read kind of the target's context. Its metadata write has ``rebuild``
+set, and ``acc`` as well unless the tag has ``first``. It pulses
+``o_msynd`` (``xor_synd_t``, the tag's number, ``zero`` and the member's
+own double-error flag) in place of ``o_res`` and never pulses ``o_pass``.
 
 Buffer ports
 ~~~~~~~~~~~~

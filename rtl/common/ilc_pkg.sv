@@ -306,6 +306,8 @@ package ilc_pkg;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic              rebuild;                 // member of a rebuild, into its accumulator
+    logic              acc;                     // XOR into the entry, OR the double-error flag
     meta_t             meta;
   } meta_wr_t;
 
@@ -515,6 +517,7 @@ package ilc_pkg;
   typedef struct packed {
     logic              valid;
     logic              first;
+    logic [SLOT_W-1:0] slot;                     // target slot, the accumulator
     logic [XNUM_W-1:0] num;
   } xor_tag_t;
 

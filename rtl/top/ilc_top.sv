@@ -314,6 +314,20 @@ module ilc_top
   logic                               bg_res_ok;
   logic [TAG_W-1:0]                   bg_res_tag;
 
+  // XOR REBUILD, DATA SIDE
+  // Member stream tags stay clear until the sequencers send them, and the
+  // rebuild's requests stay idle until ilc_xor is placed here.
+  xor_tag_t                           strm_xor [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                msynd_valid;
+  xor_synd_t                          msynd [NUM_CHAN];
+  logic                               xor_data_unused;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) strm_xor[c] = '0;
+  end
+
+  assign xor_data_unused = ^{msynd_valid, msynd[0], msynd[1], msynd[2], msynd[3]};
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       weights[q] = qcfg[q].weight;
@@ -491,6 +505,7 @@ module ilc_top
       .i_rst_n      (i_rst_n),
       .i_strm       (strm[c]),
       .i_strm_ctx   (strm_ctx[c]),
+      .i_strm_xor   (strm_xor[c]),
       .o_snap_valid (snap_valid[c]),
       .i_snap_ready (snap_ready[c]),
       .o_snap_slot  (snap_slot[c]),
@@ -501,7 +516,9 @@ module ilc_top
       .o_pass_valid (pass_valid[c]),
       .o_pass_slot  (pass_slot[c]),
       .o_res_valid  (res_valid[c]),
-      .o_res        (res[c])
+      .o_res        (res[c]),
+      .o_msynd_valid (msynd_valid[c]),
+      .o_msynd       (msynd[c])
     );
   end
 
