@@ -603,6 +603,22 @@ XOR fill (``ilc_seq`` to ``ilc_buf`` and ``ilc_synd``)
   error flag, plain when ``first``). It pulses ``msynd`` with the number
   instead of ``o_res`` and never ``o_pass``.
 
+  An XOR word leaves the fill queue when the read of its bank word is
+  taken, as a plain word does when its write is taken. The sum is written
+  back three cycles later, in the cycle after the read word is registered. The write-back
+  goes ahead of every other access to the bank, so it never waits. Only one
+  member fills at a time and its words differ, so a read never meets the
+  write-back of its own word. Each XOR word therefore costs two bank cycles
+  instead of one, and reaches the RAM three cycles later than a plain fill
+  word. A channel's stream gives at most one word in four cycles, so the
+  XOR fill takes at most half of its bank, and with the bank rule the bank
+  sees at most one other fill.
+
+  The metadata store keeps a copy of the entry last written by a member,
+  with its slot. An accumulate write (``acc``) XORs the words into that copy
+  and ORs the flag, and writes the result, so it needs no read of the
+  store. A write with ``rebuild`` set and ``acc`` clear loads the copy.
+
 Member decode (``ilc_xor`` to ``ilc_pool``)
   ``o_mdec_req`` joins the foreground request flag of ``o_mdec.queue`` and
   falls in the cycle after ``i_mdec_grant``, as ``loc_req`` does. The pool

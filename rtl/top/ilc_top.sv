@@ -320,11 +320,16 @@ module ilc_top
   xor_tag_t                           strm_xor [NUM_CHAN];
   logic [NUM_CHAN-1:0]                msynd_valid;
   xor_synd_t                          msynd [NUM_CHAN];
+  logic                               acc_active;
+  logic [SLOT_W-1:0]                  acc_slot;
   logic                               xor_data_unused;
 
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) strm_xor[c] = '0;
   end
+
+  assign acc_active = 1'b0;
+  assign acc_slot = '0;
 
   assign xor_data_unused = ^{msynd_valid, msynd[0], msynd[1], msynd[2], msynd[3]};
 
@@ -544,6 +549,9 @@ module ilc_top
     .o_slot_ctx     (slot_ctx),
     .o_slot_busy    (slot_busy),
     .i_strm         (strm),
+    .i_strm_xor     (strm_xor),
+    .i_acc_active   (acc_active),
+    .i_acc_slot     (acc_slot),
     .i_snap_valid   (snap_valid),
     .o_snap_ready   (snap_ready),
     .i_snap_slot    (snap_slot),
