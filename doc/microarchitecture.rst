@@ -67,7 +67,8 @@ recovery controller's re-read offers.
 
 Inside ``ilc_pool``, ``ilc_pool_grant`` holds the foreground arbiter and the
 syndrome fetch, ``ilc_pool_share`` the background grant and the share credit,
-``ilc_pool_apply`` the apply stage and ``ilc_pool_res`` the result queues. The
+``ilc_pool_apply`` the apply stage, ``ilc_pool_res`` the result queues and
+``ilc_pool_xor`` the rebuild's check port and member decode end. The
 engine records, the Chien assignment and the four engines stay in
 ``ilc_pool`` itself. ``ilc_pool_share`` registers ``CHASE_SHARE`` at its
 input, which keeps the register's wires off the background grant. The
@@ -626,11 +627,29 @@ Member decode (``ilc_xor`` to ``ilc_pool``)
   skips the recompute pass, and always answers on ``mdec_res``, also for a
   discarded slot, where it writes nothing. The pool never frees the slot.
 
+  In the pool the member decode takes turns with the decode list and the
+  locator run of its queue, as those two do with each other. Its engine
+  starts the Chien engine with ``CH_FLIP``, which searches and flips as
+  ``CH_CORRECT`` does and then answers without reading the slot again. A
+  BM failure or a discard of the slot ends the decode in the BM stage with
+  ``ok`` low, before any write. A discard that comes after the Chien start
+  does not stop the flips, which is harmless because the slot is held
+  until the rebuild has ended. One member decode runs at a time, so
+  ``ilc_pool_xor`` keeps its number and end in one register.
+
 Check (``ilc_xor`` to ``ilc_pool``)
   ``o_chk_valid`` rises only after exactly the member count of grants, with
   no member outstanding and no drain. The pool serves it as an apply with no
   positions through its apply stage, as foreground work of ``o_chk.queue``,
   and answers ``ok`` when the recomputed syndromes are all zero.
+
+  The check uses the mailbox's apply port. ``ilc_pool_xor`` gives it the
+  port only in a cycle in which no mailbox apply is shown or running, so a
+  mailbox apply keeps its timing, and a check waits while the mailbox
+  applies back to back. Its one position lies past every code length, so
+  the Chien engine flips nothing and recomputes. The result is told from a
+  mailbox result by its slot, which the mailbox never holds during a
+  rebuild.
 
 Result (``ilc_xor`` to ``ilc_rcv``)
   ``o_xres`` holds the slot and ``ok``. ``ilc_rcv`` sends an ``ok`` slot to

@@ -370,11 +370,12 @@ package ilc_pkg;
   } rec_t;
 
   // Chien engine operations.
-  typedef enum logic [1:0] {
-    CH_CORRECT = 2'd0,  // search, correct in place, recompute
-    CH_COUNT   = 2'd1,  // search only, root count
-    CH_LIST    = 2'd2,  // search only, root list out
-    CH_APPLY   = 2'd3   // apply a given position list, recompute
+  typedef enum logic [2:0] {
+    CH_CORRECT = 3'd0,  // search, correct in place, recompute
+    CH_COUNT   = 3'd1,  // search only, root count
+    CH_LIST    = 3'd2,  // search only, root list out
+    CH_APPLY   = 3'd3,  // apply a given position list, recompute
+    CH_FLIP    = 3'd4   // search, correct in place, no recompute (rebuild member)
   } chien_op_e;
 
   localparam int LAMBDA_BITS = (T_MAX + 1) * GF_M;

@@ -322,6 +322,18 @@ module ilc_top
   xor_synd_t                          msynd [NUM_CHAN];
   logic                               acc_active;
   logic [SLOT_W-1:0]                  acc_slot;
+  logic                               mdec_req;
+  xor_dec_t                           mdec;
+  logic                               mdec_grant;
+  logic                               mdec_res_valid;
+  logic                               mdec_res_ready;
+  xor_dec_res_t                       mdec_res;
+  logic                               chk_valid;
+  logic                               chk_ready;
+  xor_dec_t                           chk;
+  logic                               chk_res_valid;
+  logic                               chk_res_ready;
+  xor_dec_res_t                       chk_res;
   logic                               xor_data_unused;
 
   always_comb begin
@@ -330,8 +342,15 @@ module ilc_top
 
   assign acc_active = 1'b0;
   assign acc_slot = '0;
+  assign mdec_req = 1'b0;
+  assign mdec = '0;
+  assign mdec_res_ready = 1'b1;
+  assign chk_valid = 1'b0;
+  assign chk = '0;
+  assign chk_res_ready = 1'b1;
 
-  assign xor_data_unused = ^{msynd_valid, msynd[0], msynd[1], msynd[2], msynd[3]};
+  assign xor_data_unused = ^{msynd_valid, msynd[0], msynd[1], msynd[2], msynd[3], mdec_grant,
+                             mdec_res_valid, mdec_res, chk_ready, chk_res_valid, chk_res};
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -857,6 +876,18 @@ module ilc_top
     .o_apply2_res_valid(apply2_res_valid),
     .i_apply2_res_ready(apply2_res_ready),
     .o_apply2_res    (apply2_res),
+    .i_mdec_req      (mdec_req),
+    .i_mdec          (mdec),
+    .o_mdec_grant    (mdec_grant),
+    .o_mdec_res_valid(mdec_res_valid),
+    .i_mdec_res_ready(mdec_res_ready),
+    .o_mdec_res      (mdec_res),
+    .i_chk_valid     (chk_valid),
+    .o_chk_ready     (chk_ready),
+    .i_chk           (chk),
+    .o_chk_res_valid (chk_res_valid),
+    .i_chk_res_ready (chk_res_ready),
+    .o_chk_res       (chk_res),
     .o_sread_valid   (sread_valid),
     .i_sread_ready   (sread_ready),
     .o_sread_slot    (sread_slot),
