@@ -329,6 +329,44 @@ module ilc_top
   logic                               bg_res_ok;
   logic [TAG_W-1:0]                   bg_res_tag;
 
+  // XOR REBUILD, DATA SIDE
+  // Member stream tags stay clear until the sequencers send them, and the
+  // rebuild's requests stay idle until ilc_xor is placed here.
+  xor_tag_t                           strm_xor [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                msynd_valid;
+  xor_synd_t                          msynd [NUM_CHAN];
+  logic                               acc_active;
+  logic [SLOT_W-1:0]                  acc_slot;
+  logic                               mdec_req;
+  xor_dec_t                           mdec;
+  logic                               mdec_grant;
+  logic                               mdec_res_valid;
+  logic                               mdec_res_ready;
+  xor_dec_res_t                       mdec_res;
+  logic                               chk_valid;
+  logic                               chk_ready;
+  xor_dec_t                           chk;
+  logic                               chk_res_valid;
+  logic                               chk_res_ready;
+  xor_dec_res_t                       chk_res;
+  logic                               xor_data_unused;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) strm_xor[c] = '0;
+  end
+
+  assign acc_active = 1'b0;
+  assign acc_slot = '0;
+  assign mdec_req = 1'b0;
+  assign mdec = '0;
+  assign mdec_res_ready = 1'b1;
+  assign chk_valid = 1'b0;
+  assign chk = '0;
+  assign chk_res_ready = 1'b1;
+
+  assign xor_data_unused = ^{msynd_valid, msynd[0], msynd[1], msynd[2], msynd[3], mdec_grant,
+                             mdec_res_valid, mdec_res, chk_ready, chk_res_valid, chk_res};
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       weights[q] = qcfg[q].weight;
@@ -512,6 +550,7 @@ module ilc_top
       .i_rst_n      (i_rst_n),
       .i_strm       (strm[c]),
       .i_strm_ctx   (strm_ctx[c]),
+      .i_strm_xor   (strm_xor[c]),
       .o_snap_valid (snap_valid[c]),
       .i_snap_ready (snap_ready[c]),
       .o_snap_slot  (snap_slot[c]),
@@ -522,7 +561,9 @@ module ilc_top
       .o_pass_valid (pass_valid[c]),
       .o_pass_slot  (pass_slot[c]),
       .o_res_valid  (res_valid[c]),
-      .o_res        (res[c])
+      .o_res        (res[c]),
+      .o_msynd_valid (msynd_valid[c]),
+      .o_msynd       (msynd[c])
     );
   end
 
@@ -548,6 +589,9 @@ module ilc_top
     .o_slot_ctx     (slot_ctx),
     .o_slot_busy    (slot_busy),
     .i_strm         (strm),
+    .i_strm_xor     (strm_xor),
+    .i_acc_active   (acc_active),
+    .i_acc_slot     (acc_slot),
     .i_snap_valid   (snap_valid),
     .o_snap_ready   (snap_ready),
     .i_snap_slot    (snap_slot),
@@ -917,6 +961,18 @@ module ilc_top
     .o_apply2_res_valid(apply2_res_valid),
     .i_apply2_res_ready(apply2_res_ready),
     .o_apply2_res    (apply2_res),
+    .i_mdec_req      (mdec_req),
+    .i_mdec          (mdec),
+    .o_mdec_grant    (mdec_grant),
+    .o_mdec_res_valid(mdec_res_valid),
+    .i_mdec_res_ready(mdec_res_ready),
+    .o_mdec_res      (mdec_res),
+    .i_chk_valid     (chk_valid),
+    .o_chk_ready     (chk_ready),
+    .i_chk           (chk),
+    .o_chk_res_valid (chk_res_valid),
+    .i_chk_res_ready (chk_res_ready),
+    .o_chk_res       (chk_res),
     .o_sread_valid   (sread_valid),
     .i_sread_ready   (sread_ready),
     .o_sread_slot    (sread_slot),
