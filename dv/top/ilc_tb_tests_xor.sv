@@ -473,6 +473,10 @@ package ilc_tb_xor_pkg;
           rebuild_job(0, 1, 3, row2, 0, 3, '{2}, k);
           forever begin
             longint unsigned at;
+            if (cycle - j.submit_cycle > 300_000) begin
+              tb_error("no_group: no member read on die 2.3 in 300,000 cycles");
+              break;
+            end
             if (row_reads_since(2, 3, row, j.submit_cycle, at) != 0) begin
               k.xor_cut_ok = 1;
               break;
@@ -508,8 +512,10 @@ package ilc_tb_xor_pkg;
 
     // STORM
     // The recovery storm of queue 0 on channel 0, with XOR_EN. Groups 0 to 3 each hold dies 2k
-    // and 2k + 1 of every channel (parity on 3.2k), so the failing storm sectors are rebuilt
-    // from members on channels 1 to 3 while queue 1 measures the rate there.
+    // and 2k + 1 of every channel, so the failing storm sectors are rebuilt from members on
+    // channels 1 to 3 while queue 1 measures the rate there. The parity members are dies 0.2k+1,
+    // because the NAND model remakes a parity die's page at every array read and the queue 1
+    // pages on channels 1 to 3 are no stripes.
     task automatic t_storm_xor();
       tb_job quiet_free[$];
       tb_job quiet_storm[$];
@@ -534,7 +540,7 @@ package ilc_tb_xor_pkg;
       queue_setup(1, 64, 64, 1, 16);
       set_mode(0, 0, make_rcv_mode(0, 1, 0, 4, 1, SOFT_ROW) | MODE_XOR_EN);
       set_mode(1, 0, make_mode(0, 1, 0));
-      for (int k = 0; k < 4; k++) set_group(k, column_mask(2 * k) | column_mask(2 * k + 1), 3, 2 * k);
+      for (int k = 0; k < 4; k++) set_group(k, column_mask(2 * k) | column_mask(2 * k + 1), 0, 2 * k + 1);
 
       quiet_jobs(per_chan, quiet_free);
       time_jobs(quiet_free, t_free);
@@ -613,7 +619,8 @@ package ilc_tb_xor_pkg;
     endtask
 
     // XOR_SHARE TO ZERO
-    // Queue 1 traffic runs on the member dies. XOR_SHARE goes to zero while the first of two
+    // Queue 1 traffic runs on the member dies, and the target is the parity die so that the
+    // traffic pages are no stripes of a parity member. XOR_SHARE goes to zero while the first of two
     // failing sectors is being rebuilt: that rebuild ends with LAST 7 and the other sector ends
     // UNCORRECTABLE without a rebuild. The scoreboard judges both with XOR_SHARE at zero.
     task automatic t_share_zero();
@@ -623,7 +630,7 @@ package ilc_tb_xor_pkg;
       int row;
       xor_setup();
       mask = column_mask(3);
-      set_group(0, mask, 3, 3);
+      set_group(0, mask, 0, 3);
       row = stripe(mask, fw_mode[0][0]);
       rebuild_job(0, 0, 3, row, 0, 4, '{1, 3}, j);
       traffic('{8 * 1 + 3, 8 * 2 + 3, 8 * 3 + 3, 8 * 1 + 3, 8 * 2 + 3, 8 * 3 + 3}, list, 8);
