@@ -849,7 +849,7 @@ package ilc_tb_xor_pkg;
             case ($urandom_range(7))
               0, 1: store.sector_errors(c, d, row, s, 1 + $urandom_range(mode_t_value(mode) - 1), $urandom_range(3));
               2: planned_sector(c, d, row, s, mode, STAGE_SOFT, 3);
-              3: if (failing.size() < 2) failing.push_back(s);
+              3, 4: if (failing.size() < 2) failing.push_back(s);
               default: ;
             endcase
           end
@@ -877,6 +877,7 @@ package ilc_tb_xor_pkg;
         end
         if (!by_reset && q == 2) begin
           j.alt_status.push_back(ST_ABORTED);
+          j.timeout_ok = 1;
           loose_jobs++;
         end
         submit(j);
