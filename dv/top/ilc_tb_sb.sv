@@ -771,6 +771,9 @@ package ilc_tb_sb_pkg;
         end else if (!loose) begin
           fail($sformatf("tag %0h chan %0d die %0d sector %0d: rebuild with %0d of %0d member reads",
                          j.tag, j.chan, j.die, sector, nmembers, group_size - 1));
+          xor_failed[j.queue]++;
+          xor_last = -1;
+          result = 1;
         end
       end
       if (result == 3 && note == null && !loose)

@@ -251,7 +251,7 @@ package ilc_tb_xor_pkg;
       after_arrays = done_at > last_array + dies[1][3].t_r ? done_at - last_array - dies[1][3].t_r : 0;
       $display("basic: target's last read ends at %0d, member array reads begin at %0d to %0d, completion at %0d",
                join_at, first_array, last_array, done_at);
-      $display("basic: rebuild took %0d cycles from the join_at and %0d from the first member array read, %0d after the members' array reads (tR %0d)",
+      $display("basic: rebuild took %0d cycles from the join and %0d from the first member array read, %0d after the members' array reads (tR %0d)",
                done_at - join_at, done_at - first_array, after_arrays, dies[1][3].t_r);
       $display("TARGET xor_rebuild_cycles %0d 3000 %s", after_arrays, after_arrays <= 3000 && done_at != 0 ? "MET" : "MISSED");
       check_xor_regs("basic", XOR_LAST_REBUILT);
