@@ -211,7 +211,7 @@ package ilc_tb_xor_pkg;
 
     // BASIC REBUILD AND ITS TIME
     // Four dies, one a channel, all idle. The target sector fails every step, the rebuild reads
-    // the three members, and the time from the target's last read (the join_at) and from the end
+    // the three members, and the time from the target's last read (the join) and from the end
     // of the members' array reads to the job's completion is printed.
     task automatic t_basic();
       tb_job j;
