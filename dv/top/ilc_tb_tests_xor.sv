@@ -86,9 +86,11 @@ package ilc_tb_xor_pkg;
     // XOR_COUNT of every queue must hold the scoreboard's counts plus the test's own.
     task automatic check_xor_regs(string what, int last = -1);
       int unsigned v;
+      int unsigned status;
       int want;
       want = last >= 0 ? last : sb.xor_last;
       reg_read(R_XOR_STATUS, v);
+      status = v;
       if (v[0]) tb_error($sformatf("%s: XOR_STATUS %08h is BUSY after the jobs ended", what, v));
       if (want >= 0 && v[19:16] != want)
         tb_error($sformatf("%s: XOR_STATUS LAST is %0d, expected %0d", what, v[19:16], want));
@@ -102,8 +104,8 @@ package ilc_tb_xor_pkg;
           tb_error($sformatf("%s: queue %0d XOR_COUNT %08h, expected %08h", what, q, v,
                              expect_count));
       end
-      $display("%s: XOR_STATUS LAST %0d, rebuilt %0d, failed %0d, cut %0d", what, want,
-               sb.xor_rebuilt_sectors, sb.xor_failed_sectors, sb.xor_short_sectors);
+      $display("%s: XOR_STATUS %08h (LAST expected %0d), rebuilt %0d, failed %0d, cut %0d", what,
+               status, want, sb.xor_rebuilt_sectors, sb.xor_failed_sectors, sb.xor_short_sectors);
     endtask
 
     // PHY OBSERVATION
