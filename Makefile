@@ -7,6 +7,9 @@ include tools/gatesim.mk
 
 TOP      ?= ilc_top
 RTL_F    := rtl/ilc.f
+# The XOR rebuild unit is not instantiated in the top level, so lint and
+# elab check it as a top of its own.
+XOR_F    := rtl/xor/xor_unit.f
 BUILD    ?= build
 FILTER   ?=
 JOBS     ?= $(shell nproc)
@@ -64,14 +67,17 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(XOR_F) --top-module ilc_xor
 
 # Casts that pin the width of a wrapping difference are kept for the reader,
 # although the operands already have that width.
 lint-slang:
 	slang --quiet -Wextra -Wno-useless-cast -Werror -f $(RTL_F) --top $(TOP)
+	slang --quiet -Wextra -Wno-useless-cast -Werror -f $(XOR_F) --top ilc_xor
 
 elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
+	$(ELAB_CMD) --top ilc_xor -f $(XOR_F)
 
 test:
 	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT) $(COV_OPT) $(if $(FULL),--full)
