@@ -7,6 +7,9 @@ include tools/gatesim.mk
 
 TOP      ?= ilc_top
 RTL_F    := rtl/ilc.f
+# The XOR rebuild unit is not instantiated in the top level, so lint and
+# elab check it as a top of its own.
+XOR_F    := rtl/xor/xor_unit.f
 BUILD    ?= build
 FILTER   ?=
 JOBS     ?= $(shell nproc)
@@ -25,7 +28,7 @@ SEED_OPT  = --seeds $(SEEDS)
 
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH SIM_LINT
 
-.PHONY: all ci ci-build ci-test ci-mutants lint lint-verilator lint-slang elab test test-full test-list test-unit test-top coverage formal model-check mutants planted clean
+.PHONY: all ci ci-build ci-test ci-mutants lint lint-verilator lint-slang elab test test-full test-list test-unit test-top coverage formal model-check model-check-vectors model-vectors mutants planted clean
 
 all: lint elab test
 
@@ -34,7 +37,7 @@ all: lint elab test
 # merged over the first-seed runs, so its figures do not depend on the
 # cores. The parts run side by side and each to its end, and any failure
 # fails the run. Each part's output is printed whole when it ends.
-CI_PARTS := lint elab ci-test formal model-check ci-mutants planted
+CI_PARTS := lint elab ci-test formal model-check-vectors ci-mutants planted
 
 # The top-level Verilator build comes first and alone, on every core, because
 # on a small machine the parts beside it would stretch it and every
@@ -64,14 +67,17 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(XOR_F) --top-module ilc_xor
 
 # Casts that pin the width of a wrapping difference are kept for the reader,
 # although the operands already have that width.
 lint-slang:
 	slang --quiet -Wextra -Wno-useless-cast -Werror -f $(RTL_F) --top $(TOP)
+	slang --quiet -Wextra -Wno-useless-cast -Werror -f $(XOR_F) --top ilc_xor
 
 elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
+	$(ELAB_CMD) --top ilc_xor -f $(XOR_F)
 
 test:
 	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT) $(COV_OPT) $(if $(FULL),--full)
@@ -96,13 +102,29 @@ coverage:
 	python3 dv/coverage/report.py --dat-dir $(COV_DIR)/dat --out $(COV_DIR)
 	python3 dv/top/cover_points.py --dat $(COV_DIR)/merged.dat --misses $(COVER_MISSES)
 
-MODEL_C := dv/model/ilc_model.c dv/model/ilc_nand_model.c dv/model/ilc_sb.c
+MODEL_C       := dv/model/ilc_model.c dv/model/ilc_nand_model.c dv/model/ilc_sb.c
+MODEL_VECTORS := dv/tests/cases/bch_galois_vectors.txt
 
+# The self-test, then the model against the galois results stored in
+# MODEL_VECTORS. This is the model check of make ci, and it needs no galois.
+model-check-vectors:
+	mkdir -p $(BUILD)/model
+	cc -O2 -DILC_NO_DPI -o $(BUILD)/model/selftest dv/model/selftest.c $(MODEL_C)
+	$(BUILD)/model/selftest
+	python3 dv/model/check_galois.py --build $(BUILD)/model --vectors $(MODEL_VECTORS)
+
+# The self-test, then the model against galois run here (outside CI, about
+# 5 CPU minutes)
 model-check:
 	mkdir -p $(BUILD)/model
 	cc -O2 -DILC_NO_DPI -o $(BUILD)/model/selftest dv/model/selftest.c $(MODEL_C)
 	$(BUILD)/model/selftest
 	python3 dv/model/check_galois.py --build $(BUILD)/model --jobs $(JOBS)
+
+# Rewrites MODEL_VECTORS with galois (outside CI). Commit the file together
+# with any change to the script's generation part.
+model-vectors:
+	python3 dv/model/check_galois.py --write $(MODEL_VECTORS) --jobs $(JOBS)
 
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT))
