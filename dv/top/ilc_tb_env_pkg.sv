@@ -108,22 +108,6 @@ package ilc_tb_env_pkg;
     $error("%s", msg);
   endfunction
 
-  // A short CI run (+short) measures too little for a figure, so it prints the
-  // skipped check and keeps every other one.
-  function automatic bit short_run();
-    return $test$plusargs("short");
-  endfunction
-
-  // A figure line that the regression collects, or a plain one in a short run.
-  function automatic string target_tag();
-    return short_run() ? "short run, no target:" : "TARGET";
-  endfunction
-
-  function automatic void figure_check(bit ok, string check, string failure);
-    if (short_run()) $display("SHORT RUN: figure check skipped (%s)", check);
-    else if (!ok) tb_error(failure);
-  endfunction
-
   // RECOVERY SETTINGS
   // Copies of the retry table and CHASE_SHARE as firmware last wrote them.
   int unsigned retry_rows[4][16];

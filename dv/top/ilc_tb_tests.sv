@@ -807,26 +807,22 @@ package ilc_tb_test_pkg;
 
     task automatic bususe_pages();
       tb_job j;
-      int pages;
-      int window;
       real worst;
       int overruns;
       string verdict;
-      if (!$value$plusargs("pages=%d", pages)) pages = 2;
-      if (!$value$plusargs("window=%d", window)) window = 50000;
       fw_init();
       set_timing(20000, 60, 300);
       for (int q = 0; q < 4; q++) begin
         queue_setup(q, 32, 32, 1, 16);
         set_mode(q, 0, make_mode(0, 0, 0));
       end
-      for (int page = 0; page < pages; page++)
+      for (int page = 0; page < 2; page++)
         for (int d = 0; d < 8; d++)
           for (int c = 0; c < 4; c++) clean_job(c, c, d, 0, j, 32, 1, 0);
       for (int q = 0; q < 4; q++) ring(q);
       tick(24000);
       for (int c = 0; c < 4; c++) phys[c].start_window();
-      tick(window);
+      tick(50000);
       worst = 100.0;
       overruns = 0;
       for (int c = 0; c < 4; c++) begin
@@ -838,10 +834,9 @@ package ilc_tb_test_pkg;
         if (share < worst) worst = share;
         overruns += phys[c].overruns;
       end
-      if (overruns != 0) tb_error($sformatf("bus use: %0d overruns", overruns));
       verdict = (worst >= 95.0 && overruns == 0) ? "MET" : "MISSED";
-      $display("%s bus_use_pct %0.1f 95 %s", target_tag(), worst, verdict);
-      figure_check(verdict == "MET", "bus use target", "bus use target missed");
+      $display("TARGET bus_use_pct %0.1f 95 %s", worst, verdict);
+      if (verdict != "MET") tb_error("bus use target missed");
       wait_done(600_000);
     endtask
 
@@ -878,7 +873,7 @@ package ilc_tb_test_pkg;
     // sequencer can reach on these jobs, and the test prints the bound.
     task automatic bususe_fed(string variant);
       int warmup = 10_000;
-      int window;
+      int window = 50_000;
       int job_steps = 60;
       bit single;
       bit stop;
@@ -890,7 +885,6 @@ package ilc_tb_test_pkg;
       int overruns;
       string name;
       string verdict;
-      if (!$value$plusargs("window=%d", window)) window = 50_000;
       single = variant == "single";
       name = single ? "bus_use_single_pct" : "bus_use_mix_pct";
       fw_init();
@@ -928,10 +922,9 @@ package ilc_tb_test_pkg;
       end
       $display("%s jobs of 1 KiB sectors: the programs leave at most %0.1f%% of the bus to data",
                variant, bound);
-      if (overruns != 0) tb_error($sformatf("bus use: %0d overruns", overruns));
       verdict = (worst >= 95.0 && overruns == 0) ? "MET" : "MISSED";
-      $display("%s %s %0.1f 95 %s", target_tag(), name, worst, verdict);
-      figure_check(verdict == "MET", "bus use target", "bus use target missed");
+      $display("TARGET %s %0.1f 95 %s", name, worst, verdict);
+      if (verdict != "MET") tb_error("bus use target missed");
       wait_done(600_000);
     endtask
 

@@ -936,9 +936,9 @@ package ilc_tb_dec_pkg;
       $display("%0d sectors written and %0d in completions over %0d cycles",
                sectors_written() - start_sectors, sb.checked_sectors - start_completed,
                cycle - start_cycle);
-      $display("%s dec_sectors_per_kcycle %0.2f 6.5 %s", target_tag(), rate,
+      $display("TARGET dec_sectors_per_kcycle %0.2f 6.5 %s", rate,
                rate >= 6.5 && !drained ? "MET" : "MISSED");
-      figure_check(rate >= 6.5, "decode rate target", "decode rate target missed");
+      if (rate < 6.5) tb_error("decode rate target missed");
       wait_done(600_000);
     endtask
 
@@ -1148,13 +1148,9 @@ package ilc_tb_dec_pkg;
       end
       verdict = (span >= warmup + 4096 * windows && worst <= 5.0 && saturated) ? "MET" : "MISSED";
       note = saturated ? "" : ", not every queue saturated";
-      $display("%s dec_grant_weight_error_pct %0.2f 5 %s (%0d queues, %0d whole 4,096-grant windows%s)",
-               target_tag(), worst, verdict, nq, (span - warmup) / 4096, note);
-
-      // A short run ends before a whole window, and the eight queues of dec_grant8 are not
-      // all saturated by then, so it skips the target and its saturation precondition.
-      figure_check(saturated, "saturation", "not every queue saturated");
-      figure_check(verdict == "MET", "grant weight target", "grant target missed");
+      $display("TARGET dec_grant_weight_error_pct %0.2f 5 %s (%0d queues, %0d whole 4,096-grant windows%s)",
+               worst, verdict, nq, (span - warmup) / 4096, note);
+      if (verdict != "MET") tb_error("grant target missed");
     endtask
 
     task automatic run_test(string name);

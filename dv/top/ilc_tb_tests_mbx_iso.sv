@@ -727,9 +727,8 @@ package ilc_tb_mbx_iso_pkg;
                t_free, t_storm, sectors_of(quiet_storm), open_storm, fw_applied[0]);
       if (open_storm == 0) tb_error("storm: channel 0 recovery ended before the measured traffic");
       verdict = pct >= 90.0 && open_storm > 0 ? "MET" : "MISSED";
-      $display("%s rcv_storm_mbx_rate_pct %0.1f 90 %s", target_tag(), pct, verdict);
-      figure_check(pct >= 90.0, "storm rate target",
-                   $sformatf("storm: channels 1 to 3 kept %0.1f%% of their rate", pct));
+      $display("TARGET rcv_storm_mbx_rate_pct %0.1f 90 %s", pct, verdict);
+      if (pct < 90.0) tb_error($sformatf("storm: channels 1 to 3 kept %0.1f%% of their rate", pct));
       fw_stop();
     endtask
 

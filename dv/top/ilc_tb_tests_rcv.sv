@@ -1006,10 +1006,8 @@ package ilc_tb_rcv_pkg;
       $display("storm: channels 1 to 3 took %0d cycles alone and %0d in the storm (%0d sectors), %0d storm jobs still open at the end",
                t_free, t_storm, sectors_of(quiet_storm), open_storm);
       if (open_storm == 0) tb_error("storm: channel 0 recovery ended before the measured traffic");
-      $display("%s rcv_storm_rate_pct %0.1f 90 %s", target_tag(), pct,
-               pct >= 90.0 && open_storm > 0 ? "MET" : "MISSED");
-      figure_check(pct >= 90.0, "storm rate target",
-                   $sformatf("storm: channels 1 to 3 kept %0.1f%% of their rate", pct));
+      $display("TARGET rcv_storm_rate_pct %0.1f 90 %s", pct, pct >= 90.0 && open_storm > 0 ? "MET" : "MISSED");
+      if (pct < 90.0) tb_error($sformatf("storm: channels 1 to 3 kept %0.1f%% of their rate", pct));
     endtask
 
     // RANDOM RECOVERY TRAFFIC

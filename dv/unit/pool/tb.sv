@@ -1293,7 +1293,6 @@ module tb;
       "fair": begin
         int round_grants;
         int run_grants;
-        int rounds;
         weights[0] = 8'd4;
         weights[1] = 8'd2;
         active_q = 8'b0000_1111;
@@ -1309,9 +1308,8 @@ module tb;
         for (int q = 0; q < NUM_QUEUES; q++) begin
           if (active_q[q]) round_grants += (weights[q] == 0) ? 1 : int'(weights[q]);
         end
-        if (!$value$plusargs("rounds=%d", rounds)) rounds = FAIR_ROUNDS;
-        run_grants = rounds * round_grants;
-        $display("fair: %0d rounds of %0d grants", rounds, round_grants);
+        run_grants = FAIR_ROUNDS * round_grants;
+        $display("fair: %0d rounds of %0d grants", FAIR_ROUNDS, round_grants);
 
         produce = 1'b1;
         while (granted < run_grants) @(posedge clk);
