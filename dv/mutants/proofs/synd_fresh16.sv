@@ -43,6 +43,7 @@ module miter
   logic clear_ok;
   logic coded_a_ok;
   logic coded_b_ok;
+  logic put_ok;
 
   assign same_outputs = (g_snap_valid == m_snap_valid) && (g_snap_slot == m_snap_slot)
                         && (g_snap_synd == m_snap_synd) && (g_meta_valid == m_meta_valid)
@@ -50,7 +51,8 @@ module miter
                         && (g_pass_slot == m_pass_slot) && (g_res_valid == m_res_valid)
                         && (g_res == m_res);
 
-  assign same_regs = (gold.strm_r == gate.strm_r) && (gold.pos0_r == gate.pos0_r)
+  assign same_regs = (gold.strm_r == gate.strm_r) && (gold.put_r == gate.put_r)
+                     && (gold.take_r == gate.take_r)
                      && (gold.meta_base_r == gate.meta_base_r) && (gold.tsel_r == gate.tsel_r)
                      && (gold.rkind_r == gate.rkind_r)
                      && (gold.pass_ok_r == gate.pass_ok_r) && (gold.cur_r == gate.cur_r)
@@ -93,6 +95,8 @@ module miter
   // sof, emit or eof. The flags that follow from it can differ only while the core
   // accumulator is still zero, where a clear changes nothing and the syndromes are clean.
   assign core_zero = (gold.u_core.synd_r == '0);
+  // The packer's placement is registered with its beat, so it is empty without one.
+  assign put_ok = (gold.put_r == '0) || gold.strm_r.valid;
   assign fresh_ok = (gold.fresh_r == gate.fresh_r)
                     || (gold.fresh_r && core_zero && !gold.word_valid_r);
   assign clear_ok = (gold.word_clear_r == gate.word_clear_r)
@@ -141,6 +145,7 @@ module miter
       a_coded_a: assert (coded_a_ok);
       a_coded_b: assert (coded_b_ok);
       a_core_acc: assert (core_acc_ok);
+      a_put: assert (put_ok);
     end
   end
 
