@@ -80,12 +80,15 @@ package ilc_tb_fw_pkg;
   localparam int FW_REJECTED_BY_CUT = 2;
   localparam int FW_REJECTED_BY_TIMEOUT = 3;
   localparam int FW_CUT_UNCLEAR = 4;
+  localparam int FW_ALL_FETCHED = 1 << 16;
 
   bit fw_race;
   int fw_cut_queue[$];           // -1 for a channel reset
   int fw_cut_chan[$];            // -1 for an abort
   longint unsigned fw_cut_from[$];
   longint unsigned fw_cut_to[$];
+  int fw_cut_head0[$][8];        // each queue's SQ_HEAD as a channel reset began and after it ended
+  int fw_cut_head1[$][8];
   int fw_cut_rejected[8];
   int fw_cut_unclear;
   int fw_duplicates;             // READY sectors a second handler found already handled
@@ -130,6 +133,15 @@ package ilc_tb_fw_pkg;
     fw_cut_chan.push_back(c);
     fw_cut_from.push_back(from);
     fw_cut_to.push_back(to);
+    fw_cut_head0.push_back('{default: FW_ALL_FETCHED});
+    fw_cut_head1.push_back('{default: FW_ALL_FETCHED});
+  endfunction
+
+  // A channel reset cuts only the jobs in the job table. A job fetched after the reset ended
+  // is untouched, and one fetched while it ran may or may not have been cut.
+  function automatic void fw_cut_heads(int head0[8], int head1[8]);
+    fw_cut_head0[$] = head0;
+    fw_cut_head1[$] = head1;
   endfunction
 
   // 0 when no cut of the job lies before the given cycle, 2 when one may act before it and 1
@@ -141,6 +153,11 @@ package ilc_tb_fw_pkg;
       if (fw_cut_to[k] < j.submit_cycle) continue;
       if (fw_cut_queue[k] >= 0 && fw_cut_queue[k] != j.queue) continue;
       if (fw_cut_chan[k] >= 0 && fw_cut_chan[k] != j.chan) continue;
+      if (j.sq_index >= fw_cut_head1[k][j.queue]) continue;
+      if (j.sq_index >= fw_cut_head0[k][j.queue]) begin
+        if (fw_cut_from[k] <= at) verdict = 2;
+        continue;
+      end
       if (fw_cut_to[k] + FW_CUT_SLACK < at) return 1;
       if (fw_cut_from[k] <= at) verdict = 2;
     end

@@ -384,9 +384,12 @@ package ilc_tb_mbx_rand_pkg;
     task automatic reset_channel(int c);
       int unsigned v;
       longint unsigned start;
+      int head0[8];
+      int head1[8];
       start = cycle;
       reg_write(R_CHAN_RESET, 1 << c);
       fw_cut(-1, c, start, cycle);
+      sq_heads(head0);
       tick(200 + $urandom_range(400));
       reg_write(R_CHAN_RESET, 0);
       start = cycle;
@@ -395,6 +398,18 @@ package ilc_tb_mbx_rand_pkg;
         reg_read(R_CHAN_STATUS, v);
         if (cycle - start > 200_000) $fatal(1, "channel %0d die reset pass never ends", c);
       end while (v[8 + c]);
+      sq_heads(head1);
+      fw_cut_heads(head0, head1);
+    endtask
+
+    // Descriptors fetched so far, a queue not in use counting as none
+    task automatic sq_heads(output int heads[8]);
+      int unsigned head;
+      heads = '{default: 0};
+      for (int q = 0; q < nq; q++) begin
+        reg_read(q_reg(q, Q_SQ_HEAD), head);
+        heads[q] = int'(head);
+      end
     endtask
 
     // Firmware keeps its policies through a cut, so its reads, position writes and commands
