@@ -17,6 +17,7 @@ import sys
 import time
 
 RECORD_RE = re.compile(r"^(\d+) V (.*)$")
+ERROR_LIMIT = 20
 EXIT_RE = re.compile(r"^EXIT status=(\d+)$")
 
 
@@ -78,9 +79,11 @@ def main():
 
     # The file list must be passed with -f: a C file named on the command
     # line makes the simulator build every row anew.
+    # A failing run stops at its 20th error, because a fault that fires an
+    # assertion every cycle otherwise writes hundreds of megabytes a row.
     cmd = ["poppy", "batch", "--plain", "-f", opts.flist, "--top", opts.top,
            "--lanes", lanes, "--out", work, "-j", str(max(1, opts.lanes)),
-           "--timeout", str(opts.timeout)]
+           "--timeout", str(opts.timeout), "--stop-after-errors", str(ERROR_LIMIT)]
     waves = -(-len(rows) // max(1, opts.lanes))
     with open(os.path.join(opts.out, "batch.log"), "w") as log:
         log.write(shlex.join(cmd) + "\n")

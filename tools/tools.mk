@@ -1,7 +1,7 @@
 # Commands of the team's simulator, synthesis, router and equivalence tools.
 # Every other make file and script takes them from these variables.
 
-SIM_CMD      := poppy sim
+SIM_CMD      := poppy sim --stop-after-errors 20
 SIM_SEED     := --seed
 SIM_TOP      := --top
 SIM_RANDINIT := --two-state=random:{seed} --two-state-module {module}
