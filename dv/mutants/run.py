@@ -86,6 +86,14 @@ def run_mutant(row, build, timeout, proof=None):
     return row, "survived", out_of_proof if proof else out[-500:]
 
 
+def run_and_clean(row, build, timeout, proof=None):
+    """Run one row and drop its copy once decided, to bound the run's disk use."""
+    result = run_mutant(row, build, timeout, proof)
+    if result[1] != "not decided":
+        shutil.rmtree(os.path.join(build, f"m{row['id']}"), ignore_errors=True)
+    return result
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
@@ -132,7 +140,7 @@ def main():
     # first.
     chosen.sort(key=lambda r: r["id"] not in waived and r["id"] not in proved and r["id"] not in known)
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futs = [pool.submit(run_mutant, r, opts.build, opts.timeout, proved.get(r["id"])) for r in chosen]
+        futs = [pool.submit(run_and_clean, r, opts.build, opts.timeout, proved.get(r["id"])) for r in chosen]
         for fut in cf.as_completed(futs):
             row, verdict, detail = fut.result()
             label = f"{kind} {row['id']} {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}'"
