@@ -12,6 +12,16 @@ extern "C" {
 
 enum { KIND_NORMAL = 0, KIND_SCRUB = 1, KIND_META = 2 };
 
+// Correction strength and data bytes of a mode word
+static void mode_sector(int mode, int *t, int *s_bytes)
+{
+    static const int t_list[6] = {8, 16, 24, 40, 60, 72};
+    int tsel = (mode >> 1) & 7;
+
+    *t = t_list[tsel > 5 ? 5 : tsel];
+    *s_bytes = (mode & 1) ? 1024 : 512;
+}
+
 // SECTOR OUTCOME
 // Hard decode of one sector as read from flash (L bytes, parity and check
 // bytes still inverted). Returns 0 when the sector is delivered, 1 when BCH
@@ -118,21 +128,20 @@ int ilc_rcv_sector_mbx_core(int mode, int chase_share, int mbx_cap, int answer, 
 {
     static uint8_t code[1024 + 126];
     static int rel[ILC_MAX_CODE_BITS];
-    int t_list[6] = {8, 16, 24, 40, 60, 72};
-    int tsel = (mode >> 1) & 7;
-    int t = t_list[tsel > 5 ? 5 : tsel];
-    int s_bytes = (mode & 1) ? 1024 : 512;
     int kind = ((mode >> 4) & 3) == 3 ? KIND_NORMAL : (mode >> 4) & 3;
     int soft_reads = ((mode >> 6) & 1) ? 5 : 3;
     int chase_l = (mode >> 7) & 7;
     int retries = (mode >> 10) & 15;
     int soft_base = (mode >> 14) & 15;
     int mbx_en = (mode >> 18) & 1;
-    int len = ilc_sector_bytes(t, s_bytes);
-    int p_bytes = ilc_parity_bytes(t);
-    int n = 8 * (s_bytes + p_bytes);
+    int t, s_bytes, len, p_bytes, n;
     int synd[ILC_NUM_SYND];
     int total, first_soft, centre, winner, distance, result, clean;
+
+    mode_sector(mode, &t, &s_bytes);
+    len = ilc_sector_bytes(t, s_bytes);
+    p_bytes = ilc_parity_bytes(t);
+    n = 8 * (s_bytes + p_bytes);
 
     if (chase_l > 6)
         chase_l = 6;
@@ -382,13 +391,10 @@ int ilc_rcv_sector_xor_core(int mode, int chase_share, int mbx_cap, int answer, 
                             int *source, uint8_t *host, uint64_t *meta0, uint64_t *meta1,
                             int *bits, int *meta_status, int *positions, int *lrb)
 {
-    int t_list[6] = {8, 16, 24, 40, 60, 72};
-    int tsel = (mode >> 1) & 7;
-    int t = t_list[tsel > 5 ? 5 : tsel];
-    int s_bytes = (mode & 1) ? 1024 : 512;
     int kind = ((mode >> 4) & 3) == 3 ? KIND_NORMAL : (mode >> 4) & 3;
-    int failed, result;
+    int t, s_bytes, failed, result;
 
+    mode_sector(mode, &t, &s_bytes);
     result = ilc_rcv_sector_mbx_core(mode, chase_share, mbx_cap, answer, count, apply, row, sector,
                                      nreads, reads, rows, needed, stage, source, host, meta0,
                                      meta1, bits, meta_status, positions, lrb);
@@ -521,12 +527,9 @@ int ilc_m_rcv_sector(int mode, int chase_share, int row, int sector, int nreads,
     static uint8_t in[ILC_RCV_MAX_READS * ILC_MAX_SECTOR];
     uint8_t out[1024];
     int row_list[ILC_RCV_MAX_READS], found[ILC_T_MAX + ILC_LRB_COUNT];
-    int t_list[6] = {8, 16, 24, 40, 60, 72};
-    int tsel = (mode >> 1) & 7;
-    int t = t_list[tsel > 5 ? 5 : tsel];
-    int s_bytes = (mode & 1) ? 1024 : 512;
-    int result;
+    int t, s_bytes, result;
 
+    mode_sector(mode, &t, &s_bytes);
     if (nreads > ILC_RCV_MAX_READS)
         nreads = ILC_RCV_MAX_READS;
     if (nreads < 0)
@@ -552,12 +555,9 @@ int ilc_m_rcv_sector_mbx(int mode, int chase_share, int mbx_cap, int answer, int
     uint8_t out[1024];
     int row_list[ILC_MBX_MAX_READS], found[ILC_T_MAX + ILC_LRB_COUNT];
     int list[ILC_MBX_POS_MAX], least[ILC_LRB_COUNT];
-    int t_list[6] = {8, 16, 24, 40, 60, 72};
-    int tsel = (mode >> 1) & 7;
-    int t = t_list[tsel > 5 ? 5 : tsel];
-    int s_bytes = (mode & 1) ? 1024 : 512;
-    int result;
+    int t, s_bytes, result;
 
+    mode_sector(mode, &t, &s_bytes);
     if (nreads > ILC_MBX_MAX_READS)
         nreads = ILC_MBX_MAX_READS;
     if (nreads < 0)
@@ -614,13 +614,10 @@ int ilc_m_rcv_sector_xor(int mode, int chase_share, int mbx_cap, int answer, int
     uint8_t out[1024];
     int row_list[ILC_MBX_MAX_READS], found[ILC_T_MAX + ILC_LRB_COUNT];
     int list[ILC_MBX_POS_MAX], least[ILC_LRB_COUNT];
-    int t_list[6] = {8, 16, 24, 40, 60, 72};
-    int tsel = (mode >> 1) & 7;
-    int t = t_list[tsel > 5 ? 5 : tsel];
-    int s_bytes = (mode & 1) ? 1024 : 512;
-    int len = ilc_sector_bytes(t, s_bytes);
-    int result;
+    int t, s_bytes, len, result;
 
+    mode_sector(mode, &t, &s_bytes);
+    len = ilc_sector_bytes(t, s_bytes);
     if (nreads > ILC_MBX_MAX_READS)
         nreads = ILC_MBX_MAX_READS;
     if (nreads < 0)
