@@ -202,33 +202,29 @@ module ilc_xor
   // REBUILD START
   // The grant follows the requests of the same cycle, as Chase's does, so
   // that a head the recovery controller has just popped is never taken.
-  logic               share_on;
-  logic               take;
-  logic [QUEUE_W-1:0] take_q;
-  logic [QUEUE_W-1:0] rr_q_r;
+  logic                  share_on;
+  logic                  take;
+  logic [NUM_QUEUES-1:0] take_hot;
+  logic [   QUEUE_W-1:0] take_q;
+  logic [      RR_W-1:0] take_after_r;
 
   assign share_on = (share_r != '0);
+  assign take_hot = NUM_QUEUES'(rr_onehot(RR_W'(i_xw_req), take_after_r));
+  assign take = (i_xw_req != '0) && share_on && (state_r == XS_IDLE) && i_rst_n;
 
   always_comb begin
-    take   = 1'b0;
-    take_q = rr_q_r;
-    for (int k = NUM_QUEUES - 1; k >= 0; k--) begin
-      logic [QUEUE_W-1:0] q;
-      q = rr_q_r + QUEUE_W'(k);
-      if (i_xw_req[q]) begin
-        take   = 1'b1;
-        take_q = q;
-      end
+    take_q = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (take_hot[q]) take_q = take_q | QUEUE_W'(q);
     end
-    take = take && share_on && (state_r == XS_IDLE) && i_rst_n;
   end
 
   assign o_xw_grant   = take;
   assign o_xw_grant_q = take_q;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rr_q_r <= '0;
-    else if (take) rr_q_r <= take_q + QUEUE_W'(1);
+    if (!i_rst_n) take_after_r <= '0;
+    else if (take) take_after_r <= rr_after(RR_W'(take_hot));
   end
 
   // Context, group and member mask
