@@ -17,22 +17,25 @@ LIMIT = 900  # wall seconds, unless the proof names its own; a loaded 2-core mac
 
 SYND_RTL = ["rtl/common/ilc_pkg.sv", "rtl/common/ilc_fifo.sv",
             "rtl/common/ilc_synd_core.sv", "rtl/synd/ilc_synd.sv"]
+XOR_RTL = ["rtl/common/ilc_pkg.sv", "rtl/xor/ilc_xor.sv"]
 SOFT_RTL = ["rtl/common/ilc_pkg.sv", "rtl/common/ilc_fifo.sv", "rtl/soft/ilc_soft_pkg.sv",
             "rtl/soft/ilc_soft_pick.sv", "rtl/soft/ilc_soft_lane.sv", "rtl/soft/ilc_soft.sv"]
 
 # id: method, mutated module, sources, and optionally a parent (module, file)
-# and a time limit. With a parent, the parent is copied to
-# instantiate the mutant and the two parents are compared, so only the unit's
-# own outputs count. A port shell among the sources keeps an unchanged module
-# as a black box that both copies share.
+# and a time limit. A miter names its file in this folder, and the script of
+# the same name runs after elaboration when there is one. With a parent, the
+# parent is copied to instantiate the mutant and the two parents are compared,
+# so only the unit's own outputs count. A port shell among the sources keeps
+# an unchanged module as a black box that both copies share.
 PROOFS = {
     "27": dict(method="equiv", module="ilc_synd", sources=SYND_RTL),
-    "16": dict(method="miter", module="ilc_synd", sources=SYND_RTL),
+    "16": dict(method="miter", module="ilc_synd", sources=SYND_RTL, miter="synd_fresh16"),
     "34": dict(method="equiv", module="ilc_soft_pick", sources=SOFT_RTL, limit=1200),
     "31": dict(method="equiv", module="ilc_soft_lane",
                sources=[s for s in SOFT_RTL if s != "rtl/soft/ilc_soft_pick.sv"]
                + ["dv/mutants/proofs/soft_pick_box.sv"],
                parent=("ilc_soft", "rtl/soft/ilc_soft.sv")),
+    "46": dict(method="miter", module="ilc_xor", sources=XOR_RTL, miter="xor_chk46"),
 }
 
 
@@ -99,18 +102,22 @@ def prove_equiv(module, sources, mutants, out, limit):
     return rc, proven, log
 
 
-def prove_miter(ident, sources, mutant, out, limit):
-    miter = os.path.join(HERE, f"synd_fresh{ident}.sv")
-    steps = os.path.join(HERE, f"synd_fresh{ident}.ys")
-    files = sources + [mutant, miter, steps]
+def prove_miter(name, sources, mutant, out, limit):
+    miter = os.path.join(HERE, f"{name}.sv")
+    steps = os.path.join(HERE, f"{name}.ys")
     names = [os.path.basename(p) for p in sources + [mutant, miter]]
+    files = sources + [mutant, miter]
+    script = "async2sync\n"
+    if os.path.exists(steps):
+        files.append(steps)
+        script = f"script {os.path.basename(steps)}\n"
     config = os.path.join(out, "miter.sby")
     with open(config, "w") as f:
         f.write(f"[options]\nmode prove\ndepth 1\ntimeout {limit - 20}\n\n"
                 "[engines]\nsmtbmc yices\n\n"
                 "[script]\nplugin -i slang\n"
                 f"read_slang -DSYNTHESIS --top miter {' '.join(names)}\n"
-                f"prep -top miter\nscript {os.path.basename(steps)}\n\n"
+                f"prep -top miter\n{script}\n"
                 "[files]\n" + "\n".join(files) + "\n")
     log = os.path.join(out, "sby.log")
     rc = run(["sby", "-f", "-d", os.path.join(out, "miter"), config], out, log, limit)
@@ -140,7 +147,7 @@ def main():
     if method == "equiv":
         rc, proven, log = prove_equiv(top, sources, mutants, out, limit)
     else:
-        rc, proven, log = prove_miter(ident, sources, mutant, out, limit)
+        rc, proven, log = prove_miter(proof["miter"], sources, mutant, out, limit)
     took = time.time() - start
 
     if rc is None:
