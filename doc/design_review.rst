@@ -230,3 +230,78 @@ README listed. The findings and the gaps in the tests:
      - minor (fairness within the measured 5% target, no data effect)
      - The specification gives the turn rule (Decoder pool), and the pool's arbiter and the reference follow it cycle by cycle.
      - ``unit.pool.order``, ``unit.pool.orderloc``, ``top.dec_grant`` and ``top.mbx_random`` with ``+grant_check``
+
+Review of parked jobs
+---------------------
+
+A job refused a slot used to park inside its sequencer and keep its die, so
+one queue at its ``SHARED_CAP`` or ``DIE_RCV_CAP`` held every other queue off
+that die. The change that hands a refused job back to the job table, keeps
+one job list per die and queue, and holds a slot for a parked job in the
+allocator was reviewed from the specification alone before it was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A parked job is given a hold, is offered again and times out in its array read. It ends without a slot request, and the held slot stays taken for good.
+     - serious
+     - The job table pulses the die and queue of a job that had parked when its final end arrives, and the allocator drops a hold that was not used.
+     - ``buf_alloc`` proofs (the drop condition includes the pulse); no test times out a resumed job's array read
+   * - 2
+     - An abort or a channel reset clears the park-wait bit, and the job table reads that as a wake and offers the parked job to a die of an aborting queue.
+     - serious
+     - A parked job counts as waiting, so an abort of its queue or a reset of its channel dooms it and it is killed, never offered. A refusal answered while the queue aborts ends the job instead of parking it.
+     - ``unit.jobq.parkkill``, ``unit.jobq.parkkill_cr``, ``unit.seq.park_abort``, ``unit.seq.park_chanrst``
+   * - 3
+     - A job parks twice and is then aborted. Counting its unread sectors from the first resume point lowers the live count too far, and the completion is written before earlier sectors' writes respond.
+     - serious
+     - The resume point is stored at every park, and a kill counts the sectors from the latest one to the end of the job.
+     - ``unit.jobq.parkkill``, ``unit.jobq.parkrand``
+   * - 4
+     - A grant and a hold in one cycle, or two holds in consecutive cycles, count the same free slot.
+     - serious
+     - The allocator makes a decision or gives a hold only in a cycle that follows one with neither, and a hold counts as taken from the next cycle for both.
+     - ``buf_alloc`` proofs (``a_hold_kept``, ``a_refuse``, ``a_cap``), ``unit.buf.*``
+   * - 5
+     - A queue starts to abort in the cycle its parked job's request is decided, so the hold is both dropped and used.
+     - serious
+     - A hold whose request is decided in the cycle it would be dropped is taken.
+     - ``buf_alloc`` proofs (``a_hold_taken``)
+   * - 6
+     - A parked job's queue reaches ``DIE_RCV_CAP`` again between its hold and its request.
+     - minor
+     - The held request is granted whatever the caps are. The specification says so.
+     - ``buf_alloc`` proofs (``a_hold_grant``)
+   * - 7
+     - A shared hold is used while a reserved slot of the channel has come free, and a job that may use only a reserved slot competes round-robin with jobs that could take a shared one.
+     - minor
+     - Not fixed. The held request takes a slot of the held kind, and a parked job waits for at most one hold per other parked job of its channel once slots are freed.
+     - not covered
+   * - 8
+     - The job table reads the park-wait bit before the refusal sets it, or a die goes idle before its parked job is linked back, and the next job of the same queue overtakes it.
+     - minor
+     - The park-wait bit is high from the cycle after the refusal answer, while the park event leaves the sequencer at the earliest four cycles after the last beat. The die's idle bit rises only after the job table has taken the park event.
+     - ``unit.seq.park*``, ``unit.jobq.park``, ``top.park_random`` (admission order per queue and die)
+   * - 9
+     - The Microcode section still said a parked job's array read follows its slot grant.
+     - minor
+     - Reworded for a job parked beneath a re-read, the only park that keeps its die.
+     - ``top.park_shared_cap`` (the resumed job's array read comes before its slot request)
+   * - 10
+     - Queue 0 holds ``DIE_RCV_CAP`` sectors of die 0.0 in recovery with firmware stopped, and its next job there parks. The parked job keeps the sequencer's one job slot of the die, so a clean queue 1 job on die 0.0 never reads until firmware acts. The same happens to a job parked at its queue's ``SHARED_CAP``.
+     - serious
+     - A parked job is handed back to the job table with its resume sector and keeps its place in its own queue's list of that die, so the die takes other queues' jobs. It is offered again only after a free or a recovery end that can change its refusal.
+     - ``top.rcv_cap8_other``, ``top.park_shared_cap``, ``top.park_random`` (parked jobs meeting other queues' jobs on the same dies, with the park probe), ``unit.jobq.park*``, ``unit.seq.park*``
+   * - 11
+     - A hold given at the first offer keeps its slot idle while the parked job is dispatched again and does its array read. With eight saturating queues and shared caps adding up to 60 of the 48 shared slots, one queue had a sector waiting only 79% of the time and the grant error reached 16.75%.
+     - serious
+     - The first two offers after a job's last grant hold no slot. A job refused again after two such offers gets a hold with its next offer, so a parked job is refused at most three times between two grants.
+     - ``top.dec_grant8`` (every queue saturated, 0.15% in the simulator), ``top.dec_grant8_over`` (2.10% on seed 1 with one queue at 97.3% against the test's 99% rule, listed as a known failure), ``buf_alloc`` proofs (``a_offer``), ``unit.buf.*``
+

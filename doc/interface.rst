@@ -1179,21 +1179,66 @@ Sharing rules
   queue's count on a die reaches ``DIE_RCV_CAP`` (not zero), that queue's
   jobs on the die get no new slot and park, and other queues' jobs on the die
   go ahead.
+* A job that is refused a slot parks at that sector and gives its die back.
+  The die is free for dispatch as if it held no job, so another queue's job
+  can run on it. The parked job keeps its place in its own queue's order on
+  that die: later jobs of its queue on the die wait behind it, and other
+  queues' jobs pass it. Jobs of one die are otherwise dispatched in
+  admission order within a queue and round-robin over queues, and a parked
+  job that may be offered goes before the other queues' jobs of its die.
+* A parked job is offered to its die again only when the allocator would now
+  give it a slot: a reserved slot of its channel is free, or a shared slot
+  is free while its queue is under ``SHARED_CAP``, and its queue is under
+  ``DIE_RCV_CAP`` on the die. Only a free, a recovery end of its queue on
+  that die, or a write of ``SHARED_CAP`` or ``DIE_RCV_CAP`` can bring that
+  about, so a parked job never repeats an array read while nothing has
+  changed. The first two offers after the job's last grant hold no slot, so
+  no slot stays idle through the job's array read, and its next slot
+  request is decided like any other. A job that is refused again after two
+  such offers is offered with a hold: the allocator holds one slot for it
+  from the cycle after the offer. The held slot counts as taken for every
+  other request and, if shared, against the job's queue, until the job's
+  next slot request. That request is granted a slot of the held kind, even
+  if the queue has since reached a cap. So a job is refused at most three
+  times between two grants, and a parked job repeats its array read at most
+  three times before it gets its slot. The allocator makes at most one
+  offer a cycle, round-robin over the parked jobs that can take a slot, so
+  once a slot is free for it a parked job waits for at most one offer to
+  each other parked job that can take a slot.
+* A hold that its job does not use is dropped when the job ends (a die
+  timeout before its first slot request, for example), and a hold and a
+  parked job are dropped when the job's queue aborts or its channel resets.
+  A parked job of an aborting queue or of a channel in reset is never
+  offered again. It ends once with ``ABORTED`` or ``CHANNEL_RESET`` for its
+  sectors from the refused one on, and a refusal answered while the queue
+  aborts or the channel resets ends the job the same way instead of parking
+  it.
+* The offered job resumes from its refused sector with an array read, as a
+  new job would, and takes its first slot after that read.
+* A job of another queue waiting for a parked job's die is dispatched to it
+  so that its first program step on the die is sent on the PHY port at most
+  64 cycles after the parked job's last step on that die, when no program
+  of another die of the channel runs in that time.
 * Re-reads (retry and soft reads) have priority on their die over new and
   parked jobs. A job streaming on that die is parked at its next sector
-  boundary and later resumes with an array read at row 0.
+  boundary. It keeps its die and later resumes with an array read at row 0.
 * There are 96 buffer slots in eight banks of 12. Channel c owns the first
   six slots of banks 2c and 2c+1 as its reserved slots, and the other 48
   slots are shared. A sector takes a free reserved slot of its channel
   first, otherwise a shared one while its queue holds fewer shared slots
-  than ``SHARED_CAP``. A refusal that the ``DIE_RCV_CAP`` rule does not
-  cause, answered in cycle n, is allowed only when the channel has no free
-  reserved slot and either no shared slot is free or the queue is at its
-  cap. For this rule a slot freed in cycle n-3 or later still counts as
-  held, and a shared slot freed in cycle n-4 still counts against its
-  queue's cap. Frees are registered where they enter the buffer, and the
-  count lags further because the freed slot's queue is looked up and
-  registered before the count moves.
+  than ``SHARED_CAP``. A slot held for a parked job counts as taken for
+  every other request, and a held shared slot counts against the parked
+  job's queue. A request of a die and queue that holds a slot is always
+  granted a slot of the held kind. Any other refusal that the
+  ``DIE_RCV_CAP`` rule does not cause, answered in cycle n, is allowed only
+  when the channel has no free reserved slot beyond its reserved holds and
+  either no shared slot is free beyond the shared holds or the queue's
+  shared slots and shared holds reach its cap. For this rule a slot freed in
+  cycle n-3 or later still counts as held, a shared slot freed in cycle n-4
+  still counts against its queue's cap, and a hold dropped in cycle n-3 or
+  later still counts as held. Frees are registered where they enter the
+  buffer, and the count lags further because the freed slot's queue is
+  looked up and registered before the count moves.
 * There are eight soft slots. Soft slot c is reserved for channel c, and the
   other four are shared. A sector takes its channel's reserved soft slot when
   it is free, otherwise a shared one while its queue holds fewer shared soft
@@ -1343,8 +1388,8 @@ The column is the byte address of the first sector to read, k L. The
 programs are:
 
 * array read: load the page into the die's page register, from the first
-  sector still to read. Run before a job's first data-out and after a retry
-  row change.
+  sector still to read. Run before a job's first data-out, when a job parked
+  beneath a re-read resumes, and after a retry row change.
 * data-out: position the column and stream the job's sectors.
 * set offset: send the current retry row's offset bytes.
 * die reset: after a channel reset and after a die timeout.
@@ -1365,8 +1410,8 @@ earliest:
   ends.
 
 Any other program starts at the earliest one cycle after the change of die
-state that allows it, for example a parked job's array read two cycles after
-its slot is granted.
+state that allows it, for example the array read of a job parked beneath a
+re-read two cycles after its slot is granted.
 
 The microcode store is empty after ``i_rst_n``, so the die reset pass that
 follows a block reset runs no step. Firmware loads the programs and then sets

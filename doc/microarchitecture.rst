@@ -83,14 +83,56 @@ Dispatch (``ilc_jobq`` to ``ilc_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``o_die_idle[c][d]``, from flops, is high while die d of channel c holds no
-job, parked or active, and runs no reset program. The bit falls in the cycle
+job, active or parked beneath a re-read, and runs no reset program. The bit falls in the cycle
 the die's state does. It rises in that cycle too, except at the end of a die
 reset program and after a slot answer, where it rises one cycle later.
 ``ilc_jobq`` raises ``o_disp_valid[c]`` only for a job whose die is idle.
 ``o_disp_ready`` is the idle bit of that die. A die takes one job at a time.
 
+A job that is refused a slot is handed back to ``ilc_jobq`` by a ``jobend``
+event with ``park`` set, ``status`` ``ST_OK``, ``unread`` zero and
+``resume`` naming the refused sector by index relative to the job's first
+sector. The die's idle bit rises in the cycle after that event is taken.
+``ilc_jobq`` links the job back at the head of its queue's list for that die
+and offers it again, with ``skip`` equal to ``resume``, once the allocator's
+``park_wait`` bit for that die and queue is low. A job offered with a
+non-zero ``skip`` is run as a new job that starts at sector ``first + skip``
+with ``count - skip`` sectors, with its array read first, and later
+``jobend`` events of the job never mark a sector below ``skip`` as unread.
+``ilc_jobq`` keeps one job list per die and queue, in admission order. A
+channel offers the head of one of its idle dies, round-robin over the dies,
+and within a die round-robin over the queues whose head may be offered. A
+head may be offered when it is not cancelled and the queue's ``park_wait``
+bit for the die is low, so no job of a queue runs on a die while that
+queue's parked job there waits for a slot. A queue's turn on a die passes
+each time the die is picked for it, whether or not the offer is taken. A
+parked job counts as waiting again, so an abort of its queue or a reset of
+its channel cancels it as it would a job never dispatched.
+
+The sequencer hands a refused job back at its next sector boundary. The park
+event leaves the die once the job's last streamed sector has left the stream,
+which keeps that sector countable as unread if a channel reset comes first.
+The event is offered at the earliest four cycles after that sector's last
+read beat. The die's idle bit rises in the cycle after the handshake on the
+job-end port, whereas a final end frees the die in the cycle after it enters
+the port's output register. A refused job whose queue is aborting when its
+event would leave the die is not handed back but ends there, with
+``ST_ABORTED`` for the sectors from the refused one on. At a channel reset, a
+park event that is still in the die becomes a final end with
+``ST_CHANNEL_RESET`` for the sectors from ``resume`` on. One already offered
+on the port stays a park event. A job parked beneath a re-read keeps its die,
+asks for its next slot once the re-read has ended, and is handed back if that
+request is refused.
+
+A job offered again is started like a new one. Its start column takes two
+cycles, so its array read, or the set offset before it, starts at the
+earliest in the third cycle after the dispatch. Its first slot is asked for
+while its data-out program runs. The ``rel`` field of a sector's context
+stays relative to the job's first sector, so sector k of a job offered with
+``skip`` s has ``rel`` s + k.
+
 Every dispatched job is answered by exactly one ``jobend`` event when its die
-lets it go. ``unread`` marks, by index relative to the job's first sector,
+lets it go, a parking one or a final one. Only the final one ends the job. ``unread`` marks, by index relative to the job's first sector,
 the sectors that were never streamed into a slot, and ``status`` is their
 status (``ST_OK`` when ``unread`` is zero, else ``ST_NAND_TIMEOUT``,
 ``ST_ABORTED`` or ``ST_CHANNEL_RESET``). A sector that was streamed into a slot
@@ -105,23 +147,78 @@ from ``ilc_wr`` when all its writes have responses (``ST_OK`` or
 the sector ends without a host write (uncorrectable, scrub, discarded in
 recovery). ``ilc_jobq`` keeps a live count per job, set to ``COUNT`` at
 admission, lowered by one per sector end and by the population of
-``unread`` at the job end. The completion is requested once the count is zero
-and the job end has arrived. Job-level causes (abort, channel reset, a
-segment-list read error) are applied by ``ilc_jobq``, and the status of the
-completion is the highest code seen.
+``unread`` at the job end. A parking ``jobend`` changes neither the count
+nor the status. A job cancelled while it waits, never dispatched or parked,
+takes its job end in ``ilc_jobq``. Its sectors from ``skip`` on count as
+unread and get their ``FAIL`` bits, and the sectors below ``skip``, which
+were streamed, end on their own. The completion is requested once the count
+is zero and the job end has arrived. Job-level causes (abort, channel reset,
+a segment-list read error) are applied by ``ilc_jobq``, and the status of
+the completion is the highest code seen.
 
 Slot allocation (``ilc_seq`` to ``ilc_buf``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``o_alloc_req`` holds with the sector's context until ``i_alloc_ack``.
 In the ack cycle ``i_alloc_ok`` says whether a slot was given and
-``i_alloc_slot`` names it. A refusal parks the job at that sector. The
+``i_alloc_slot`` names it. A refusal parks the job at that sector and hands
+it back to ``ilc_jobq``. The
 allocator takes a free reserved slot of the channel first, then a shared slot
 while the queue holds fewer shared slots than its ``SHARED_CAP``. It refuses
 when the queue's slots marked in recovery on the sector's die number
 ``DIE_RCV_CAP`` or more (non-zero). A mark reaches that count from the
 third cycle after it, and a free from the fourth. The slot table shows a new slot's context from the
 cycle after the answer.
+
+The allocator registers each request and its context where they enter. It
+decides in the cycle before the answer, from the registered request and
+from candidates registered in the cycle before the decision. The registered
+copy of a request in the cycle after its answer is ignored. The allocator
+makes a decision or gives a hold only in a cycle that follows one with
+neither, and when requests and an offer both wait in such a cycle, the one
+that did not act last goes first. A request first held in cycle n is
+therefore answered at the latest in cycle n + 5.
+
+A refusal answered in cycle n sets the allocator's ``o_park_wait[g][q]``
+bit, from flops, for the sector's die g (channel times dies per channel
+plus die) and queue q. The bit is high from cycle n + 1. A die and queue is
+eligible in cycle m when its bit is high, its queue is not aborting, its
+channel is not in reset, the queue is under ``DIE_RCV_CAP`` on the die, and
+either the channel has more free reserved slots than reserved holds or the
+shared pool has more free slots than shared holds while the queue's shared
+slots and shared holds together are fewer than its ``SHARED_CAP``. Free
+slots and a queue's shared slots are counted with the lags of the refusal
+rule (Sharing rules in the interface specification). In every cycle the
+allocator picks one pair that was eligible in the cycle before,
+round-robin in the order of g times the number of queues plus q, starting
+after the pair of the last offer, and registers the pick.
+
+An offer in cycle m goes to the pair picked in cycle m - 1, in a cycle the
+allocator may act in. It is made only if the pair still waits, its queue
+is not aborting, its channel is not in reset and its job has not ended in
+cycle m, and the counts of cycle m - 1 still leave it a slot. The first two
+offers after the pair's last grant only clear the bit. A pair refused again
+after two such offers gets a hold with its next offer. The hold is of the
+reserved kind when the channel had a reserved slot to spare in cycle m - 1,
+and shared otherwise. An offer in cycle m clears the bit from cycle m + 1,
+so a bit set from cycle n + 1 is offered at the earliest in cycle n + 3 and
+falls in cycle n + 4. The count of offers without a hold is cleared by a
+grant to the pair or by a drop.
+
+A hold is a count, not a slot number. Every other request sees one slot of
+that kind as taken, and a shared hold counts against its queue's
+``SHARED_CAP``. The next request of that die and queue is granted a slot of
+the held kind whatever the caps and the recovery count are, and the hold
+ends with that decision. A wait bit or a hold whose queue is aborting or
+whose channel is in reset in cycle m is cleared from cycle m + 1. The
+allocator's counts still include a dropped hold in cycle m + 1. A hold
+whose request is decided in a cycle where the hold would be dropped is
+taken, not dropped. ``ilc_jobq`` pulses ``o_park_end`` with the die and
+queue of a job that had parked when the job ends (its final ``jobend`` or a
+kill), and the allocator drops an unused hold of that die and queue from
+the next cycle. At most one job of a queue is parked on a die, because later
+jobs of that queue on the die wait behind it, so a die and queue name their
+parked job.
 
 Slots are freed by pulses on ``i_free_valid[k]``: port 0 is the writer, 1 is
 ``ilc_rcv``, 2 to 5 the sequencers of channels 0 to 3 (a slot still filling at
@@ -206,12 +303,12 @@ Re-reads (``ilc_rcv`` to ``ilc_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``o_rr_pend[c][d]`` is high while ``ilc_rcv`` holds a re-read for die d of
-channel c. The die then takes no new job (its ``o_die_idle`` bit is low), a
-parked job asks for no slot, and a job streaming on the die parks at its next
-sector boundary. ``o_rr_open[c][d]``, from flops, is high while die d can
+channel c. The die then takes no new job (its ``o_die_idle`` bit is low), and a job
+streaming on the die parks beneath the re-read at its next sector boundary
+and asks for its next slot once the re-read has ended. ``o_rr_open[c][d]``, from flops, is high while die d can
 start a re-read. It falls and rises with the die's state, except that it
 rises one cycle later at the end of a die reset program, after a slot answer
-or a re-read drop, and on a parked job whose back-off has run out.
+or a re-read drop.
 ``ilc_rcv`` offers the head of one open die's list on ``rr_valid`` and ``rr``
 (registered, round-robin over open dies) and may change the offer in any
 cycle. The die pick reads the open bits of the previous cycle, so the first

@@ -8,6 +8,7 @@ dv/top/ilc_tb_axi_mem.sv
 dv/top/ilc_tb_if.sv
 dv/top/ilc_tb_axil.sv
 dv/top/ilc_tb_grant.sv
+dv/top/ilc_tb_park.sv
 dv/top/ilc_tb_fw.sv
 dv/top/ilc_tb_tests.sv
 dv/top/ilc_tb_tests_dec.sv
@@ -17,6 +18,7 @@ dv/top/ilc_tb_tests_mbx.sv
 dv/top/ilc_tb_tests_mbx_iso.sv
 dv/top/ilc_tb_tests_mbx_rand.sv
 dv/top/ilc_tb_tests_fill.sv
+dv/top/ilc_tb_tests_park.sv
 dv/top/ilc_tb_cover.sv
 dv/top/tb_top.sv
 dv/model/ilc_model.c

@@ -8,6 +8,7 @@ package ilc_tb_mbx_pkg;
   import ilc_tb_test_pkg::*;
   import ilc_tb_rcv_pkg::*;
   import ilc_tb_fw_pkg::*;
+  import ilc_tb_park_pkg::*;
 
   localparam int MBX_EN = 1 << 18;
 
@@ -635,11 +636,30 @@ package ilc_tb_mbx_pkg;
       for (int s = 0; s < 8; s++) reads += whole_reads(held, s, last);
       expect_count("rcv_cap8: whole reads of the eight sectors", reads, 8 * (1 + nsoft) + 4 * nsoft);
 
-      // Queue 0's next job on the die parks, and queue 1's goes ahead
+      // Queue 0's next job on the die parks, and queue 1's goes ahead within the bound
       clean_job(0, 0, 0, 0, next, 2, 1);
       if (with_other) begin
+        longint gap;
+        string note;
         clean_job(1, 0, 0, 0, other, 2, 1);
+        if (!probe_on) tb_error("rcv_cap8: the park probe is not built in, so the bound is not checked");
         start = cycle;
+        while (plog.own_count(0, 0, other.row) == 0 && cycle - start < 20_000) tick(16);
+        gap = other_read_gap(next, other, note);
+        case (gap)
+          -1: tb_error($sformatf("rcv_cap8: queue 1 job on die 0.0 has no array read %0d cycles after its submission, queue 0 job parked at %0d",
+                                 cycle - other.submit_cycle,
+                                 plog.first_refusal(0, 0, next.row).cycle));
+          -2: tb_error("rcv_cap8: the queue 0 job on die 0.0 was never refused a slot");
+          -3: $display("rcv_cap8: queue 1 job read before the queue 0 job parked");
+          default: begin
+            $display("rcv_cap8: queue 1 array read %0d cycles after the parked job's last step (%s)", gap,
+                     note);
+            if (gap > HANDOVER_BOUND)
+              tb_error($sformatf("rcv_cap8: queue 1 array read %0d cycles after the parked job's last step, bound %0d (%s)",
+                                 gap, HANDOVER_BOUND, note));
+          end
+        endcase
         while (!other.done && cycle - start < 200_000) tick(100);
         if (!other.done)
           tb_error($sformatf("rcv_cap8: queue 1 job on the capped die open %0d cycles after its submission",
@@ -672,7 +692,12 @@ package ilc_tb_mbx_pkg;
       expect_status(held, ST_OK, "rcv_cap8");
       expect_recovered(held, 'hFF, "rcv_cap8");
       expect_status(next, ST_OK, "rcv_cap8 parked job");
-      if (with_other) expect_status(other, ST_OK, "rcv_cap8 other queue");
+      if (with_other) begin
+        expect_status(other, ST_OK, "rcv_cap8 other queue");
+        plog.report("rcv_cap8");
+        if (plog.violations() != 0)
+          tb_error($sformatf("rcv_cap8: %0d parked-job rule violations", plog.violations()));
+      end
       expect_count("rcv_cap8: applies", fw_applied[0], 8);
       expect_slots_free("rcv_cap8");
       report();

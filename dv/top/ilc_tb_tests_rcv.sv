@@ -1227,14 +1227,15 @@ package ilc_tb_rcv_pkg;
     endfunction
 
     // A job on a fresh page with every sector aimed at an outcome, checked against the model.
-    function automatic tb_job random_rcv_job(int q, int chan, int die, int ptype);
+    // One job in big_chance is big.
+    function automatic tb_job random_rcv_job(int q, int chan, int die, int ptype, int big_chance = 5);
       tb_job j;
       int nsect;
       int count;
       bit big;
       int row;
       nsect = page_sectors(mode_s_bytes(fw_mode[q][ptype]));
-      big = $urandom_range(4) == 0;
+      big = $urandom_range(big_chance - 1) == 0;
       count = big ? 4 + $urandom_range(nsect - 4) : 1 + $urandom_range(3);
       row = soft_page(chan, die, fw_mode[q][ptype]);
       j = make_job(q, chan, die, ptype, row, $urandom_range(nsect - count), count,

@@ -8,6 +8,7 @@ module ilc_buf
   input  logic                              i_clk,
   input  logic                              i_rst_n,
   input  logic [NUM_CHAN-1:0]               i_chan_rst,
+  input  logic [NUM_QUEUES-1:0]             i_q_aborting,
   input  logic [NUM_QUEUES-1:0][5:0]        i_shared_cap,
   input  logic [4:0]                        i_die_rcv_cap,
   input  logic [NUM_CHAN-1:0]               i_alloc_req,
@@ -21,6 +22,9 @@ module ilc_buf
   input  logic [SLOT_W-1:0]                 i_rcvmark_slot,
   output sect_ctx_t                         o_slot_ctx [NUM_SLOTS],
   output logic [NUM_SLOTS-1:0]              o_slot_busy,
+  output logic [NUM_DIES-1:0][NUM_QUEUES-1:0] o_park_wait,
+  input  logic                              i_park_end,
+  input  logic [GDIE_W+QUEUE_W-1:0]         i_park_end_dq,
   input  stream_t                           i_strm [NUM_CHAN],
   input  logic [NUM_CHAN-1:0]               i_snap_valid,
   output logic [NUM_CHAN-1:0]               o_snap_ready,
@@ -79,6 +83,8 @@ module ilc_buf
     .i_rst_n         (i_rst_n),
     .i_shared_cap    (i_shared_cap),
     .i_die_rcv_cap   (i_die_rcv_cap),
+    .i_q_aborting    (i_q_aborting),
+    .i_chan_rst      (i_chan_rst),
     .i_alloc_req     (i_alloc_req),
     .i_alloc_ctx     (i_alloc_ctx),
     .o_alloc_ack     (o_alloc_ack),
@@ -89,7 +95,10 @@ module ilc_buf
     .i_rcvmark_valid (i_rcvmark_valid),
     .i_rcvmark_slot  (i_rcvmark_slot),
     .o_slot_ctx      (o_slot_ctx),
-    .o_slot_busy     (o_slot_busy)
+    .o_slot_busy     (o_slot_busy),
+    .o_park_wait     (o_park_wait),
+    .i_park_end      (i_park_end),
+    .i_park_end_dq   (i_park_end_dq)
   );
 
   // FILL PORTS

@@ -10,6 +10,8 @@ module ilc_buf_alloc
   input  logic                              i_rst_n,
   input  logic [NUM_QUEUES-1:0][5:0]        i_shared_cap,
   input  logic [4:0]                        i_die_rcv_cap,
+  input  logic [NUM_QUEUES-1:0]             i_q_aborting,
+  input  logic [NUM_CHAN-1:0]               i_chan_rst,
   input  logic [NUM_CHAN-1:0]               i_alloc_req,
   input  sect_ctx_t                         i_alloc_ctx [NUM_CHAN],
   output logic [NUM_CHAN-1:0]               o_alloc_ack,
@@ -20,7 +22,10 @@ module ilc_buf_alloc
   input  logic                              i_rcvmark_valid,
   input  logic [SLOT_W-1:0]                 i_rcvmark_slot,
   output sect_ctx_t                         o_slot_ctx [SLOTS],
-  output logic [SLOTS-1:0]                  o_slot_busy
+  output logic [SLOTS-1:0]                  o_slot_busy,
+  output logic [NUM_DIES-1:0][NUM_QUEUES-1:0] o_park_wait,
+  input  logic                              i_park_end,     // a job that had parked ended
+  input  logic [GDIE_W+QUEUE_W-1:0]         i_park_end_dq
 );
 
   localparam int BANK_SLOTS = SLOTS / NUM_BANKS;
@@ -36,6 +41,12 @@ module ilc_buf_alloc
   localparam int DQ_W = $clog2(NUM_DQ);
   localparam int RCNT_W = $clog2(RSV_CHAN + SHARED + 1);  // slots one channel can hold
   localparam int FCNT_W = $clog2(NUM_FREE + 1);
+  localparam int HCNT_W = $clog2(RSV_CHAN + 1);           // reserved slots of one channel
+  localparam int DQ_CHAN = DIES_PER_CHAN * NUM_QUEUES;     // die and queue pairs of one channel
+  localparam int MEMBER_W = DQ_W / 2;                      // pairs of one group in the offer pick
+  localparam int MEMBERS = 1 << MEMBER_W;
+  localparam int GROUP_W = DQ_W - MEMBER_W;
+  localparam int GROUPS = 1 << GROUP_W;
 
   // Reserved and shared slots, by slot number.
   function automatic logic [SLOTS-1:0] shared_map();
@@ -129,10 +140,16 @@ module ilc_buf_alloc
   logic [NUM_CHAN-1:0]                rsv_valid_r;
   logic [NUM_CHAN-1:0]                rsv_odd_r;
   logic [SLOT_W-1:0]                  rsv_slot_r [NUM_CHAN];
+  logic [NUM_CHAN-1:0][HCNT_W-1:0]    rsv_free;
+  logic [NUM_CHAN-1:0][HCNT_W-1:0]    rsv_hold_r;     // reserved slots held for parked jobs
+  logic [NUM_CHAN-1:0]                rsv_room;
+  logic [NUM_CHAN-1:0]                rsv_room_r;     // a free reserved slot beyond the held ones
 
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_rsv
     localparam logic [BANK_W-1:0] BANK_EVEN = BANK_W'(2 * c);
     localparam logic [BANK_W-1:0] BANK_ODD = BANK_W'(2 * c + 1);
+    localparam int FIRST_EVEN = 2 * c * BANK_SLOTS;
+    localparam int FIRST_ODD = (2 * c + 1) * BANK_SLOTS;
 
     logic [RSV_BANK-1:0] free_even;
     logic [RSV_BANK-1:0] free_odd;
@@ -140,20 +157,24 @@ module ilc_buf_alloc
 
     always_comb begin
       for (int e = 0; e < RSV_BANK; e++) begin
-        free_even[e] = !busy_r[slot_of(BANK_EVEN, SLOT_W'(e))];
-        free_odd[e] = !busy_r[slot_of(BANK_ODD, SLOT_W'(e))];
+        free_even[e] = !busy_r[FIRST_EVEN+e];
+        free_odd[e] = !busy_r[FIRST_ODD+e];
       end
     end
 
     assign use_odd = (rsv_pref_r[c] && free_odd != '0) || (free_even == '0);
+    assign rsv_free[c] = HCNT_W'($countones({free_even, free_odd}));
+    assign rsv_room[c] = rsv_free[c] > rsv_hold_r[c];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         rsv_valid_r[c] <= 1'b0;
+        rsv_room_r[c] <= 1'b0;
         rsv_odd_r[c] <= 1'b0;
         rsv_slot_r[c] <= '0;
       end else begin
         rsv_valid_r[c] <= (free_even != '0) || (free_odd != '0);
+        rsv_room_r[c] <= rsv_room[c];
         rsv_odd_r[c] <= use_odd;
         rsv_slot_r[c] <= use_odd ? slot_of(BANK_ODD, SLOT_W'(first_set(free_odd)))
                                  : slot_of(BANK_EVEN, SLOT_W'(first_set(free_even)));
@@ -174,8 +195,9 @@ module ilc_buf_alloc
   logic [LIST_W-1:0]                  tail_nxt;
   logic [LCNT_W-1:0]                  push_cnt;
   logic [LCNT_W-1:0]                  pop_cnt;
-  logic [SH_CANDS-1:0]                sh_valid_r;
   logic [SLOT_W-1:0]                  sh_slot_r [SH_CANDS];
+  logic [LCNT_W-1:0]                  sh_hold_r;      // shared slots held for parked jobs
+  logic [SH_CANDS-1:0]                sh_room_r;      // free shared slots beyond the held ones
 
   always_comb begin
     for (int k = 0; k < NUM_FREE; k++) begin
@@ -192,7 +214,7 @@ module ilc_buf_alloc
       head_r <= '0;
       tail_r <= LIST_W'(SHARED);
       list_cnt_r <= LCNT_W'(SHARED);
-      sh_valid_r <= '0;
+      sh_room_r <= '0;
       for (int r = 0; r < SH_CANDS; r++) sh_slot_r[r] <= '0;
     end else begin
       for (int e = 0; e < LIST_DEPTH; e++) begin
@@ -204,7 +226,7 @@ module ilc_buf_alloc
       tail_r <= tail_nxt;
       list_cnt_r <= list_cnt_r + push_cnt - pop_cnt;
       for (int r = 0; r < SH_CANDS; r++) begin
-        sh_valid_r[r] <= list_cnt_r > LCNT_W'(r);
+        sh_room_r[r] <= (LCNT_W + 1)'(list_cnt_r) > (LCNT_W + 1)'(sh_hold_r) + (LCNT_W + 1)'(r);
         sh_slot_r[r] <= list_r[head_r+LIST_W'(r)];
       end
     end
@@ -252,48 +274,131 @@ module ilc_buf_alloc
     end
   end
 
-  // DECISION
-  // Candidates come from the state of the previous cycle, so a decision is
-  // made only when the previous cycle made none.
-  logic                                decided_r;
-  logic                                decide;
-  logic [NUM_CHAN-1:0]                 take_rsv;
-  logic [NUM_CHAN-1:0]                 take_sh;
-  logic [NUM_CHAN-1:0]                 take;
-  logic [SLOT_W-1:0]                   take_slot [NUM_CHAN];
-  logic [NUM_CHAN-1:0][QUEUE_W-1:0]    req_queue;
-  logic [NUM_CHAN-1:0]                 rcv_block;
+  // REQUEST REGISTER
+  // Requests and contexts are registered where they enter, because the
+  // decision does not fit in the cycle together with the wires from the
+  // sequencers. A request is held until its answer, so the register still
+  // shows it in the cycle after the answer, and that copy is masked. The
+  // die and queue are also registered one-hot, which keeps the lookups of
+  // the pair's hold and recovery bits off the context's fan-out.
+  logic [NUM_CHAN-1:0]                 req_r;
+  logic [NUM_CHAN-1:0]                 ack_r;
+  logic [NUM_CHAN-1:0]                 alloc_req;
+  sect_ctx_t                           alloc_ctx [NUM_CHAN];
+  logic [NUM_CHAN-1:0][DQ_CHAN-1:0]    req_pair_r;     // die and queue within the channel
+  logic [NUM_CHAN-1:0][NUM_DQ-1:0]     req_hot;
 
-  assign decide = !decided_r && (i_alloc_req != '0);
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      req_queue[c] = i_alloc_ctx[c].queue;
-      rcv_block[c] = rcv_full_r[dq_index(CHAN_W'(c), i_alloc_ctx[c].die, i_alloc_ctx[c].queue)];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r <= '0;
+      ack_r <= '0;
+    end else begin
+      req_r <= i_alloc_req;
+      ack_r <= o_alloc_ack;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      alloc_ctx[c] <= i_alloc_ctx[c];
+      req_pair_r[c] <= DQ_CHAN'(1) << {i_alloc_ctx[c].die, i_alloc_ctx[c].queue};
+    end
+  end
+
+  assign alloc_req = req_r & ~ack_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) req_hot[c] = NUM_DQ'(req_pair_r[c]) << (c * DQ_CHAN);
+  end
+
+  // DECISION
+  // Candidates and rooms come from the state of the previous cycle, so a
+  // decision or a hold is made only when the previous cycle made neither.
+  // When both wait, they take turns.
+  logic                                decided_r;
+  logic                                gave_r;
+  logic                                gave_last_r;    // the last action was a hold
+  logic                                decide;
+  logic                                give;
+  logic                                want_hold;
+  logic [NUM_CHAN-1:0]                 take_rsv;
+  logic [NUM_CHAN-1:0]                 take_sh;
+  logic [NUM_CHAN-1:0]                 take_free_sh;   // shared takes without a hold
+  logic [NUM_CHAN-1:0]                 take;
+  logic [SLOT_W-1:0]                   take_slot [NUM_CHAN];
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] req_queue;      // one-hot
+  logic [NUM_CHAN-1:0][SCNT_W-1:0]     req_cnt;        // the queue's shared count
+  logic [NUM_CHAN-1:0][5:0]            req_cap;
+  logic [NUM_CHAN-1:0]                 rcv_block;
+  logic [NUM_CHAN-1:0]                 holder;
+  logic [NUM_CHAN-1:0]                 holder_sh;
+  logic [NUM_DQ-1:0]                   hold_r;
+  logic [NUM_DQ-1:0]                   hold_sh_r;      // kind of each hold, shared when set
+  logic [NUM_DQ-1:0]                   elig_r;
+  logic                                cand_any_r;
+  logic                                offer_turn;     // the cycle is the offers' turn
+  logic                                offer_ok;
+  logic                                wake;
+  logic                                cand_woken;
+  logic                                cand_woken_twice;
+  logic [CHAN_W-1:0]                   cand_chan;
+  logic [QUEUE_W-1:0]                  cand_queue;
+
+  assign want_hold = cand_any_r;
+  assign decide = !decided_r && !gave_r && (alloc_req != '0) && (!want_hold || gave_last_r);
+  assign offer_turn = !decided_r && !gave_r && want_hold && !decide;
+  assign give = offer_turn && offer_ok && cand_woken_twice;
+  assign wake = offer_turn && offer_ok && !cand_woken_twice;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      req_queue[c] = '0;
+      for (int d = 0; d < DIES_PER_CHAN; d++) begin
+        req_queue[c] = req_queue[c] | req_pair_r[c][d*NUM_QUEUES+:NUM_QUEUES];
+      end
+      req_cnt[c] = '0;
+      req_cap[c] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (req_queue[c][q]) begin
+          req_cnt[c] = req_cnt[c] | shared_cnt_r[q];
+          req_cap[c] = req_cap[c] | i_shared_cap[q];
+        end
+      end
+      rcv_block[c] = (req_hot[c] & rcv_full_r) != '0;
+      holder[c] = alloc_req[c] && (req_hot[c] & hold_r) != '0;
+      holder_sh[c] = (req_hot[c] & hold_sh_r) != '0;
+    end
+  end
+
+  // A request that holds a slot takes it whatever the caps, because the hold
+  // was given under them. Other requests see held slots as taken.
   always_comb begin
     logic [$clog2(SH_CANDS)-1:0] next_cand;
+    logic [$clog2(SH_CANDS)-1:0] next_room;
     logic [SCNT_W:0]             held;
     logic [NUM_CHAN-1:0]         taken;
     next_cand = '0;
+    next_room = '0;
     pop_cnt = '0;
     taken = '0;
+    take_free_sh = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
-      take_rsv[c] = decide && i_alloc_req[c] && !rcv_block[c] && rsv_valid_r[c];
-      held = (SCNT_W + 1)'(shared_cnt_r[req_queue[c]]);
+      take_rsv[c] = decide && alloc_req[c]
+                    && (holder[c] ? !holder_sh[c] : (!rcv_block[c] && rsv_room_r[c]));
+      held = (SCNT_W + 1)'(req_cnt[c]);
       for (int p = 0; p < c; p++) begin
-        if (taken[p] && req_queue[p] == req_queue[c]) held = held + 1'b1;
+        if (take_free_sh[p] && (req_queue[p] & req_queue[c]) != '0) held = held + 1'b1;
       end
-      taken[c] = decide && i_alloc_req[c] && !rcv_block[c] && !rsv_valid_r[c]
-                   && (held < (SCNT_W + 1)'(i_shared_cap[req_queue[c]]))
-                   && sh_valid_r[next_cand];
+      take_free_sh[c] = decide && alloc_req[c] && !holder[c] && !rcv_block[c] && !rsv_room_r[c]
+                        && (held < (SCNT_W + 1)'(req_cap[c]))
+                        && sh_room_r[next_room];
+      taken[c] = take_free_sh[c] || (decide && holder[c] && holder_sh[c]);
       take_slot[c] = taken[c] ? sh_slot_r[next_cand] : rsv_slot_r[c];
       if (taken[c]) begin
         next_cand = next_cand + 1'b1;
         pop_cnt = pop_cnt + 1'b1;
       end
+      if (take_free_sh[c]) next_room = next_room + 1'b1;
       take[c] = take_rsv[c] || taken[c];
     end
     take_sh = taken;
@@ -303,18 +408,208 @@ module ilc_buf_alloc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decided_r <= 1'b0;
+      gave_r <= 1'b0;
+      gave_last_r <= 1'b0;
       o_alloc_ack <= '0;
       o_alloc_ok <= '0;
       rsv_pref_r <= '0;
       for (int c = 0; c < NUM_CHAN; c++) o_alloc_slot[c] <= '0;
     end else begin
       decided_r <= decide;
-      o_alloc_ack <= decide ? i_alloc_req : '0;
+      gave_r <= give;
+      if (decide || offer_turn) gave_last_r <= offer_turn;
+      o_alloc_ack <= decide ? alloc_req : '0;
       o_alloc_ok <= take;
       for (int c = 0; c < NUM_CHAN; c++) begin
         o_alloc_slot[c] <= take[c] ? take_slot[c] : '0;
         if (take_rsv[c]) rsv_pref_r[c] <= !rsv_odd_r[c];
       end
+    end
+  end
+
+  // PARK WAITS AND OFFERS
+  // A refusal sets the wait bit of its die and queue from the answer cycle,
+  // while the request and its context are still held, so the bit shows from
+  // the cycle after the answer. A waiting pair whose job could now take a
+  // slot is offered again. The first two offers after a grant only lower the
+  // wait bit, and a pair refused again after both gets a hold with its next
+  // offer. A hold keeps its slot idle through the job's array read, which
+  // cost more supply than the repeated reads when holds came earlier.
+  logic [NUM_DQ-1:0]                   wait_r;
+  logic [NUM_DQ-1:0]                   woken_r;        // offered without a hold since its last grant
+  logic [NUM_DQ-1:0]                   woken_twice_r;  // and offered so twice
+  logic [NUM_DQ-1:0]                   drop;
+  logic [NUM_DQ-1:0]                   drop_r;         // holds dropped, still in the counts
+  logic [NUM_DQ-1:0]                   refused;
+  logic [NUM_DQ-1:0]                   granted;
+  logic [NUM_DQ-1:0]                   take_hold;
+  logic [NUM_DQ-1:0]                   elig;
+  logic [NUM_DQ-1:0]                   pick;
+  logic [DQ_W-1:0]                     pick_idx;
+  logic [DQ_W-1:0]                     hold_ptr_r;
+  logic [NUM_QUEUES-1:0]               queue_room;
+  logic [NUM_QUEUES-1:0]               queue_room_r;
+  logic                                sh_room;
+  logic [NUM_DQ-1:0]                   cand_r;         // one-hot pick of the eligible pairs
+  logic [DQ_W-1:0]                     cand_idx_r;
+  logic                                cand_live;
+  logic                                cand_drop;
+  logic                                cand_rsv;
+  logic                                give_sh;
+  logic [NUM_CHAN-1:0]                 give_rsv_chan;
+  logic [NUM_QUEUES-1:0]               give_sh_queue;
+  logic [NUM_CHAN-1:0][HCNT_W-1:0]     drop_rsv_cnt;
+  logic [NUM_QUEUES-1:0][SCNT_W-1:0]   drop_sh_cnt;
+  logic [LCNT_W-1:0]                   drop_sh_total;
+
+  function automatic logic [CHAN_W-1:0] chan_of_dq(int i);
+    return CHAN_W'(i / DQ_CHAN);
+  endfunction
+
+  function automatic logic [QUEUE_W-1:0] queue_of_dq(int i);
+    return QUEUE_W'(i % NUM_QUEUES);
+  endfunction
+
+  assign o_park_wait = wait_r;
+
+  always_comb begin
+    sh_room = list_cnt_r > sh_hold_r;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_room[q] = shared_cnt_r[q] < i_shared_cap[q];
+    end
+    refused = '0;
+    granted = '0;
+    take_hold = '0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (o_alloc_ack[c] && !o_alloc_ok[c]) refused = refused | req_hot[c];
+      if (o_alloc_ack[c] && o_alloc_ok[c]) granted = granted | req_hot[c];
+      if (decide && holder[c]) take_hold = take_hold | req_hot[c];
+    end
+    for (int i = 0; i < NUM_DQ; i++) begin
+      drop[i] = i_q_aborting[queue_of_dq(i)] || i_chan_rst[chan_of_dq(i)]
+                || (i_park_end && i_park_end_dq == (GDIE_W + QUEUE_W)'(i));
+      elig[i] = wait_r[i] && !drop[i] && !rcv_full_r[i]
+                && (rsv_room[chan_of_dq(i)] || (sh_room && queue_room[queue_of_dq(i)]));
+    end
+  end
+
+  // CANDIDATE
+  // Round-robin from the pair after the last offer, over the eligible pairs
+  // of the cycle before. The pick is registered, and the offer checks its
+  // room again against the counts of the cycle before the offer, which no
+  // action has changed since. The pairs are searched in groups, so the pick
+  // takes two short priority encoders instead of one across every pair.
+  function automatic logic [MEMBER_W-1:0] first_member(logic [MEMBERS-1:0] bits);
+    logic [MEMBER_W-1:0] idx;
+    idx = '0;
+    for (int i = MEMBERS - 1; i >= 0; i--) begin
+      if (bits[i]) idx = MEMBER_W'(i);
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] first_group(logic [GROUPS-1:0] bits);
+    logic [GROUP_W-1:0] idx;
+    idx = '0;
+    for (int i = GROUPS - 1; i >= 0; i--) begin
+      if (bits[i]) idx = GROUP_W'(i);
+    end
+    return idx;
+  endfunction
+
+  always_comb begin
+    logic [GROUPS-1:0][MEMBERS-1:0]   members;
+    logic [GROUPS-1:0][MEMBER_W-1:0]  firsts;
+    logic [GROUPS-1:0]                group_any;
+    logic [GROUPS-1:0]                group_after;
+    logic [MEMBERS-1:0]               own;       // the pointer's group from the pointer on
+    logic [GROUP_W-1:0]               ptr_group;
+    logic [MEMBER_W-1:0]              ptr_member;
+    logic [GROUP_W-1:0]               group;
+    {ptr_group, ptr_member} = hold_ptr_r;
+    members = elig_r;
+    for (int g = 0; g < GROUPS; g++) begin
+      firsts[g] = first_member(members[g]);
+      group_any[g] = members[g] != '0;
+      group_after[g] = group_any[g] && GROUP_W'(g) > ptr_group;
+    end
+    for (int m = 0; m < MEMBERS; m++) own[m] = members[ptr_group][m] && MEMBER_W'(m) >= ptr_member;
+    group = (group_after != '0) ? first_group(group_after) : first_group(group_any);
+    pick_idx = (own != '0) ? {ptr_group, first_member(own)} : {group, firsts[group]};
+    pick = (elig_r != '0) ? NUM_DQ'(1) << pick_idx : '0;
+  end
+
+  assign cand_chan = cand_idx_r[DQ_W-1-:CHAN_W];
+  assign cand_queue = cand_idx_r[QUEUE_W-1:0];
+  assign cand_drop = i_q_aborting[cand_queue] || i_chan_rst[cand_chan]
+                     || (i_park_end && i_park_end_dq == (GDIE_W + QUEUE_W)'(cand_idx_r));
+  assign cand_live = ((cand_r & wait_r & ~rcv_full_r) != '0) && !cand_drop;
+  assign cand_woken = (cand_r & woken_r) != '0;
+  assign cand_woken_twice = (cand_r & woken_twice_r) != '0;
+  assign cand_rsv = rsv_room_r[cand_chan];
+  assign offer_ok = cand_live && (cand_rsv || (sh_room_r[0] && queue_room_r[cand_queue]));
+
+  always_comb begin
+    give_rsv_chan = '0;
+    give_sh_queue = '0;
+    if (give && cand_rsv) give_rsv_chan[cand_chan] = 1'b1;
+    if (give && !cand_rsv) give_sh_queue[cand_queue] = 1'b1;
+    give_sh = give && !cand_rsv;
+  end
+
+  always_comb begin
+    drop_rsv_cnt = '0;
+    drop_sh_cnt = '0;
+    drop_sh_total = '0;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      if (drop_r[i] && !hold_sh_r[i]) begin
+        drop_rsv_cnt[chan_of_dq(i)] = drop_rsv_cnt[chan_of_dq(i)] + 1'b1;
+      end
+      if (drop_r[i] && hold_sh_r[i]) begin
+        drop_sh_cnt[queue_of_dq(i)] = drop_sh_cnt[queue_of_dq(i)] + 1'b1;
+        drop_sh_total = drop_sh_total + 1'b1;
+      end
+    end
+  end
+
+  // A hold taken in the cycle its queue starts aborting is taken, not dropped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+      woken_r <= '0;
+      woken_twice_r <= '0;
+      hold_r <= '0;
+      hold_sh_r <= '0;
+      drop_r <= '0;
+      elig_r <= '0;
+      cand_r <= '0;
+      cand_idx_r <= '0;
+      cand_any_r <= 1'b0;
+      queue_room_r <= '0;
+      hold_ptr_r <= '0;
+      rsv_hold_r <= '0;
+      sh_hold_r <= '0;
+    end else begin
+      wait_r <= ((wait_r & ~((give || wake) ? cand_r : '0)) | refused) & ~drop;
+      woken_r <= ((woken_r | (wake ? cand_r : '0)) & ~granted) & ~drop;
+      woken_twice_r <= ((woken_twice_r | ((wake && cand_woken) ? cand_r : '0)) & ~granted) & ~drop;
+      hold_r <= ((hold_r & ~take_hold) | (give ? cand_r : '0)) & ~drop;
+      drop_r <= ((hold_r & ~take_hold) | (give ? cand_r : '0)) & drop;
+      for (int i = 0; i < NUM_DQ; i++) begin
+        if (give && cand_r[i]) hold_sh_r[i] <= !cand_rsv;
+      end
+      elig_r <= elig;
+      cand_r <= pick;
+      cand_idx_r <= pick_idx;
+      cand_any_r <= elig_r != '0;
+      queue_room_r <= queue_room;
+      if (offer_turn) hold_ptr_r <= cand_idx_r + 1'b1;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        rsv_hold_r[c] <= rsv_hold_r[c] + HCNT_W'(give_rsv_chan[c])
+                         - HCNT_W'(decide && holder[c] && !holder_sh[c]) - drop_rsv_cnt[c];
+      end
+      sh_hold_r <= sh_hold_r + LCNT_W'(give_sh) - LCNT_W'($countones(take_sh & holder))
+                   - drop_sh_total;
     end
   end
 
@@ -336,7 +631,7 @@ module ilc_buf_alloc
         if (take[c] && take_slot[c] == SLOT_W'(s)) grant_hit[s] = 1'b1;
         if (o_alloc_ok[c] && o_alloc_slot[c] == SLOT_W'(s)) begin
           write_hit[s] = 1'b1;
-          write_ctx[s] = write_ctx[s] | i_alloc_ctx[c];
+          write_ctx[s] = write_ctx[s] | alloc_ctx[c];
         end
       end
     end
@@ -408,7 +703,9 @@ module ilc_buf_alloc
   // A free of a shared slot is looked up and registered, then counted per
   // queue, and only then lowers the count, so the slot lookup stays off the
   // count's adders. A queue's shared count therefore drops from the third
-  // cycle after the free, which is the fourth after the port.
+  // cycle after the free, which is the fourth after the port. The count
+  // also holds the queue's shared holds, so a hold taken leaves it as it is,
+  // and a dropped hold leaves it one cycle after the drop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sh_rel_r <= '0;
@@ -426,9 +723,9 @@ module ilc_buf_alloc
           if (sh_rel_r[k] && sh_rel_queue_r[k] == QUEUE_W'(q)) dec = dec + 1'b1;
         end
         sh_dec_r[q] <= dec;
-        cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]);
+        cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]) - drop_sh_cnt[q] + SCNT_W'(give_sh_queue[q]);
         for (int c = 0; c < NUM_CHAN; c++) begin
-          if (take_sh[c] && req_queue[c] == QUEUE_W'(q)) cnt = cnt + 1'b1;
+          if (take_free_sh[c] && req_queue[c][q]) cnt = cnt + 1'b1;
         end
         shared_cnt_r[q] <= cnt;
       end
@@ -437,21 +734,28 @@ module ilc_buf_alloc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  function automatic logic [SLOTS-1:0][CHAN_W-1:0] owner_map();
-    logic [SLOTS-1:0][CHAN_W-1:0] m;
-    for (int s = 0; s < SLOTS; s++) m[s] = CHAN_W'(s / BANK_SLOTS / 2);
+  localparam int CODES = 1 << SLOT_W;
+
+  // Maps by slot code, so a slot number of any value indexes them in range.
+  function automatic logic [CODES-1:0][CHAN_W-1:0] owner_map();
+    logic [CODES-1:0][CHAN_W-1:0] m;
+    for (int s = 0; s < CODES; s++) m[s] = CHAN_W'(s / BANK_SLOTS / 2);
     return m;
   endfunction
 
-  localparam logic [SLOTS-1:0][CHAN_W-1:0] OWNER_MAP = owner_map();
+  localparam logic [CODES-1:0][CHAN_W-1:0] OWNER_MAP = owner_map();
+
+  logic [CODES-1:0] busy_code;
+
+  assign busy_code = CODES'(busy_r);
 
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chan_checks
     a_rsv_owner: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (take[c] && !SHARED_MAP[take_slot[c]])
+      (take[c] && !SHARED_LOOKUP[take_slot[c]])
       |-> (OWNER_MAP[take_slot[c]] == CHAN_W'(c)))
       else $error("ilc_buf_alloc: reserved slot given to another channel");
     a_grant_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take[c] |-> !busy_r[take_slot[c]])
+      take[c] |-> !busy_code[take_slot[c]])
       else $error("ilc_buf_alloc: busy slot granted");
     a_ctx_chan: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_req[c] |-> (i_alloc_ctx[c].chan == CHAN_W'(c)))
@@ -464,9 +768,21 @@ module ilc_buf_alloc
       o_alloc_ack[c] |-> (i_alloc_req[c] && i_alloc_ctx[c] == req_ctx_last))
       else $error("ilc_buf_alloc: request dropped or changed before its answer");
     a_answer_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_alloc_req[c] && !o_alloc_ack[c]) ##1 (i_alloc_req[c] && !o_alloc_ack[c])
-      |=> o_alloc_ack[c])
-      else $error("ilc_buf_alloc: request not answered within two cycles");
+      (i_alloc_req[c] && !o_alloc_ack[c])[*5] |=> o_alloc_ack[c])
+      else $error("ilc_buf_alloc: request not answered within five cycles");
+    a_holder_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (decide && holder[c]) |-> take[c])
+      else $error("ilc_buf_alloc: request refused while its die and queue hold a slot");
+    a_holder_candidate: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (decide && holder[c] && !holder_sh[c]) |-> rsv_valid_r[c])
+      else $error("ilc_buf_alloc: held reserved slot missing from the candidates");
+    a_hold_room_rsv: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsv_hold_r[c] <= rsv_free[c])
+      else $error("ilc_buf_alloc: more reserved holds than free reserved slots");
+    a_hold_count_rsv: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(rsv_hold_r[c]) == $countones((hold_r | drop_r) & ~hold_sh_r
+                                        & (NUM_DQ'({DQ_CHAN{1'b1}}) << (c * DQ_CHAN))))
+      else $error("ilc_buf_alloc: reserved hold count disagrees with the holds");
     for (genvar p = 0; p < c; p++) begin : g_pair
       a_distinct: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (take[c] && take[p]) |-> (take_slot[c] != take_slot[p]))
@@ -476,7 +792,7 @@ module ilc_buf_alloc
 
   for (genvar k = 0; k < NUM_FREE; k++) begin : g_free_checks
     a_free_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_valid_r[k] |-> busy_r[free_slot_r[k]])
+      free_valid_r[k] |-> busy_code[free_slot_r[k]])
       else $error("ilc_buf_alloc: free of a free slot");
     for (genvar p = 0; p < k; p++) begin : g_pair
       a_free_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -499,11 +815,30 @@ module ilc_buf_alloc
     return sum;
   endfunction
 
-  // Frees still on their way to the counts are counted as held.
+  // Frees still on their way to the counts are counted as held, and so are
+  // shared holds and holds dropped in the cycle before.
   a_shared_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $countones(busy_r & SHARED_MAP) + $countones(sh_rel_r) + dec_total(sh_dec_r)
-      == shared_total(shared_cnt_r))
-    else $error("ilc_buf_alloc: shared counts disagree with the busy slots");
+      + $countones((hold_r | drop_r) & hold_sh_r) == shared_total(shared_cnt_r))
+    else $error("ilc_buf_alloc: shared counts disagree with the busy slots and holds");
+  a_hold_count_sh: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(sh_hold_r) == $countones((hold_r | drop_r) & hold_sh_r))
+    else $error("ilc_buf_alloc: shared hold count disagrees with the holds");
+  a_hold_room_sh: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sh_hold_r <= list_cnt_r)
+    else $error("ilc_buf_alloc: more shared holds than free shared slots");
+  a_wait_or_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wait_r & hold_r) == '0)
+    else $error("ilc_buf_alloc: die and queue both wait and hold");
+  a_drop_clear: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (hold_r & drop_r) == '0)
+    else $error("ilc_buf_alloc: dropped hold still held");
+  a_one_action: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(decide && give) && !((decide || give) && (decided_r || gave_r)))
+    else $error("ilc_buf_alloc: decision or hold on stale state");
+  a_hold_waits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (give || wake) |-> (cand_r & ~wait_r) == '0)
+    else $error("ilc_buf_alloc: hold given to a die and queue that does not wait");
   a_lookup_after_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((free_hit | mark_hit) & write_hit) == '0)
     else $error("ilc_buf_alloc: slot freed or marked before its context was written");

@@ -252,6 +252,7 @@ package ilc_pkg;
     logic [ROW_W-1:0]   row;
     logic [SECT_W-1:0]  first;
     logic [COUNT_W-1:0] count;
+    logic [SECT_W-1:0]  skip;     // sectors read before the job parked
     mode_t              mode;
   } disp_t;
 
@@ -287,6 +288,8 @@ package ilc_pkg;
     logic [JOB_W-1:0]       job;
     status_e                status;
     logic [MAX_SECTORS-1:0] unread;
+    logic                   park;     // handed back after a refusal
+    logic [SECT_W-1:0]      resume;   // refused sector, relative to the first
   } jobend_t;
 
   // Result of the fast-path check of one sector.

@@ -35,6 +35,9 @@ module ilc_jobq
   input  logic [NUM_CHAN-1:0]                    i_disp_ready,
   output disp_t                                  o_disp [NUM_CHAN],
   input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] i_die_idle,
+  input  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    i_park_wait,
+  output logic                                   o_park_end,
+  output logic [GDIE_W+QUEUE_W-1:0]              o_park_end_dq,
 
   // JOB AND SECTOR ENDS
   input  logic [NUM_CHAN-1:0]                    i_jobend_valid,
@@ -154,6 +157,10 @@ module ilc_jobq
   logic [NUM_JOBS-1:0][COUNT_W-1:0]      job_count;
   logic [NUM_JOBS-1:0]                   job_crhit;
   logic [NUM_JOBS-1:0]                   job_alloc;
+  logic [NUM_JOBS-1:0][SECT_W-1:0]       job_skip;
+  logic                                  park;
+  logic [JOB_W-1:0]                      park_job;
+  logic [SECT_W-1:0]                     park_resume;
   logic [NUM_QUEUES-1:0]                 list_ne;
   logic [NUM_QUEUES-1:0][JOB_W-1:0]      list_head;
   logic                                  pop;
@@ -367,6 +374,7 @@ module ilc_jobq
       row: adm_desc_r.row,
       first: adm_desc_r.first,
       count: adm_desc_r.count,
+      skip: '0,
       mode: adm_mode_r
     };
     segq = '{
@@ -475,6 +483,13 @@ module ilc_jobq
     .o_job_count    (job_count),
     .o_job_crhit    (job_crhit),
     .o_job_alloc    (job_alloc),
+    .o_job_skip     (job_skip),
+    .i_park         (park),
+    .i_park_job     (park_job),
+    .i_park_resume  (park_resume),
+    .i_park_wait    (i_park_wait),
+    .o_park_end     (o_park_end),
+    .o_park_end_dq  (o_park_end_dq),
     .o_disp_valid   (o_disp_valid),
     .i_disp_ready   (i_disp_ready),
     .o_disp         (o_disp),
@@ -504,7 +519,11 @@ module ilc_jobq
     .i_job_count    (job_count),
     .i_job_crhit    (job_crhit),
     .i_job_alloc    (job_alloc),
+    .i_job_skip     (job_skip),
     .i_aborting     (aborting),
+    .o_park         (park),
+    .o_park_job     (park_job),
+    .o_park_resume  (park_resume),
     .o_fin          (fin),
     .o_fin_job      (fin_job),
     .o_list_ne      (list_ne),

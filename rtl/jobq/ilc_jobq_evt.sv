@@ -30,7 +30,13 @@ module ilc_jobq_evt
   input  logic [NUM_JOBS-1:0][COUNT_W-1:0]    i_job_count,
   input  logic [NUM_JOBS-1:0]                 i_job_crhit,
   input  logic [NUM_JOBS-1:0]                 i_job_alloc,
+  input  logic [NUM_JOBS-1:0][SECT_W-1:0]     i_job_skip,
   input  logic [NUM_QUEUES-1:0]               i_aborting,
+
+  // PARKED JOBS
+  output logic                                o_park,
+  output logic [JOB_W-1:0]                    o_park_job,
+  output logic [SECT_W-1:0]                   o_park_resume,
 
   // FINISHED JOBS
   output logic                                o_fin,
@@ -73,6 +79,8 @@ module ilc_jobq_evt
   acc_t                              acc_in;
   status_e                           ev_status;
   acc_t                              acc_out;
+  logic [COUNT_W-1:0]                end_cnt;           // sectors a job end or kill leaves unread
+  logic [MAX_SECTORS-1:0]            end_unread;
   logic                              finish;
   logic                              fin_r;
   logic [JOB_W-1:0]                  fin_job_r;
@@ -142,11 +150,14 @@ module ilc_jobq_evt
       src_ev[SRC_JOBEND+c].status = i_jobend[c].status;
       src_ev[SRC_JOBEND+c].unread = i_jobend[c].unread;
       src_ev[SRC_JOBEND+c].unread_cnt = unread_cnt[c];
+      src_ev[SRC_JOBEND+c].park = i_jobend[c].park;
+      src_ev[SRC_JOBEND+c].rel = i_jobend[c].resume;
     end
     src_ev[SRC_KILL] = '0;
     src_ev[SRC_KILL].kind = EV_KILL;
     src_ev[SRC_KILL].job = i_kill_job;
     src_ev[SRC_KILL].status = i_kill_status;
+    src_ev[SRC_KILL].rel = i_job_skip[i_kill_job];
     ev = '0;
     for (int s = 0; s < NUM_SRC; s++) begin
       if (hot[s]) ev = ev | src_ev[s];
@@ -213,6 +224,17 @@ module ilc_jobq_evt
     ev_status = s1_ev_r.status;
     if (ev_status == ST_ABORTED && !i_aborting[s1_queue_r]) ev_status = ST_CHANNEL_RESET;
 
+    // A killed job that parked earlier had its sectors below skip streamed,
+    // and they end on their own, so only the sectors from skip on are
+    // unread. Both are formed from the event's registers, off the RAM's path.
+    if (s1_ev_r.kind == EV_KILL) begin
+      end_cnt = s1_count_r - COUNT_W'(s1_ev_r.rel);
+      end_unread = sector_mask(s1_count_r) & ~sector_mask(COUNT_W'(s1_ev_r.rel));
+    end else begin
+      end_cnt = s1_ev_r.unread_cnt;
+      end_unread = s1_ev_r.unread;
+    end
+
     acc_out = acc_in;
     acc_out.status = status_max(acc_in.status, ev_status);
     case (s1_ev_r.kind)
@@ -225,15 +247,13 @@ module ilc_jobq_evt
                        acc_in.bits + 16'(s1_ev_r.bits);
         if (s1_ev_r.bits > acc_in.max_bits) acc_out.max_bits = s1_ev_r.bits;
       end
-      EV_JOBEND: begin
-        acc_out.live = acc_in.live - s1_ev_r.unread_cnt;
-        acc_out.ended = 1'b1;
-        acc_out.fail = acc_in.fail | s1_ev_r.unread;
-      end
+      // Job end or kill. A parking job end counts nothing.
       default: begin
-        acc_out.live = '0;
-        acc_out.ended = 1'b1;
-        acc_out.fail = acc_in.fail | sector_mask(s1_count_r);
+        if (!s1_ev_r.park) begin
+          acc_out.live = acc_in.live - end_cnt;
+          acc_out.ended = 1'b1;
+          acc_out.fail = acc_in.fail | end_unread;
+        end
       end
     endcase
 
@@ -265,6 +285,11 @@ module ilc_jobq_evt
 
   assign o_fin = fin_r;
   assign o_fin_job = fin_job_r;
+
+  // A parking job end hands its job back to the table and changes no count.
+  assign o_park = s1_r && (s1_ev_r.kind == EV_JOBEND) && s1_ev_r.park;
+  assign o_park_job = s1_ev_r.job;
+  assign o_park_resume = s1_ev_r.rel;
 
   // FINISHED LISTS
   // Jobs join their queue's list in the order they finish.
@@ -316,8 +341,17 @@ module ilc_jobq_evt
     s1_r && (s1_ev_r.kind == EV_SECT) |-> (acc_in.live != '0))
     else $error("ilc_jobq_evt: live count underflow on a sector end");
   a_live_jobend: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_r && (s1_ev_r.kind == EV_JOBEND) |-> (acc_in.live >= s1_ev_r.unread_cnt))
-    else $error("ilc_jobq_evt: live count underflow on a job end");
+    s1_r && (s1_ev_r.kind != EV_SECT) |-> (acc_in.live >= end_cnt))
+    else $error("ilc_jobq_evt: live count underflow on a job end or kill");
+  a_park_clean: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_park |-> (s1_ev_r.status == ST_OK) && (s1_ev_r.unread == '0))
+    else $error("ilc_jobq_evt: parking job end with unread sectors");
+  a_unread_skip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_r && (s1_ev_r.kind == EV_JOBEND) |-> (s1_ev_r.unread & sector_mask(COUNT_W'(i_job_skip[s1_ev_r.job]))) == '0)
+    else $error("ilc_jobq_evt: job end marks a sector below its skip as unread");
+  a_kill_skip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_kill_valid |-> COUNT_W'(i_job_skip[i_kill_job]) < i_job_count[i_kill_job])
+    else $error("ilc_jobq_evt: killed job skips all its sectors");
   a_one_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_r && (s1_ev_r.kind != EV_SECT) |-> !acc_in.ended)
     else $error("ilc_jobq_evt: second job end or kill for one job");

@@ -114,6 +114,8 @@ package ilc_jobq_pkg;
     logic [7:0]             bits;
     logic [MAX_SECTORS-1:0] unread;
     logic [COUNT_W-1:0]     unread_cnt;
+    logic                   park;                        // job end that parks, rel is its resume point
+                                                         // (a kill's rel is its skip)
   } job_ev_t;
 
   // Per-job status, kept in the accumulator RAM.

@@ -1,4 +1,4 @@
-// Job table entries, per-die job lists, dispatch and cancellation of waiting jobs.
+// Job table entries, per-die and per-queue job lists, dispatch and cancellation of waiting jobs.
 module ilc_jobq_tab
   import ilc_pkg::*;
   import ilc_jobq_pkg::*;
@@ -38,6 +38,15 @@ module ilc_jobq_tab
   output logic [NUM_JOBS-1:0][COUNT_W-1:0]        o_job_count,
   output logic [NUM_JOBS-1:0]                     o_job_crhit,
   output logic [NUM_JOBS-1:0]                     o_job_alloc,
+  output logic [NUM_JOBS-1:0][SECT_W-1:0]         o_job_skip,
+
+  // PARKED JOBS
+  input  logic                                    i_park,
+  input  logic [JOB_W-1:0]                        i_park_job,
+  input  logic [SECT_W-1:0]                       i_park_resume,
+  input  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]     i_park_wait,
+  output logic                                    o_park_end,
+  output logic [GDIE_W+QUEUE_W-1:0]               o_park_end_dq,
 
   // DISPATCH
   output logic [NUM_CHAN-1:0]                     o_disp_valid,
@@ -45,6 +54,8 @@ module ilc_jobq_tab
   output disp_t                                   o_disp [NUM_CHAN],
   input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0]  i_die_idle
 );
+
+  localparam int CHAN_LISTS = DIES_PER_CHAN * NUM_QUEUES;
 
   // JOB ENTRIES
   logic [NUM_JOBS-1:0]                    alloc_r;
@@ -60,49 +71,89 @@ module ilc_jobq_tab
   logic [NUM_JOBS-1:0]                    fin_r;
   logic [NUM_JOBS-1:0]                    done_r;         // completion has its response
   logic [NUM_JOBS-1:0]                    crhit_r;
+  logic [NUM_JOBS-1:0]                    parked_r;       // handed back, waiting to resume
+  logic [NUM_JOBS-1:0]                    was_parked_r;   // parked at least once
+  logic                                   park_end_r;
+  logic [GDIE_W+QUEUE_W-1:0]              park_end_dq_r;
+  logic [NUM_JOBS-1:0][SECT_W-1:0]        skip_r;         // sectors read before the job parked
   logic [NUM_JOBS-1:0]                    doom_now;
   logic [NUM_JOBS-1:0]                    head_bad;
   logic [NUM_JOBS-1:0]                    kill_cand;
   logic [NUM_JOBS-1:0]                    free_now;
-  logic [NUM_JOBS-1:0]                    taken_r;        // entry taken in the last cycle, one-hot
-  logic [NUM_JOBS-1:0]                    free_cand;
-  logic [NUM_JOBS-1:0]                    free_rest;      // candidates without the offered entry
-  logic                                   free_second;
+  logic                                   release_any;
+  logic [JOB_W-1:0]                       release_job;
+  logic [NUM_JOBS-1:0][JOB_W-1:0]         free_fifo_r;    // entry numbers behind the offered one
+  logic [JOB_W-1:0]                       free_rd_r;
+  logic [JOB_W-1:0]                       free_wr_r;
+  logic [JOB_W:0]                         free_count_r;   // entries in the FIFO
+  logic                                   free_load;      // offer register takes a new entry
+  logic                                   free_pop;
+  logic                                   free_push;
   logic [JOB_W-1:0]                       free_job_r;
   logic                                   free_ok_r;
-  logic [NUM_JOBS-1:0]                    free_hot;       // offered entry, one-hot
-  logic [NUM_JOBS-1:0]                    free_below;     // entries below the offered one
-  logic [NUM_JOBS-1:0]                    free_below0;
-  logic [1:0][NUM_JOBS-1:0]               free_below1;    // per pick, below the lowest of the rest
-  logic                                   free_second_r;
-  logic [1:0]                             free_hit;       // per pick, offered entry is the lowest
-  logic [1:0]                             free_more;      // per pick, another candidate left
-  logic [1:0][NUM_JOBS-1:0]               free_hot_r;     // per pick
-  logic [1:0][NUM_JOBS-1:0]               free_below_r;
 
-  // DIE LISTS
-  logic [NUM_DIES-1:0][JOB_W-1:0]         head_r;
-  logic [NUM_DIES-1:0][JOB_W-1:0]         tail_r;
-  logic [NUM_DIES-1:0]                    ne_r;
-  logic [NUM_JOBS-1:0][JOB_W-1:0]         next_r;
-  logic                                   list_ok_r;      // clean list result of the last cycle
-  logic [JOB_W-1:0]                       list_job_r;
-  logic [NUM_JOBS-1:0]                    list_onehot_r;
-  logic [GDIE_W-1:0]                      list_die_r;
-  logic [NUM_DIES-1:0]                    list_die_onehot_r;
-  logic                                   push;
-  logic [GDIE_W-1:0]                      push_die;
-  logic [NUM_CHAN-1:0]                    pop;
-  logic [NUM_CHAN-1:0][DIE_W-1:0]         pop_die;
-  logic [NUM_CHAN-1:0][JOB_W-1:0]         pop_job;
-  logic [NUM_CHAN-1:0][JOB_W-1:0]         pop_next;
-  logic [NUM_CHAN-1:0][DIE_W-1:0]         dead_die;       // lowest die with a killed head
-  logic [NUM_CHAN-1:0][JOB_W-1:0]         dead_job;
-  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] dead_head;
-  logic [NUM_DIES-1:0]                    head_dead_r;    // head killed, as of the last cycle
-  logic [NUM_DIES-1:0]                    head_moved_r;   // head written in the last cycle
+  // JOB LISTS, ONE PER DIE AND QUEUE
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0][JOB_W-1:0] head_r;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            ne_r;
+  logic [NUM_JOBS-1:0][JOB_W-1:0]                 next_r;
+  logic [NUM_JOBS-1:0]                            last_r;         // job is the tail of its list
+  logic [NUM_JOBS-1:0]                            tail_hit;       // tail of the list taking the push
+  logic                                           list_ok_r;      // clean list result of the last cycle
+  logic [JOB_W-1:0]                               list_job_r;
+  logic                                           list_bad_r;     // job doomed or killed by the push
+  logic [GDIE_W-1:0]                              list_die_r;
+  logic [QUEUE_W-1:0]                             list_queue_r;
+  logic [NUM_DIES-1:0]                            list_die_onehot_r;
+  logic [NUM_QUEUES-1:0]                          list_queue_onehot_r;
+  logic                                           push;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            push_list;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            pop_list;
+  logic [NUM_CHAN-1:0]                            pop;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]                 pop_job;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]                 pop_next;
+  logic [NUM_CHAN-1:0]                            pop_single;     // popped job is alone in its list
+  logic [NUM_CHAN-1:0]                            pop_next_bad;   // its successor is doomed or killed
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            dead_head;
+  logic [NUM_CHAN-1:0]                            dead_r;         // dead head picked in the last cycle
+  logic [NUM_CHAN-1:0][DIE_W-1:0]                 dead_die_r;
+  logic [NUM_CHAN-1:0][QUEUE_W-1:0]               dead_queue_r;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]                 dead_job_r;
+  logic [NUM_CHAN-1:0]                            dead_pop;       // that pick still names its list's head
+  logic [NUM_CHAN-1:0][CHAN_LISTS-1:0]    dead_low;       // lowest dead head of each channel, one-hot
+  logic [NUM_CHAN-1:0]                            dead_moved_r;   // its head was written in the pick cycle
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            dead_list;      // list of each dead pop, one-hot
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            disp_list;      // per channel, list of the offered job
+  logic [NUM_CHAN-1:0]                            disp_last;      // offered job is alone in the pushed list
+  logic [NUM_CHAN-1:0]                            dead_last;
+  logic                                           push_last;      // push meets the pop of its list's only job
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_bad_r;     // head doomed or killed
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_bad_nxt;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_written;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            list_cause;     // abort or channel reset of the list
+
+  // PARKED JOBS
+  logic                                           park_r;         // parked job linked back in this cycle
+  logic [JOB_W-1:0]                               park_job_r;
+  logic [SECT_W-1:0]                              park_resume_r;
+  logic [NUM_DIES-1:0]                            park_die_onehot_r;  // zero without a link
+  logic [NUM_QUEUES-1:0]                          park_queue_onehot_r;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            park_list;      // list taking the parked job, one-hot
+  logic                                           park_ne;        // that list not empty
+  logic [JOB_W-1:0]                               park_head;      // and its head
+  logic                                           park_push;      // a job is pushed into that list too
+  logic                                           park_link_r;    // successor of the last linked job due
+  logic [JOB_W-1:0]                               park_link_job_r;
+  logic [JOB_W-1:0]                               park_next_r;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            park_wait_r;
 
   // DISPATCH
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_cand;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_after_r;  // queues after each die's last pick
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    head_parked_r;  // list head is a parked job
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_pick;     // parked heads first, else every candidate
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_hot;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_after;
+  logic [NUM_DIES-1:0][JOB_W-1:0]         queue_job;      // head of each die's picked queue
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] cand;
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_idle_r;
   logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_after_r;    // dies after each channel's last pick
@@ -127,6 +178,7 @@ module ilc_jobq_tab
   disp_t                                  disp_r [NUM_CHAN];
   logic [NUM_CHAN-1:0]                    disp_bad_r;     // offered job doomed or killed
   logic [NUM_CHAN-1:0]                    disp_take;
+  logic [NUM_CHAN-1:0]                    take_r;         // offer taken in the last cycle, its pop due
 
   // KILLS
   logic                                   kill_valid_r;
@@ -188,64 +240,39 @@ module ilc_jobq_tab
   end
 
   // ALLOCATION
-  // The entry is taken in one cycle and written in the next, so the entry
-  // being written is not free either. Its flag is registered from the take
-  // itself, not decoded behind the allocate strobe, which keeps that strobe's
-  // fan-out off the picks. Two picks are made from the table, the lowest
-  // candidate and the lowest one without the offered entry, and the second
-  // is used when the offered entry is taken and is still the lowest. That
-  // test reads the offered entry's one-hot and below-mask from registers, so
-  // it waits on no encoder or compare, and the take only steers a late mux.
-  // Both picks' masks are registered and the previous cycle's choice selects
-  // them, which keeps the take off those 256 flops. Everything behind that
-  // choice is formed for both picks and selected last.
+  // Free entry numbers wait in a FIFO, which reset fills with every entry.
+  // The offered entry is a register of its own, and a take loads it from the
+  // FIFO's read pointer or, with the FIFO empty, from the entry released in
+  // that cycle, so no search lies between a take and the next offer. Entries
+  // are released one a cycle, the lowest first, and stay allocated until then.
   always_comb begin
-    free_cand = ~alloc_r & ~taken_r;
-    free_below0 = below_first(free_cand);
-    for (int k = 0; k < 2; k++) begin
-      free_hit[k] = (|(free_cand & free_hot_r[k])) && !(|(free_cand & free_below_r[k]));
-      free_more[k] = |(free_cand & ~free_hot_r[k]);
-      free_below1[k] = below_first(free_cand & ~free_hot_r[k]);
-    end
-    free_hot = free_hot_r[free_second_r];
-    free_below = free_below_r[free_second_r];
-    free_rest = free_cand & ~free_hot;
-    free_second = i_take && free_hit[free_second_r];
+    release_any = |free_now;
+    release_job = first_one(free_now);
+    free_load = !free_ok_r || i_take;
+    free_pop = free_load && (free_count_r != '0);
+    free_push = release_any && !(free_load && (free_count_r == '0));
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_job_r <= '0;
-      free_ok_r <= 1'b0;
-      free_second_r <= 1'b0;
-    end else if (free_second) begin
-      free_job_r <= first_one(free_rest);
-      free_ok_r <= free_more[free_second_r];
-      free_second_r <= 1'b1;
+      free_ok_r <= 1'b1;
+      free_rd_r <= JOB_W'(1);
+      free_wr_r <= '0;
+      free_count_r <= (JOB_W + 1)'(NUM_JOBS - 1);
+      for (int j = 0; j < NUM_JOBS; j++) free_fifo_r[j] <= JOB_W'(j);
     end else begin
-      free_job_r <= first_one(free_cand);
-      free_ok_r <= |free_cand;
-      free_second_r <= 1'b0;
+      if (free_load) begin
+        free_ok_r <= free_pop || release_any;
+        free_job_r <= free_pop ? free_fifo_r[free_rd_r] : release_job;
+      end
+      if (free_pop) free_rd_r <= free_rd_r + JOB_W'(1);
+      if (free_push) begin
+        free_fifo_r[free_wr_r] <= release_job;
+        free_wr_r <= free_wr_r + JOB_W'(1);
+      end
+      free_count_r <= free_count_r + (JOB_W + 1)'(free_push) - (JOB_W + 1)'(free_pop);
     end
-  end
-
-  // The second pick's masks are only used when the offered entry was the
-  // lowest candidate, so they are formed as if it were.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_hot_r <= '0;
-      free_below_r <= '1;
-    end else begin
-      free_hot_r[0] <= free_cand & {free_below0[NUM_JOBS-2:0], 1'b1};
-      free_below_r[0] <= free_below0;
-      free_hot_r[1] <= free_cand & ~free_hot & {free_below1[free_second_r][NUM_JOBS-2:0], 1'b1};
-      free_below_r[1] <= free_below1[free_second_r];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) taken_r <= '0;
-    else for (int j = 0; j < NUM_JOBS; j++) taken_r[j] <= i_take && (free_job_r == JOB_W'(j));
   end
 
   assign o_free_ok = free_ok_r;
@@ -263,13 +290,15 @@ module ilc_jobq_tab
       fin_r <= '0;
       done_r <= '0;
       crhit_r <= '0;
+      parked_r <= '0;
+      was_parked_r <= '0;
       for (int j = 0; j < NUM_JOBS; j++) segerr_r[j] <= SR_OK;
     end else begin
       for (int j = 0; j < NUM_JOBS; j++) begin
         if (doom_now[j]) doomed_r[j] <= 1'b1;
         if (alloc_r[j] && !fin_r[j] && i_chan_reset[gdie_r[j][GDIE_W-1:DIE_W]]) crhit_r[j] <= 1'b1;
-        if (free_now[j]) alloc_r[j] <= 1'b0;
       end
+      if (release_any) alloc_r[release_job] <= 1'b0;
       if (kill_pick) begin
         killed_r[first_one(kill_cand)] <= 1'b1;
         wait_r[first_one(kill_cand)] <= 1'b0;
@@ -279,11 +308,18 @@ module ilc_jobq_tab
         if (i_seg_res != SR_OK && !killed_r[i_seg_job]) segerr_r[i_seg_job] <= i_seg_res;
       end
       if (push) listed_r[list_job_r] <= 1'b1;
+      if (park_r) begin
+        listed_r[park_job_r] <= 1'b1;
+        wait_r[park_job_r] <= 1'b1;
+        parked_r[park_job_r] <= 1'b1;
+        was_parked_r[park_job_r] <= 1'b1;
+      end
       for (int c = 0; c < NUM_CHAN; c++) begin
         if (pop[c]) listed_r[pop_job[c]] <= 1'b0;
         if (disp_take[c]) begin
-          wait_r[pop_job[c]] <= 1'b0;
-          doomed_r[pop_job[c]] <= 1'b0;
+          wait_r[disp_r[c].job] <= 1'b0;
+          doomed_r[disp_r[c].job] <= 1'b0;
+          parked_r[disp_r[c].job] <= 1'b0;
         end
       end
       if (i_fin) fin_r[i_fin_job] <= 1'b1;
@@ -299,9 +335,28 @@ module ilc_jobq_tab
         fin_r[i_alloc_disp.job] <= 1'b0;
         done_r[i_alloc_disp.job] <= 1'b0;
         crhit_r[i_alloc_disp.job] <= 1'b0;
+        parked_r[i_alloc_disp.job] <= 1'b0;
+        was_parked_r[i_alloc_disp.job] <= 1'b0;
       end
     end
   end
+
+  // PARKED JOB ENDS
+  // The final end of a job that had parked lets the allocator drop a hold
+  // that the job never used, for example after a die timeout in its array
+  // read. Kills need no such pulse, because an abort or a channel reset
+  // drops the holds of its queue or channel.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) park_end_r <= 1'b0;
+    else park_end_r <= i_fin && was_parked_r[i_fin_job];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fin) park_end_dq_r <= {gdie_r[i_fin_job], queue_r[i_fin_job]};
+  end
+
+  assign o_park_end = park_end_r;
+  assign o_park_end_dq = park_end_dq_r;
 
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
@@ -309,12 +364,15 @@ module ilc_jobq_tab
       gdie_r[i_alloc_disp.job] <= {i_alloc_chan, i_alloc_disp.die};
       count_r[i_alloc_disp.job] <= i_alloc_disp.count;
     end
+    if (park_r) skip_r[park_job_r] <= park_resume_r;
+    if (i_alloc) skip_r[i_alloc_disp.job] <= '0;
   end
 
   assign o_job_queue = queue_r;
   assign o_job_count = count_r;
   assign o_job_crhit = crhit_r;
   assign o_job_alloc = alloc_r;
+  assign o_job_skip = skip_r;
 
   // DISPATCH INFORMATION
   ilc_ram_1r1w #(
@@ -330,110 +388,286 @@ module ilc_jobq_tab
     .o_rdata (info_rdata)
   );
 
-  // DIE LIST HEADS
-  // The killed flag of each head is looked up a cycle ahead, to keep the
-  // 64-way flag mux off the pops and the head writes. The flag is ignored in
-  // the cycle after the head changes. A listed job is never allocated, so its
-  // killed flag is never cleared and an older flag of the same head holds.
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < NUM_DIES; g++) head_dead_r[g] <= ne_r[g] && killed_r[head_r[g]];
+  // LIST HEADS
+  // Each list keeps the doomed or killed flag of its head, so no list looks
+  // up the 64 entries' flags. Every job of a list has the list's queue and
+  // channel, and a listed job is killed only after its doom, so a head turns
+  // bad exactly when its list's abort or channel reset is seen while it
+  // waits. A new head brings its own flag, which is looked up only for the
+  // one successor each channel pops and for the parked job. A job pushed
+  // into a list was clean in the cycle before.
+  always_comb begin
+    logic park_bad;
+    park_bad = head_bad[park_job_r];
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      pop_single[c] = last_r[pop_job[c]];
+      pop_next_bad[c] = head_bad[pop_next[c]];
+    end
+    for (int g = 0; g < NUM_DIES; g++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        list_cause[g][q] = i_aborting[q] || i_chan_reset[g/DIES_PER_CHAN];
+        if (park_list[g][q]) begin
+          head_bad_nxt[g][q] = park_bad;
+        end else if (pop_list[g][q]) begin
+          head_bad_nxt[g][q] = pop_single[g/DIES_PER_CHAN] ? push_list[g][q] && list_cause[g][q]
+                                                           : pop_next_bad[g/DIES_PER_CHAN] || list_cause[g][q];
+        end else if (push_list[g][q] && !ne_r[g][q]) begin
+          head_bad_nxt[g][q] = list_cause[g][q];
+        end else begin
+          head_bad_nxt[g][q] = ne_r[g][q] && (head_bad_r[g][q] || list_cause[g][q])
+                               && !(disp_take[g/DIES_PER_CHAN] && disp_list[g][q]);
+        end
+      end
+    end
   end
 
+  // The die taking a parked job is left out of the pops and the picks of the
+  // link cycle, so the link never meets a pop of its list. The die's one-hot
+  // flop masks them directly, which keeps the link strobe's fan-out off the
+  // pop and pick paths.
   always_comb begin
+    for (int g = 0; g < NUM_DIES; g++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        park_list[g][q] = park_die_onehot_r[g] && park_queue_onehot_r[q];
+        dead_head[g][q] = head_bad_r[g][q];
+        queue_cand[g][q] = ne_r[g][q] && !dead_head[g][q] && !park_wait_r[g][q];
+      end
+    end
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
-        dead_head[c][d] = head_dead_r[c*DIES_PER_CHAN+d] && !head_moved_r[c*DIES_PER_CHAN+d];
-        cand[c][d] = ne_r[c*DIES_PER_CHAN+d] && die_idle_r[c][d];
+        cand[c][d] = (|queue_cand[c*DIES_PER_CHAN+d]) && die_idle_r[c][d] && !park_die_onehot_r[c*DIES_PER_CHAN+d];
       end
     end
   end
 
   // LIST POPS
-  // A channel pops one head a cycle: its dispatched job, else a killed job.
-  // Killed heads leave even while the die is busy. Both candidates and their
-  // successors are looked up from registers, and the take, which depends on
-  // the sequencer's live idle flag, only picks between them. The offered job
-  // is the head of its die.
+  // A channel pops one head a cycle: its dispatched job, else a doomed or
+  // killed job. Those heads leave even while the die is busy, and their kill
+  // may come later. The lowest list with such a head is picked and its head
+  // looked up a cycle ahead, and the pop is dropped if the list was written
+  // since or takes a parked job.
+  // The dispatched job is popped in the cycle after the take, which depends
+  // on the sequencer's live idle flag and would otherwise reach every list
+  // write. The offer registers hold it until then, because its channel is not
+  // selected again in the take cycle. A pick of the job in that cycle is not
+  // offered, because the job no longer waits.
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
-      disp_take[c] = o_disp_valid[c] && i_disp_ready[c];
-      pop[c] = disp_take[c] || (|dead_head[c]);
-      dead_die[c] = '0;
-      for (int d = DIES_PER_CHAN - 1; d >= 0; d--) begin
-        if (dead_head[c][d]) dead_die[c] = DIE_W'(d);
-      end
-      dead_job[c] = head_r[{CHAN_W'(c), dead_die[c]}];
-      if (disp_take[c]) begin
-        pop_die[c] = pend_die_r[c];
-        pop_job[c] = disp_r[c].job;
-        pop_next[c] = next_r[disp_r[c].job];
-      end else begin
-        pop_die[c] = dead_die[c];
-        pop_job[c] = dead_job[c];
-        pop_next[c] = next_r[dead_job[c]];
+      logic [CHAN_LISTS-1:0] dead_vec;
+      logic                  seen;
+      dead_vec = dead_head[c*DIES_PER_CHAN+:DIES_PER_CHAN];
+      seen = 1'b0;
+      for (int i = 0; i < CHAN_LISTS; i++) begin
+        dead_low[c][i] = dead_vec[i] && !seen;
+        seen = seen || dead_vec[i];
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dead_r <= '0;
+      dead_moved_r <= '0;
+      take_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        dead_r[c] <= |dead_head[c*DIES_PER_CHAN+:DIES_PER_CHAN];
+        dead_moved_r[c] <= |(dead_low[c] & head_written[c*DIES_PER_CHAN+:DIES_PER_CHAN]);
+      end
+      take_r <= disp_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      logic [DIE_W-1:0]   low_die;
+      logic [QUEUE_W-1:0] low_queue;
+      low_die = '0;
+      low_queue = '0;
+      for (int d = DIES_PER_CHAN - 1; d >= 0; d--) begin
+        for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+          if (dead_head[c*DIES_PER_CHAN+d][q]) begin
+            low_die = DIE_W'(d);
+            low_queue = QUEUE_W'(q);
+          end
+        end
+      end
+      dead_die_r[c] <= low_die;
+      dead_queue_r[c] <= low_queue;
+      dead_job_r[c] <= head_r[{CHAN_W'(c), low_die}][low_queue];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      disp_take[c] = o_disp_valid[c] && i_disp_ready[c];
+      dead_pop[c] = dead_r[c] && !dead_moved_r[c] && !park_die_onehot_r[{CHAN_W'(c), dead_die_r[c]}];
+      for (int d = 0; d < DIES_PER_CHAN; d++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          dead_list[c*DIES_PER_CHAN+d][q] = dead_pop[c] && (dead_die_r[c] == DIE_W'(d)) &&
+                                            (dead_queue_r[c] == QUEUE_W'(q));
+          disp_list[c*DIES_PER_CHAN+d][q] = (pend_die_r[c] == DIE_W'(d)) && (disp_r[c].queue == QUEUE_W'(q));
+        end
+      end
+      pop[c] = take_r[c] || dead_pop[c];
+      pop_job[c] = take_r[c] ? disp_r[c].job : dead_job_r[c];
+      pop_next[c] = take_r[c] ? next_r[disp_r[c].job] : next_r[dead_job_r[c]];
+    end
+  end
+
   // LIST PUSHES
-  // A clean list result is registered with its job's die, decoded, and the
-  // job is linked in the next cycle. This keeps the result's job number off
-  // the die-list writes. A job doomed or killed by then is not linked.
+  // A clean list result is registered with its job's die and queue, decoded,
+  // and the job is linked at the tail in the next cycle. This keeps the
+  // result's job number off the list writes. A job doomed or killed by then
+  // is not linked.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) list_ok_r <= 1'b0;
     else list_ok_r <= i_seg_done && (i_seg_res == SR_OK);
   end
 
+  // A job that is doomed or killed in the cycle of the push was doomed or
+  // about to be in the cycle before, so the check is registered with the
+  // result, which keeps the 64 entries' flags off the list writes.
   always_ff @(posedge i_clk) begin
     if (i_seg_done) begin
+      list_bad_r <= killed_r[i_seg_job] || doomed_r[i_seg_job] || doom_now[i_seg_job];
       list_job_r <= i_seg_job;
       list_die_r <= gdie_r[i_seg_job];
-      for (int j = 0; j < NUM_JOBS; j++) list_onehot_r[j] <= (i_seg_job == JOB_W'(j));
+      list_queue_r <= queue_r[i_seg_job];
       for (int g = 0; g < NUM_DIES; g++) list_die_onehot_r[g] <= (gdie_r[i_seg_job] == GDIE_W'(g));
+      for (int q = 0; q < NUM_QUEUES; q++) list_queue_onehot_r[q] <= (queue_r[i_seg_job] == QUEUE_W'(q));
     end
   end
 
-  assign push = list_ok_r && ((list_onehot_r & (killed_r | doomed_r)) == '0);
-  assign push_die = list_die_r;
+  assign push = list_ok_r && !list_bad_r;
+
+  // PARKED JOBS
+  // A parking job end is registered with its job's die and queue, decoded,
+  // and the job is linked back at the head of its list in the next cycle,
+  // ahead of the later jobs of its queue on that die. The die is idle from the
+  // cycle after the event is taken, so the first pick that sees it idle runs
+  // in the link cycle, which leaves the die out.
+  // The old head is gathered from the 256 lists into a register, and the
+  // job's successor is written one cycle after the link, which keeps that
+  // gather off the successor flops. The job cannot leave its list before
+  // then, because its head was just written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_r <= 1'b0;
+      park_die_onehot_r <= '0;
+      park_link_r <= 1'b0;
+      park_wait_r <= '0;
+    end else begin
+      park_r <= i_park;
+      for (int g = 0; g < NUM_DIES; g++) park_die_onehot_r[g] <= i_park && (gdie_r[i_park_job] == GDIE_W'(g));
+      park_link_r <= park_r;
+      park_wait_r <= i_park_wait;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_park) begin
+      park_job_r <= i_park_job;
+      park_resume_r <= i_park_resume;
+      for (int q = 0; q < NUM_QUEUES; q++) park_queue_onehot_r[q] <= (queue_r[i_park_job] == QUEUE_W'(q));
+    end
+    if (park_r) begin
+      park_link_job_r <= park_job_r;
+      park_next_r <= park_ne ? park_head : list_job_r;
+    end
+  end
+
+  always_comb begin
+    park_push = push && (|(list_die_onehot_r & park_die_onehot_r)) && (|(list_queue_onehot_r & park_queue_onehot_r));
+    park_ne = 1'b0;
+    park_head = '0;
+    for (int g = 0; g < NUM_DIES; g++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (park_list[g][q]) begin
+          park_ne = park_ne | ne_r[g][q];
+          park_head = park_head | head_r[g][q];
+        end
+      end
+    end
+  end
+
+  // LIST WRITES
+  // The tail of each list is kept as a flag of its job rather than a job
+  // number per list. A push finds it by the die and queue of the listed jobs,
+  // and a pop reads the flag of the job it takes out.
+  always_comb begin
+    for (int g = 0; g < NUM_DIES; g++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        pop_list[g][q] = take_r[g/DIES_PER_CHAN] ? disp_list[g][q] : dead_list[g][q];
+        push_list[g][q] = push && list_die_onehot_r[g] && list_queue_onehot_r[q];
+        head_written[g][q] = pop_list[g][q] || park_list[g][q] || (push_list[g][q] && !ne_r[g][q]);
+      end
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      disp_last[c] = (|(disp_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN]))
+                     && pop_single[c];
+      dead_last[c] = (|(dead_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN]))
+                     && pop_single[c];
+    end
+    push_last = 1'b0;
+    for (int c = 0; c < NUM_CHAN; c++) push_last = push_last | (take_r[c] ? disp_last[c] : dead_last[c]);
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      tail_hit[j] = last_r[j] && (gdie_r[j] == list_die_r) && (queue_r[j] == list_queue_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ne_r <= '0;
-      head_moved_r <= '0;
+      head_bad_r <= '0;
+      head_parked_r <= '0;
     end else begin
       for (int g = 0; g < NUM_DIES; g++) begin
-        logic pop_here;
-        logic push_here;
-        logic single;
-        pop_here = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN));
-        push_here = push && list_die_onehot_r[g];
-        single = head_r[g] == tail_r[g];
-        if (pop_here && single && !push_here) ne_r[g] <= 1'b0;
-        if (push_here) ne_r[g] <= 1'b1;
-        head_moved_r[g] <= pop_here || (push_here && !ne_r[g]);
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (park_list[g][q]) head_parked_r[g][q] <= 1'b1;
+          else if (pop_list[g][q]) head_parked_r[g][q] <= 1'b0;
+          if (pop_list[g][q] && pop_single[g/DIES_PER_CHAN] && !push_list[g][q]) ne_r[g][q] <= 1'b0;
+          if (push_list[g][q] || park_list[g][q]) ne_r[g][q] <= 1'b1;
+        end
       end
+      head_bad_r <= head_bad_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_r <= '0;
+    end else begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (push && tail_hit[j]) last_r[j] <= 1'b0;
+      end
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (pop[c]) last_r[pop_job[c]] <= 1'b0;
+      end
+      if (push) last_r[list_job_r] <= 1'b1;
+      if (park_r && !park_ne && !park_push) last_r[park_job_r] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < NUM_DIES; g++) begin
-      logic pop_here;
-      logic push_here;
-      logic single;
-      pop_here = pop[g/DIES_PER_CHAN] && (pop_die[g/DIES_PER_CHAN] == DIE_W'(g % DIES_PER_CHAN));
-      push_here = push && list_die_onehot_r[g];
-      single = head_r[g] == tail_r[g];
-      if (pop_here) begin
-        head_r[g] <= (single && push_here) ? list_job_r : pop_next[g/DIES_PER_CHAN];
-      end else if (push_here && !ne_r[g]) begin
-        head_r[g] <= list_job_r;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (park_list[g][q]) begin
+          head_r[g][q] <= park_job_r;
+        end else if (pop_list[g][q]) begin
+          head_r[g][q] <= (pop_single[g/DIES_PER_CHAN] && push_list[g][q]) ? list_job_r : pop_next[g/DIES_PER_CHAN];
+        end else if (push_list[g][q] && !ne_r[g][q]) begin
+          head_r[g][q] <= list_job_r;
+        end
       end
-      if (push_here) tail_r[g] <= list_job_r;
     end
-    if (push && ne_r[push_die] &&
-        !(pop[push_die[GDIE_W-1:DIE_W]] && pop_die[push_die[GDIE_W-1:DIE_W]] == push_die[DIE_W-1:0] &&
-          head_r[push_die] == tail_r[push_die])) begin
-      next_r[tail_r[push_die]] <= list_job_r;
+
+    // A parked job linked into an empty list is followed by a job pushed in
+    // the same cycle. A push in the cycle after the link finds the job as the
+    // tail, and its write wins.
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (push && tail_hit[j] && !push_last) next_r[j] <= list_job_r;
+      else if (park_link_r && (park_link_job_r == JOB_W'(j))) next_r[j] <= park_next_r;
     end
   end
 
@@ -441,14 +675,25 @@ module ilc_jobq_tab
   // One channel a cycle reads the info RAM. The job is offered one cycle
   // later, and only while its die is idle; otherwise it is selected again.
   // The pick sees the idle flags of the last cycle, to keep the sequencers'
-  // allocation off the pick, and the offer checks the live flag.
-  // The pick does not look up the head's doomed flag, which would put a
-  // 64-way mux in front of the round-robin. A doomed head that is picked
-  // before its kill pops it is not offered.
-  // Both round-robin picks are one-hot and steer AND-OR muxes, and each
+  // allocation off the pick, and the offer checks the live flag. Each die
+  // offers the head of one of its queues, round-robin over the queues whose
+  // list is not empty, whose head is not known to be doomed or killed, and
+  // whose parked job is not waiting for a slot, and among those a parked head
+  // first, which holds a slot by then. A doomed head that is picked
+  // before its flag is seen is not offered.
+  // All round-robin picks are one-hot and steer AND-OR muxes, and each
   // pointer is kept as the mask of the entries after its last pick, so no
   // index decode sits between the pointers and the info RAM's read address.
   always_comb begin
+    for (int g = 0; g < NUM_DIES; g++) begin
+      queue_pick[g] = (|(queue_cand[g] & head_parked_r[g])) ? (queue_cand[g] & head_parked_r[g]) : queue_cand[g];
+      queue_hot[g] = NUM_QUEUES'(rr_onehot(8'(queue_pick[g]), 8'(queue_after_r[g])));
+      queue_after[g] = NUM_QUEUES'(rr_after(8'(queue_hot[g])));
+      queue_job[g] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_hot[g][q]) queue_job[g] = queue_job[g] | head_r[g][q];
+      end
+    end
     for (int c = 0; c < NUM_CHAN; c++) begin
       chan_want[c] = (|cand[c]) && !pend_r[c] && !(sel_r && sel_chan_r == CHAN_W'(c));
       die_hot[c] = DIES_PER_CHAN'(rr_onehot(8'(cand[c]), 8'(die_after_r[c])));
@@ -457,7 +702,7 @@ module ilc_jobq_tab
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
         if (die_hot[c][d]) begin
           die_pick[c] = die_pick[c] | DIE_W'(d);
-          die_job[c] = die_job[c] | head_r[c*DIES_PER_CHAN+d];
+          die_job[c] = die_job[c] | queue_job[c*DIES_PER_CHAN+d];
         end
       end
     end
@@ -476,7 +721,8 @@ module ilc_jobq_tab
   end
 
   always_ff @(posedge i_clk) begin
-    die_idle_r <= i_die_idle;
+    if (!i_rst_n) die_idle_r <= '0;
+    else die_idle_r <= i_die_idle;
   end
 
   always_ff @(posedge i_clk) begin
@@ -484,6 +730,7 @@ module ilc_jobq_tab
       sel_r <= 1'b0;
       chan_after_r <= '1;
       die_after_r <= '1;
+      queue_after_r <= '1;
       pend_r <= '0;
     end else begin
       sel_r <= sel;
@@ -491,6 +738,9 @@ module ilc_jobq_tab
         chan_after_r <= chan_after;
         for (int c = 0; c < NUM_CHAN; c++) begin
           if (chan_hot[c]) die_after_r[c] <= die_after[c];
+          for (int d = 0; d < DIES_PER_CHAN; d++) begin
+            if (chan_hot[c] && die_hot[c][d]) queue_after_r[c*DIES_PER_CHAN+d] <= queue_after[c*DIES_PER_CHAN+d];
+          end
         end
       end
       pend_r <= '0;
@@ -512,7 +762,8 @@ module ilc_jobq_tab
       pend_die_r[sel_chan_r] <= sel_die_r;
       disp_r[sel_chan_r] <= info_rdata;
       disp_r[sel_chan_r].job <= sel_job_r;
-      disp_bad_r[sel_chan_r] <= head_bad[sel_job_r] || doom_now[sel_job_r];
+      disp_r[sel_chan_r].skip <= skip_r[sel_job_r];
+      disp_bad_r[sel_chan_r] <= head_bad[sel_job_r] || doom_now[sel_job_r] || !wait_r[sel_job_r];
     end
   end
 
@@ -526,14 +777,35 @@ module ilc_jobq_tab
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_take_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> o_free_ok && !alloc_r[free_job_r] && !taken_r[free_job_r])
+    i_take |-> o_free_ok && !alloc_r[free_job_r])
     else $error("ilc_jobq_tab: entry taken twice");
-  a_free_hot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_hot == (o_free_ok ? (NUM_JOBS'(1) << free_job_r) : '0))
-    else $error("ilc_jobq_tab: offered entry's one-hot differs from the entry");
-  a_free_below: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_below == (o_free_ok ? ((NUM_JOBS'(1) << free_job_r) - NUM_JOBS'(1)) : '1))
-    else $error("ilc_jobq_tab: offered entry's below-mask differs from the entry");
+
+  // Every entry is allocated, taken for the next cycle's write, offered or
+  // in the FIFO, exactly once.
+  logic [NUM_JOBS-1:0] free_seen;
+  logic [JOB_W:0]      free_held;
+  logic                free_twice;
+
+  always_comb begin
+    free_seen = alloc_r;
+    free_twice = 1'b0;
+    free_held = '0;
+    for (int k = 0; k <= NUM_JOBS; k++) begin
+      logic [JOB_W-1:0] entry;
+      logic             held;
+      entry = (k == NUM_JOBS) ? free_job_r : free_fifo_r[JOB_W'(free_rd_r + JOB_W'(k))];
+      held = (k == NUM_JOBS) ? free_ok_r : (k < int'(free_count_r));
+      if (held) begin
+        free_twice = free_twice || free_seen[entry];
+        free_seen[entry] = 1'b1;
+        free_held = free_held + 1'b1;
+      end
+    end
+  end
+
+  a_free_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !free_twice && (int'(free_held) + $countones(alloc_r) + int'($past(i_take)) == NUM_JOBS))
+    else $error("ilc_jobq_tab: free entry lost or held twice");
   a_alloc_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> $past(i_take) && (i_alloc_disp.job == $past(free_job_r)))
     else $error("ilc_jobq_tab: entry written without its take");
@@ -552,29 +824,96 @@ module ilc_jobq_tab
   a_kill_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_kill_valid && !i_kill_ready |=> o_kill_valid && $stable(o_kill_job))
     else $error("ilc_jobq_tab: kill event changed before it was taken");
+  a_push_bad: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_ok_r |-> (list_bad_r == (killed_r[list_job_r] || doomed_r[list_job_r])))
+    else $error("ilc_jobq_tab: registered push check differs from the job's flags");
   a_push_free_entry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push |-> !listed_r[list_job_r])
-    else $error("ilc_jobq_tab: job linked into a die list twice");
+    else $error("ilc_jobq_tab: job linked into a list twice");
+  a_park_running: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park |-> alloc_r[i_park_job] && !wait_r[i_park_job] && !listed_r[i_park_job] &&
+               !killed_r[i_park_job] && !fin_r[i_park_job])
+    else $error("ilc_jobq_tab: parking job end for a job that is not dispatched");
+  a_park_resume: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park |-> (i_park_resume >= skip_r[i_park_job]) && (COUNT_W'(i_park_resume) < count_r[i_park_job]))
+    else $error("ilc_jobq_tab: parked job resumes outside its unread sectors");
+  a_park_no_pop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (park_list & pop_list) == '0)
+    else $error("ilc_jobq_tab: parked job linked into a list that pops");
+  a_park_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_r ? $onehot(park_die_onehot_r) && $onehot(park_queue_onehot_r) : (park_die_onehot_r == '0))
+    else $error("ilc_jobq_tab: parked job's list is not one list");
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk
     a_disp_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> i_disp_ready[c])
       else $error("ilc_jobq_tab: dispatch offered to a die that does not take it");
     a_disp_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_disp_valid[c] |-> ne_r[{CHAN_W'(c), pend_die_r[c]}] &&
-                          (head_r[{CHAN_W'(c), pend_die_r[c]}] == o_disp[c].job) &&
+      o_disp_valid[c] |-> ne_r[{CHAN_W'(c), pend_die_r[c]}][o_disp[c].queue] &&
+                          (head_r[{CHAN_W'(c), pend_die_r[c]}][o_disp[c].queue] == o_disp[c].job) &&
                           wait_r[o_disp[c].job] && listed_r[o_disp[c].job])
-      else $error("ilc_jobq_tab: dispatched job is not the head of its die list");
+      else $error("ilc_jobq_tab: dispatched job is not the head of its list");
     a_disp_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> !head_bad[o_disp[c].job])
       else $error("ilc_jobq_tab: doomed or killed job offered");
     a_disp_die: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> (o_disp[c].die == pend_die_r[c]))
       else $error("ilc_jobq_tab: dispatched job names another die");
+    a_disp_park_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disp_valid[c] |-> !i_park_wait[{CHAN_W'(c), pend_die_r[c]}][o_disp[c].queue])
+      else $error("ilc_jobq_tab: job offered while its queue's parked job waits for a slot");
+    a_park_link_pop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_link_r && pop[c] |-> (pop_job[c] != park_link_job_r))
+      else $error("ilc_jobq_tab: parked job left its list before its successor was written");
+    a_disp_skip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disp_valid[c] |-> (o_disp[c].skip == (parked_r[o_disp[c].job] ? skip_r[o_disp[c].job] : '0)))
+      else $error("ilc_jobq_tab: skip of the offered job differs from its resume point");
+  end
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk_dead
+    a_dead_pop_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dead_pop[c] |-> ne_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] &&
+                      (head_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] == dead_job_r[c]) &&
+                      head_bad[dead_job_r[c]])
+      else $error("ilc_jobq_tab: dead pop of channel %0d names a live job or not the head", c);
   end
   for (genvar g = 0; g < NUM_DIES; g++) begin : g_chk_head
-    a_dead_head_killed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dead_head[g/DIES_PER_CHAN][g%DIES_PER_CHAN] |-> ne_r[g] && killed_r[head_r[g]])
-      else $error("ilc_jobq_tab: live head of die %0d popped as killed", g);
+    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+      a_dead_head_doomed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dead_head[g][q] |-> ne_r[g][q] && head_bad[head_r[g][q]])
+        else $error("ilc_jobq_tab: live head of die %0d queue %0d popped as doomed", g, q);
+    end
+  end
+
+  // The list flags match the entries they stand for: the head's doomed or
+  // killed flag, and one tail flag in each list that is not empty.
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0][1:0] tail_count;
+
+  always_comb begin
+    tail_count = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (last_r[j] && tail_count[gdie_r[j]][queue_r[j]] != 2'd3) tail_count[gdie_r[j]][queue_r[j]] += 2'd1;
+    end
+  end
+
+  for (genvar g = 0; g < NUM_DIES; g++) begin : g_chk_list
+    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+      a_head_bad_flag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_bad_r[g][q] == (ne_r[g][q] && head_bad[head_r[g][q]]))
+        else $error("ilc_jobq_tab: doomed flag of the head of die %0d queue %0d differs from its job's", g, q);
+      a_one_tail: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tail_count[g][q] == {1'b0, ne_r[g][q]})
+        else $error("ilc_jobq_tab: list of die %0d queue %0d has %0d tails", g, q, tail_count[g][q]);
+    end
+  end
+  a_tail_listed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (last_r & ~listed_r) == '0)
+    else $error("ilc_jobq_tab: tail flag of a job that is not listed");
+
+  // A parked job stays the head of its list until it leaves, so a die and
+  // queue have at most one.
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : g_chk_park
+    a_parked_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      parked_r[j] && listed_r[j] |-> ne_r[gdie_r[j]][queue_r[j]] && (head_r[gdie_r[j]][queue_r[j]] == JOB_W'(j)))
+      else $error("ilc_jobq_tab: parked job %0d is not the head of its list", j);
   end
   a_free_unlisted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (free_now & (listed_r | segp_r | ~fin_r)) == '0)

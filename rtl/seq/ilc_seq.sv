@@ -86,7 +86,6 @@ module ilc_seq
   logic       [    NDIE-1:0] rr_pend;
   logic       [    NDIE-1:0] ready;
   logic       [    NDIE-1:0] meta_job;
-  logic       [    NDIE-1:0] backoff_done;
   logic       [    NDIE-1:0] hold_valid;
   logic       [  SLOT_W-1:0] hold_slot     [NDIE];
   logic       [    NDIE-1:0] hold_drop;
@@ -96,6 +95,8 @@ module ilc_seq
   logic       [    NDIE-1:0] end_pend;
   status_e                   end_status    [NDIE];
   logic       [ COUNT_W-1:0] end_from      [NDIE];
+  logic       [    NDIE-1:0] end_park;
+  logic       [    NDIE-1:0] park_out;
   logic       [    NDIE-1:0] drop_pend;
   status_e                   drop_status   [NDIE];
   logic       [    NDIE-1:0] pass;
@@ -105,6 +106,7 @@ module ilc_seq
   logic       [    NDIE-1:0] disp_hot;
   logic                      rr_take;
   logic       [    NDIE-1:0] rr_hot;
+  logic       [  SECT_W-1:0] jfirst;
   logic                      jcol_valid;
   logic       [   DIE_W-1:0] jcol_die;
   logic       [   COL_W-1:0] jcol;
@@ -230,6 +232,8 @@ module ilc_seq
       .i_alloc_slot   (i_alloc_slot),
       .i_free_hot     (free_hot),
       .i_jobend_hot   (jobend_hot),
+      .i_park_out     (park_out),
+      .i_jobend_ready (i_jobend_ready),
       .i_drop_hot     (drop_hot),
       .i_drop_busy_hot(drop_busy_hot),
       .i_strm_job     (strm_job),
@@ -253,7 +257,6 @@ module ilc_seq
       .o_rr_pend      (rr_pend),
       .o_ready        (ready),
       .o_meta_job     (meta_job),
-      .o_backoff_done (backoff_done),
       .o_hold_valid   (hold_valid),
       .o_hold_slot    (hold_slot),
       .o_hold_drop    (hold_drop),
@@ -263,6 +266,7 @@ module ilc_seq
       .o_end_pend     (end_pend),
       .o_end_status   (end_status),
       .o_end_from     (end_from),
+      .o_end_park     (end_park),
       .o_drop_pend    (drop_pend),
       .o_drop_status  (drop_status),
       .o_pass         (pass)
@@ -286,12 +290,15 @@ module ilc_seq
   end
 
   // START COLUMNS
+  // A job handed back earlier starts at its first sector not yet read.
+  assign jfirst = i_disp.first + i_disp.skip;
+
   ilc_seq_col u_jcol (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (disp_take),
       .i_die   (i_disp.die),
-      .i_sector(i_disp.first),
+      .i_sector(jfirst),
       .i_mode  (i_disp.mode),
       .o_valid (jcol_valid),
       .o_die   (jcol_die),
@@ -423,30 +430,29 @@ module ilc_seq
   ilc_seq_alloc #(
       .CHAN(CHAN)
   ) u_alloc (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_chan_rst    (i_chan_rst),
-      .i_phase       (phase),
-      .i_job         (job),
-      .i_next        (next),
-      .i_rr_act      (rr_act),
-      .i_backoff_done(backoff_done),
-      .i_aborting    (aborting),
-      .i_hold_valid  (hold_valid),
-      .i_refused     (refused),
-      .i_rr_pend     (rr_pend),
-      .i_meta_job    (meta_job),
-      .i_eng_run     (eng_run),
-      .i_run_job     (run_job),
-      .i_run_prog    (run_prog),
-      .i_run_die     (run_die),
-      .i_run_hot     (run_hot),
-      .i_run_more    (run_more),
-      .o_alloc_req   (o_alloc_req),
-      .o_alloc_ctx   (o_alloc_ctx),
-      .i_alloc_ack   (i_alloc_ack),
-      .o_hot         (alloc_hot),
-      .o_ack         (alloc_ack)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_chan_rst  (i_chan_rst),
+      .i_phase     (phase),
+      .i_job       (job),
+      .i_next      (next),
+      .i_rr_act    (rr_act),
+      .i_aborting  (aborting),
+      .i_hold_valid(hold_valid),
+      .i_refused   (refused),
+      .i_rr_pend   (rr_pend),
+      .i_meta_job  (meta_job),
+      .i_eng_run   (eng_run),
+      .i_run_job   (run_job),
+      .i_run_prog  (run_prog),
+      .i_run_die   (run_die),
+      .i_run_hot   (run_hot),
+      .i_run_more  (run_more),
+      .o_alloc_req (o_alloc_req),
+      .o_alloc_ctx (o_alloc_ctx),
+      .i_alloc_ack (i_alloc_ack),
+      .o_hot       (alloc_hot),
+      .o_ack       (alloc_ack)
   );
 
   // DATA-OUT STEP REGISTER
@@ -528,6 +534,8 @@ module ilc_seq
       .i_end_pend     (end_pend),
       .i_end_status   (end_status),
       .i_end_from     (end_from),
+      .i_end_park     (end_park),
+      .i_next         (next),
       .i_rr           (rr),
       .i_drop_pend    (drop_pend),
       .i_drop_status  (drop_status),
@@ -543,6 +551,7 @@ module ilc_seq
       .i_jobend_ready (i_jobend_ready),
       .o_jobend       (o_jobend),
       .o_jobend_hot   (jobend_hot),
+      .o_park_out     (park_out),
       .o_drop_valid   (o_rr_drop_valid),
       .i_drop_ready   (i_rr_drop_ready),
       .o_drop_slot    (o_rr_drop_slot),
@@ -566,16 +575,24 @@ module ilc_seq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [ NUM_JOBS-1:0] open_jobs_r;
+  logic [NUM_JOBS-1:0] open_jobs_r;
   logic [NUM_SLOTS-1:0] job_slot_r;  // job slots reserved and not yet past eof or freed
   logic [NUM_SLOTS-1:0] rr_slot_r;  // re-read slots taken and not yet ended
-  logic                 rr_last_eof;
-  logic [ SECLEN_W-1:0] pend_len;
-  logic [         15:0] dout_len_want;
-  logic [ SECLEN_W-1:0] sof_offset_want;
-  logic                 strm_held;
-  logic                 strm_soft_kind;
+  logic rr_last_eof;
+  logic [SECLEN_W-1:0] pend_len;
+  logic [15:0] dout_len_want;
+  logic [SECLEN_W-1:0] sof_offset_want;
+  logic strm_held;
+  logic strm_soft_kind;
 
+  // Job records of the dispatch and job-end checks
+  logic jobend_take;
+  logic [NUM_JOBS-1:0] parked_r;
+  logic [NUM_JOBS-1:0][SECT_W-1:0] skip_r;
+  logic [NUM_JOBS-1:0][COUNT_W-1:0] count_r;
+  logic [NUM_JOBS-1:0][SECT_W-1:0] resume_r;
+
+  assign jobend_take = o_jobend_valid && i_jobend_ready;
   assign rr_last_eof = o_strm.valid && o_strm.eof && o_strm_ctx.rkind inside {RK_RETRY, RK_CENTRE};
   assign pend_len = flash_bytes(pend_ctx_r.mode);
   assign dout_len_want = (pend_ctx_r.mode.kind == KIND_META) ? 16'(META_BYTES) : 16'(pend_len);
@@ -586,11 +603,21 @@ module ilc_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_jobs_r <= '0;
+      parked_r    <= '0;
       job_slot_r  <= '0;
       rr_slot_r   <= '0;
     end else begin
-      if (disp_take) open_jobs_r[i_disp.job] <= 1'b1;
-      if (o_jobend_valid && i_jobend_ready) open_jobs_r[o_jobend.job] <= 1'b0;
+      if (jobend_take) begin
+        open_jobs_r[o_jobend.job] <= 1'b0;
+        parked_r[o_jobend.job] <= o_jobend.park;
+        resume_r[o_jobend.job] <= o_jobend.resume;
+      end
+      if (disp_take) begin
+        open_jobs_r[i_disp.job] <= 1'b1;
+        parked_r[i_disp.job] <= 1'b0;
+        skip_r[i_disp.job] <= i_disp.skip;
+        count_r[i_disp.job] <= i_disp.count;
+      end
       if (o_strm.valid && o_strm.eof && o_strm_ctx.rkind == RK_NORMAL)
         job_slot_r[o_strm.slot] <= 1'b0;
       if (o_free_valid) job_slot_r[o_free_slot] <= 1'b0;
@@ -604,10 +631,25 @@ module ilc_seq
   a_disp_new_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_take |-> !open_jobs_r[i_disp.job])
   else $error("ilc_seq: job dispatched twice");
-  a_jobend_once :
+  a_disp_skip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_jobend_valid && i_jobend_ready |-> open_jobs_r[o_jobend.job])
+      disp_take |-> COUNT_W'(i_disp.skip) < i_disp.count
+      && (i_disp.skip == '0 || (parked_r[i_disp.job] && i_disp.skip == resume_r[i_disp.job])))
+  else $error("ilc_seq: job dispatched with a skip other than its last resume");
+  a_jobend_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jobend_take |-> open_jobs_r[o_jobend.job])
   else $error("ilc_seq: job end for a job that is not open");
+  a_park_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      jobend_take && o_jobend.park |-> o_jobend.status == ST_OK && o_jobend.unread == '0
+      && o_jobend.resume >= skip_r[o_jobend.job] && COUNT_W'(o_jobend.resume) < count_r[o_jobend.job])
+  else $error("ilc_seq: park event with a status, unread sectors or a resume outside the job");
+  a_unread_skip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      jobend_take && !o_jobend.park |-> (o_jobend.unread & low_mask(
+      COUNT_W'(skip_r[o_jobend.job])
+  )) == '0)
+  else $error("ilc_seq: job end marks a sector below the skip as unread");
   a_dout_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
       o_step_valid && o_step.op == STEP_DOUT |-> pend_valid_r)

@@ -10,11 +10,10 @@ module ilc_seq_alloc
     input logic i_chan_rst,
 
     // DIE STATE
-    input phase_e                     i_phase       [DIES_PER_CHAN],
-    input disp_t                      i_job         [DIES_PER_CHAN],
-    input logic   [      COUNT_W-1:0] i_next        [DIES_PER_CHAN],
+    input phase_e                     i_phase     [DIES_PER_CHAN],
+    input disp_t                      i_job       [DIES_PER_CHAN],
+    input logic   [      COUNT_W-1:0] i_next      [DIES_PER_CHAN],
     input logic   [DIES_PER_CHAN-1:0] i_rr_act,
-    input logic   [DIES_PER_CHAN-1:0] i_backoff_done,
     input logic   [DIES_PER_CHAN-1:0] i_aborting,
     input logic   [DIES_PER_CHAN-1:0] i_hold_valid,
     input logic   [DIES_PER_CHAN-1:0] i_refused,
@@ -54,12 +53,13 @@ module ilc_seq_alloc
 
   // CHOICE OF DIE
   // The running data-out asks for its next sector's slot while the current
-  // one streams; parked dies ask again when their back-off runs out. A
-  // metadata-only job waiting for its next data-out asks before it runs.
+  // one streams, and a job parked beneath a re-read asks once the re-read
+  // is over. A metadata-only job waiting for its next data-out asks before
+  // it runs.
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
-      park_req[d] = i_phase[d] == PH_PARK && !i_rr_act[d] && i_backoff_done[d] && !i_aborting[d]
-                    && !i_hold_valid[d] && !i_rr_pend[d];
+      park_req[d] = i_phase[d] == PH_PARK && !i_rr_act[d] && !i_aborting[d] && !i_hold_valid[d]
+                    && !i_refused[d] && !i_rr_pend[d];
       dout_req[d] = i_phase[d] == PH_DOUT && !i_rr_act[d] && i_meta_job[d] && !i_aborting[d]
                     && !i_hold_valid[d] && !i_refused[d] && !i_rr_pend[d];
     end

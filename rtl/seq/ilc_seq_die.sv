@@ -54,6 +54,8 @@ module ilc_seq_die
 
     // ENDS
     input logic [DIES_PER_CHAN-1:0] i_jobend_hot,
+    input logic [DIES_PER_CHAN-1:0] i_park_out,  // park event on the port
+    input logic i_jobend_ready,
     input logic [DIES_PER_CHAN-1:0] i_drop_hot,
     input logic [DIES_PER_CHAN-1:0] i_drop_busy_hot,
 
@@ -63,36 +65,36 @@ module ilc_seq_die
     input logic [SECT_W-1:0] i_cut_rel[DIES_PER_CHAN],
 
     // DIE STATE
-    output phase_e                         o_phase       [DIES_PER_CHAN],
-    output prog_e                          o_prog        [DIES_PER_CHAN],
-    output logic       [      UADDR_W-1:0] o_pc          [DIES_PER_CHAN],
-    output disp_t                          o_job         [DIES_PER_CHAN],
-    output logic       [     SECLEN_W-1:0] o_len         [DIES_PER_CHAN],
-    output logic       [      COUNT_W-1:0] o_next        [DIES_PER_CHAN],
-    output logic       [        COL_W-1:0] o_col         [DIES_PER_CHAN],
+    output phase_e                         o_phase      [DIES_PER_CHAN],
+    output prog_e                          o_prog       [DIES_PER_CHAN],
+    output logic       [      UADDR_W-1:0] o_pc         [DIES_PER_CHAN],
+    output disp_t                          o_job        [DIES_PER_CHAN],
+    output logic       [     SECLEN_W-1:0] o_len        [DIES_PER_CHAN],
+    output logic       [      COUNT_W-1:0] o_next       [DIES_PER_CHAN],
+    output logic       [        COL_W-1:0] o_col        [DIES_PER_CHAN],
     output logic       [DIES_PER_CHAN-1:0] o_rr_act,
-    output reread_t                        o_rr          [DIES_PER_CHAN],
-    output logic       [              2:0] o_rr_idx      [DIES_PER_CHAN],
-    output logic       [        COL_W-1:0] o_rr_col      [DIES_PER_CHAN],
-    output retry_row_t                     o_tgt_ofs     [DIES_PER_CHAN],
+    output reread_t                        o_rr         [DIES_PER_CHAN],
+    output logic       [              2:0] o_rr_idx     [DIES_PER_CHAN],
+    output logic       [        COL_W-1:0] o_rr_col     [DIES_PER_CHAN],
+    output retry_row_t                     o_tgt_ofs    [DIES_PER_CHAN],
     output logic       [DIES_PER_CHAN-1:0] o_need_ofs,
     output logic       [DIES_PER_CHAN-1:0] o_aborting,
     output logic       [DIES_PER_CHAN-1:0] o_rr_abort,
     output logic       [DIES_PER_CHAN-1:0] o_rr_pend,
     output logic       [DIES_PER_CHAN-1:0] o_ready,
     output logic       [DIES_PER_CHAN-1:0] o_meta_job,
-    output logic       [DIES_PER_CHAN-1:0] o_backoff_done,
     output logic       [DIES_PER_CHAN-1:0] o_hold_valid,
-    output logic       [       SLOT_W-1:0] o_hold_slot   [DIES_PER_CHAN],
+    output logic       [       SLOT_W-1:0] o_hold_slot  [DIES_PER_CHAN],
     output logic       [DIES_PER_CHAN-1:0] o_hold_drop,
     output logic       [DIES_PER_CHAN-1:0] o_refused,
     output logic       [DIES_PER_CHAN-1:0] o_die_idle,
     output logic       [DIES_PER_CHAN-1:0] o_open,
     output logic       [DIES_PER_CHAN-1:0] o_end_pend,
-    output status_e                        o_end_status  [DIES_PER_CHAN],
-    output logic       [      COUNT_W-1:0] o_end_from    [DIES_PER_CHAN],
+    output status_e                        o_end_status [DIES_PER_CHAN],
+    output logic       [      COUNT_W-1:0] o_end_from   [DIES_PER_CHAN],
+    output logic       [DIES_PER_CHAN-1:0] o_end_park,
     output logic       [DIES_PER_CHAN-1:0] o_drop_pend,
-    output status_e                        o_drop_status [DIES_PER_CHAN],
+    output status_e                        o_drop_status[DIES_PER_CHAN],
     output logic       [DIES_PER_CHAN-1:0] o_pass
 );
 
@@ -112,8 +114,6 @@ module ilc_seq_die
   prog_e prog_nxt[NDIE];
   logic [UADDR_W-1:0] pc_r[NDIE];
   logic [UADDR_W-1:0] pc_nxt[NDIE];
-  logic [BACKOFF_W-1:0] backoff_r[NDIE];
-  logic [BACKOFF_W-1:0] backoff_nxt[NDIE];
   logic [NDIE-1:0] hold_valid_r;
   logic [NDIE-1:0] hold_valid_nxt;
   logic [SLOT_W-1:0] hold_slot_r[NDIE];
@@ -125,6 +125,8 @@ module ilc_seq_die
   status_e end_status_nxt[NDIE];
   logic [COUNT_W-1:0] end_from_r[NDIE];
   logic [COUNT_W-1:0] end_from_nxt[NDIE];
+  logic [NDIE-1:0] end_park_r;  // the end hands the job back at next_r
+  logic [NDIE-1:0] end_park_nxt;
   logic [NDIE-1:0] rst_after_r;
   logic [NDIE-1:0] rst_after_nxt;
   logic [NDIE-1:0] dead_r;
@@ -145,8 +147,6 @@ module ilc_seq_die
   status_e rr_status_nxt[NDIE];
   logic [NDIE-1:0] under_r;  // a parked job waits beneath the re-read
   logic [NDIE-1:0] under_nxt;
-  logic [NDIE-1:0] reload_r;  // the parked job's page was overwritten
-  logic [NDIE-1:0] reload_nxt;
   logic [NDIE-1:0] drop_pend_r;
   logic [NDIE-1:0] drop_pend_nxt;
 
@@ -183,6 +183,7 @@ module ilc_seq_die
   logic [NDIE-1:0] aborting_nxt;
   logic [NDIE-1:0] park_ask;
   logic [NDIE-1:0] steady;
+  logic [NDIE-1:0] end_gone;
 
   // The abort of each die's own queue is registered per die, so no queue
   // lookup sits in front of the scheduler.
@@ -219,7 +220,6 @@ module ilc_seq_die
       under_stay[d] = under_r[d] && !under_end[d];
       o_hold_drop[d] = hold_valid_r[d] && !keeps_hold[d];
       o_need_ofs[d] = tgt_ofs_r[d] != ofs_r[d];
-      o_backoff_done[d] = backoff_r[d] == '0;
     end
   end
 
@@ -227,23 +227,29 @@ module ilc_seq_die
   // A die is idle while it holds no job, re-read, job end, slot or slot
   // request and no re-read waits for it. It is open for a re-read while one
   // waits, it runs none, it has no drop waiting or leaving and no slot
-  // request, and it is idle or parked without an abort. Both flags leave the
-  // unit from flops, so the dispatch and re-read takes of the job table and
-  // the recovery lists start at a register. Each flop is loaded with the
-  // cases known a cycle ahead: a die that stays idle or open, a job end or a
-  // held slot leaving an idle die, a job or re-read ending, a job parking for
-  // a waiting re-read. A flag falls in the same cycle as the die's state. It
-  // rises a cycle after the state in the other cases: the end of a die reset
-  // program, a slot answer, a drop leaving, and a parked job whose back-off
-  // has run out, which may ask for a slot in that cycle.
+  // request, and it is idle or parked beneath the re-read without an abort.
+  // Both flags leave the unit from flops, so the dispatch and re-read takes
+  // of the job table and the recovery lists start at a register. Each flop is
+  // loaded with the cases known a cycle ahead: a die that stays idle or open,
+  // a final job end or a held slot leaving an idle die, a park event taken
+  // from the port, a job or re-read ending, a job parking for a waiting
+  // re-read. A flag falls in the same cycle as the die's state. It rises a
+  // cycle after the state in the other cases: the end of a die reset
+  // program, a slot answer and a drop leaving.
+  //
+  // A die whose job was handed back stays busy until the job table has taken
+  // the park event, so the job is linked back before the next job of its
+  // queue on the die can be offered.
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
       aborting_nxt[d] = i_q_aborting[job_r[d].queue];
-      park_ask[d] = phase_r[d] == PH_PARK && backoff_r[d] == '0 && !aborting[d] && !hold_valid_r[d]
+      park_ask[d] = phase_r[d] == PH_PARK && !aborting[d] && !hold_valid_r[d] && !refused_r[d]
                     && !rr_pend_r[d];
       steady[d] = !i_chan_rst && !i_disp_hot[d] && !i_rr_hot[d] && !alloc_here[d];
-      idle_nxt[d] = steady[d] && !i_rr_pend[d] && !under_r[d]
-                    && (!end_pend_r[d] || i_jobend_hot[d]) && (!hold_valid_r[d] || i_free_hot[d])
+      end_gone[d] = (!end_pend_r[d] || (i_jobend_hot[d] && !end_park_r[d]))
+                    && (!i_park_out[d] || i_jobend_ready);
+      idle_nxt[d] = steady[d] && !i_rr_pend[d] && !under_r[d] && end_gone[d]
+                    && (!hold_valid_r[d] || i_free_hot[d])
                     && ((phase_r[d] == PH_IDLE && !rr_act_r[d]) || (rr_done[d] && !rst_after_r[d]));
       open_nxt[d] = steady[d] && i_rr_pend[d] && !drop_pend_r[d] && !i_drop_busy_hot[d]
                     && (rr_act_r[d] ? rr_done[d] && !rst_after_r[d] && !rr_fail_r[d]
@@ -253,7 +259,7 @@ module ilc_seq_die
                                       || (!aborting[d] && !aborting_nxt[d]
                                           && ((phase_r[d] == PH_PARK && !park_ask[d])
                                               || (phase_r[d] inside {PH_READ, PH_DOUT} && rr_pend_r[d])
-                                              || (i_run_hot[d] && i_stop_park))));
+                                              || (i_run_hot[d] && i_stop_park && !refused_r[d]))));
     end
   end
 
@@ -282,7 +288,6 @@ module ilc_seq_die
       prog_nxt[d] = prog_r[d];
       pc_nxt[d] = pc_r[d];
       ofs_nxt[d] = ofs_r[d];
-      backoff_nxt[d] = backoff_r[d];
       end_status_nxt[d] = end_status_r[d];
       end_from_nxt[d] = end_from_r[d];
       rr_idx_nxt[d] = rr_idx_r[d];
@@ -291,13 +296,13 @@ module ilc_seq_die
     hold_valid_nxt = hold_valid_r;
     refused_nxt = refused_r;
     end_pend_nxt = end_pend_r;
+    end_park_nxt = end_park_r;
     rst_after_nxt = rst_after_r;
     dead_nxt = dead_r;
     pass_nxt = pass_r;
     rr_act_nxt = rr_act_r;
     rr_fail_nxt = rr_fail_r;
     under_nxt = under_r;
-    reload_nxt = reload_r;
     drop_pend_nxt = drop_pend_r;
 
     // Start columns; a die that timed out in its reset and is still busy
@@ -307,7 +312,7 @@ module ilc_seq_die
       if (dead_r[i_jcol_die] && !rb_r[i_jcol_die]) begin
         phase_nxt[i_jcol_die] = PH_FIN;
         end_status_nxt[i_jcol_die] = ST_NAND_TIMEOUT;
-        end_from_nxt[i_jcol_die] = '0;
+        end_from_nxt[i_jcol_die] = COUNT_W'(job_r[i_jcol_die].skip);
       end else begin
         phase_nxt[i_jcol_die] = PH_READ;
         dead_nxt[i_jcol_die]  = 1'b0;
@@ -384,10 +389,10 @@ module ilc_seq_die
           end_status_nxt[d] = ST_ABORTED;
           end_from_nxt[d] = next_r[d];
         end
+        // Hand back or park at the boundary
         if (i_stop_park) begin
-          phase_nxt[d]   = PH_PARK;
-          backoff_nxt[d] = BACKOFF_W'(BACKOFF);
-          refused_nxt[d] = 1'b0;
+          end_park_nxt[d] = refused_r[d];
+          refused_nxt[d]  = 1'b0;
         end
       end
     end
@@ -397,14 +402,10 @@ module ilc_seq_die
       if (i_alloc_ack && i_alloc_hot[d]) begin
         if (i_alloc_ok) begin
           hold_valid_nxt[d] = 1'b1;
-          // A parked metadata-only job still has its page in the page register
-          // unless a re-read ran on the die meanwhile.
-          if (phase_r[d] == PH_PARK && !rr_pend_r[d]) begin
-            phase_nxt[d]  = (meta_job[d] && !reload_r[d]) ? PH_DOUT : PH_READ;
-            reload_nxt[d] = 1'b0;
-          end
+          if (phase_r[d] == PH_PARK && !rr_pend_r[d]) phase_nxt[d] = PH_READ;
         end else if (phase_r[d] == PH_PARK) begin
-          backoff_nxt[d] = BACKOFF_W'(BACKOFF);
+          phase_nxt[d] = PH_FIN;
+          end_park_nxt[d] = 1'b1;
         end else if (phase_r[d] inside {PH_RUN, PH_DOUT}) begin
           refused_nxt[d] = 1'b1;
         end
@@ -412,24 +413,23 @@ module ilc_seq_die
       if (i_free_hot[d]) hold_valid_nxt[d] = 1'b0;
     end
 
-    // Waiting dies: back-off, abort, re-read priority, timeout, finish
+    // Waiting dies: skip, abort, refusal, re-read priority, timeout, finish.
+    // The skip is taken from the job record while the start column is
+    // computed, which keeps the dispatch port off the sector count.
     for (int d = 0; d < NDIE; d++) begin
-      if (phase_r[d] == PH_PARK && backoff_r[d] != '0)
-        backoff_nxt[d] = backoff_r[d] - BACKOFF_W'(1'b1);
+      if (!rr_act_r[d] && phase_r[d] == PH_LOAD) next_nxt[d] = COUNT_W'(job_r[d].skip);
 
       if (!rr_act_r[d]) begin
-        if (phase_r[d] == PH_DOUT && meta_job[d] && refused_r[d] && !aborting[d]) begin
-          phase_nxt[d]   = PH_PARK;
-          backoff_nxt[d] = BACKOFF_W'(BACKOFF);
-          refused_nxt[d] = 1'b0;
-        end
         if (phase_r[d] inside {PH_READ, PH_DOUT, PH_PARK} && aborting[d] && !alloc_here[d]) begin
           phase_nxt[d] = PH_FIN;
           end_status_nxt[d] = ST_ABORTED;
           end_from_nxt[d] = next_r[d];
+        end else if (phase_r[d] inside {PH_DOUT, PH_PARK} && refused_r[d]) begin
+          phase_nxt[d] = PH_FIN;
+          end_park_nxt[d] = 1'b1;
+          refused_nxt[d] = 1'b0;
         end else if (phase_r[d] inside {PH_READ, PH_DOUT} && rr_pend_r[d] && !alloc_here[d]) begin
           phase_nxt[d]   = PH_PARK;
-          backoff_nxt[d] = BACKOFF_W'(BACKOFF);
           refused_nxt[d] = 1'b0;
         end
       end else if (phase_r[d] == PH_READ && rr_abort[d]) begin
@@ -477,6 +477,12 @@ module ilc_seq_die
         end_pend_nxt[d] = 1'b1;
         phase_nxt[d] = rst_after_r[d] ? PH_RST : PH_IDLE;
         rst_after_nxt[d] = 1'b0;
+        // A job of an aborting queue is not handed back but ends here.
+        if (end_park_r[d] && aborting[d]) begin
+          end_park_nxt[d]   = 1'b0;
+          end_status_nxt[d] = ST_ABORTED;
+          end_from_nxt[d]   = next_r[d];
+        end
       end
     end
 
@@ -492,7 +498,7 @@ module ilc_seq_die
         phase_nxt[d] = PH_LOAD;
         next_nxt[d] = '0;
         refused_nxt[d] = 1'b0;
-        reload_nxt[d] = 1'b0;
+        end_park_nxt[d] = 1'b0;
       end
       if (i_rr_hot[d]) begin
         phase_nxt[d]   = PH_LOAD;
@@ -500,33 +506,41 @@ module ilc_seq_die
         rr_idx_nxt[d]  = '0;
         rr_fail_nxt[d] = 1'b0;
         under_nxt[d]   = phase_r[d] == PH_PARK;
-        if (phase_r[d] == PH_PARK) reload_nxt[d] = 1'b1;
       end
     end
 
-    // Program start; the offset record follows a cycle later. A started die
-    // is a candidate in READ, DOUT, SUSP or RST, which none of the rules
-    // above move, so the start comes last and its late input passes one
-    // multiplexer only. The channel reset still overrides it.
+    // Program start and stop; the offset record follows a cycle later. A
+    // started die is a candidate in READ, DOUT, SUSP or RST and a stopped one
+    // runs its job's data-out, which none of the rules above move, so both
+    // come last and their late inputs pass one multiplexer only. The channel
+    // reset still overrides them.
     for (int d = 0; d < NDIE; d++) begin
       phase_unstarted[d] = phase_nxt[d];
       if (i_start_hot[d]) begin
         phase_nxt[d] = PH_RUN;
         prog_nxt[d]  = i_start_prog;
       end
+      if (i_run_hot[d] && i_stop_park) phase_nxt[d] = refused_r[d] ? PH_FIN : PH_PARK;
     end
 
     // Channel reset ends every job and every re-read not yet complete; the
-    // job sector in flight, if any, is unread
+    // job sector in flight, if any, is unread. A park event still in the die
+    // becomes a final end, so no job of the channel is handed back across
+    // the reset.
     for (int d = 0; d < NDIE; d++) begin
       if (i_chan_rst) begin
+        if (end_pend_r[d] && end_park_r[d]) begin
+          end_status_nxt[d] = ST_CHANNEL_RESET;
+          end_from_nxt[d]   = next_r[d];
+        end
+        end_park_nxt[d] = 1'b0;
         if (has_job[d]) begin
-          cut_from = (!rr_act_r[d] && phase_r[d] == PH_FIN) ? end_from_r[d] : next_r[d];
+          cut_from = (!rr_act_r[d] && phase_r[d] == PH_FIN && !end_park_r[d]) ? end_from_r[d] : next_r[d];
           if (i_strm_job[d]) cut_from = COUNT_W'(i_cut_rel[d]);
           end_pend_nxt[d] = 1'b1;
           end_from_nxt[d] = cut_from;
-          end_status_nxt[d] = (!rr_act_r[d] && phase_r[d] == PH_FIN && end_status_r[d] == ST_ABORTED)
-                              ? ST_ABORTED : ST_CHANNEL_RESET;
+          end_status_nxt[d] = (!rr_act_r[d] && phase_r[d] == PH_FIN && !end_park_r[d]
+                               && end_status_r[d] == ST_ABORTED) ? ST_ABORTED : ST_CHANNEL_RESET;
         end
         if (rr_act_r[d] && !rr_done[d]) begin
           drop_pend_nxt[d] = 1'b1;
@@ -549,7 +563,6 @@ module ilc_seq_die
         phase_r[d] <= PH_RST;
         prog_r[d] <= PG_RESET;
         ofs_r[d] <= '0;
-        backoff_r[d] <= '0;
         next_r[d] <= '0;
         end_status_r[d] <= ST_OK;
         end_from_r[d] <= '0;
@@ -559,20 +572,19 @@ module ilc_seq_die
       hold_valid_r <= '0;
       refused_r <= '0;
       end_pend_r <= '0;
+      end_park_r <= '0;
       rst_after_r <= '0;
       dead_r <= '0;
       pass_r <= '1;
       rr_act_r <= '0;
       rr_fail_r <= '0;
       under_r <= '0;
-      reload_r <= '0;
       drop_pend_r <= '0;
     end else begin
       for (int d = 0; d < NDIE; d++) begin
         phase_r[d] <= phase_nxt[d];
         prog_r[d] <= prog_nxt[d];
         ofs_r[d] <= ofs_nxt[d];
-        backoff_r[d] <= backoff_nxt[d];
         next_r[d] <= next_nxt[d];
         end_status_r[d] <= end_status_nxt[d];
         end_from_r[d] <= end_from_nxt[d];
@@ -582,13 +594,13 @@ module ilc_seq_die
       hold_valid_r <= hold_valid_nxt;
       refused_r <= refused_nxt;
       end_pend_r <= end_pend_nxt;
+      end_park_r <= end_park_nxt;
       rst_after_r <= rst_after_nxt;
       dead_r <= dead_nxt;
       pass_r <= pass_nxt;
       rr_act_r <= rr_act_nxt;
       rr_fail_r <= rr_fail_nxt;
       under_r <= under_nxt;
-      reload_r <= reload_nxt;
       drop_pend_r <= drop_pend_nxt;
     end
   end
@@ -666,6 +678,7 @@ module ilc_seq_die
   assign o_hold_valid = hold_valid_r;
   assign o_refused = refused_r;
   assign o_end_pend = end_pend_r;
+  assign o_end_park = end_park_r;
   assign o_drop_pend = drop_pend_r;
   assign o_pass = pass_r;
 
@@ -684,7 +697,7 @@ module ilc_seq_die
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
       idle_state[d] = phase_r[d] == PH_IDLE && !rr_act_r[d] && !rr_pend_r[d] && !end_pend_r[d]
-                      && !hold_valid_r[d] && !alloc_here[d];
+                      && !hold_valid_r[d] && !alloc_here[d] && !i_park_out[d];
       open_state[d] = rr_pend_r[d] && !rr_act_r[d] && !drop_pend_r[d] && !alloc_here[d] && !i_drop_busy_hot[d]
                       && (phase_r[d] == PH_IDLE || (phase_r[d] == PH_PARK && !aborting[d]));
     end

@@ -12,6 +12,8 @@ module ilc_seq_out
     input logic    [DIES_PER_CHAN-1:0] i_end_pend,
     input status_e                     i_end_status [DIES_PER_CHAN],
     input logic    [      COUNT_W-1:0] i_end_from   [DIES_PER_CHAN],
+    input logic    [DIES_PER_CHAN-1:0] i_end_park,
+    input logic    [      COUNT_W-1:0] i_next       [DIES_PER_CHAN],
     input reread_t                     i_rr         [DIES_PER_CHAN],
     input logic    [DIES_PER_CHAN-1:0] i_drop_pend,
     input status_e                     i_drop_status[DIES_PER_CHAN],
@@ -31,6 +33,7 @@ module ilc_seq_out
     input  logic                        i_jobend_ready,
     output jobend_t                     o_jobend,
     output logic    [DIES_PER_CHAN-1:0] o_jobend_hot,    // die whose end loads the output register
+    output logic    [DIES_PER_CHAN-1:0] o_park_out,      // die whose park event is on the port
 
     // RE-READ DROP
     output logic o_drop_valid,
@@ -52,6 +55,7 @@ module ilc_seq_out
   logic                      jobend_valid_r;
   jobend_t                   jobend_r;
   logic    [       NDIE-1:0] jobend_after_r;  // dies after the last end loaded
+  logic    [       NDIE-1:0] park_out_r;
   logic                      jobend_load;
   logic    [       NDIE-1:0] jobend_pick;
   jobend_t                   jobend_nxt;
@@ -90,24 +94,35 @@ module ilc_seq_out
     if (!i_rst_n) begin
       jobend_valid_r <= 1'b0;
       jobend_after_r <= '1;
+      park_out_r <= '0;
     end else if (jobend_load) begin
       jobend_valid_r <= 1'b1;
       jobend_after_r <= NDIE'(rr_after(RR_W'(jobend_pick)));
+      park_out_r <= jobend_pick & i_end_park;
     end else if (i_jobend_ready) begin
       jobend_valid_r <= 1'b0;
+      park_out_r <= '0;
     end
   end
 
-  // Unread masks are formed for every die ahead of the choice of die.
+  assign o_park_out = park_out_r;
+
+  // Unread masks are formed for every die ahead of the choice of die. They
+  // never reach below the job's skip, also for a channel reset in the first
+  // cycle of a dispatch. A park event names the die's next sector and marks
+  // nothing unread.
   always_comb begin
     jobend_nxt = '0;
     for (int d = 0; d < NDIE; d++) begin
-      unread[d] = low_mask(i_job[d].count) & ~low_mask(i_end_from[d]);
+      unread[d] = i_end_park[d] ? '0 :
+          low_mask(i_job[d].count) & ~low_mask(i_end_from[d]) & ~low_mask(COUNT_W'(i_job[d].skip));
       end_status[d] = (unread[d] == '0) ? ST_OK : i_end_status[d];
       if (jobend_pick[d]) begin
         jobend_nxt.job = jobend_nxt.job | i_job[d].job;
         jobend_nxt.unread = jobend_nxt.unread | unread[d];
         jobend_nxt.status = status_e'(jobend_nxt.status | end_status[d]);
+        jobend_nxt.park = jobend_nxt.park | i_end_park[d];
+        if (i_end_park[d]) jobend_nxt.resume = jobend_nxt.resume | i_next[d][SECT_W-1:0];
       end
     end
   end

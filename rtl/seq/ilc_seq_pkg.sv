@@ -3,8 +3,6 @@ package ilc_seq_pkg;
   import ilc_pkg::*;
 
   localparam int COL_W = 16;
-  localparam int BACKOFF = 48;
-  localparam int BACKOFF_W = $clog2(BACKOFF + 1);
 
   // A die's phase belongs to its re-read while one is active on it, and to
   // its job otherwise.
@@ -14,7 +12,7 @@ package ilc_seq_pkg;
     PH_LOAD,  // start column being computed
     PH_READ,  // array read to run, set offset first if needed
     PH_DOUT,  // page loaded, data-out program to run
-    PH_PARK,  // job parked at a sector boundary
+    PH_PARK,  // job parked beneath a re-read
     PH_RUN,   // program on the engine
     PH_SUSP,  // program suspended in WAIT_RDY
     PH_FIN    // over, waiting for the last sector to leave the stream

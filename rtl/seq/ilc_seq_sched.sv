@@ -287,9 +287,9 @@ module ilc_seq_sched
   assign o_run_issued = run_issued_r;
 
   // DATA-OUT DECISIONS
-  // Each sector of a job is a boundary: abort first, then a refused slot or a
-  // waiting re-read parks the job. A re-read sends its one sector into the
-  // slot it already holds.
+  // Each sector of a job is a boundary: abort first, then a refused slot
+  // hands the job back or a waiting re-read parks it. A re-read sends its
+  // one sector into the slot it already holds.
   assign run_aborting = |(i_aborting & run_hot_r);
   assign run_hold = |(i_hold_valid & run_hot_r);
   assign run_refused = |(i_refused & run_hot_r);

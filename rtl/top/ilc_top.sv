@@ -104,6 +104,9 @@ module ilc_top
   logic [NUM_QUEUES-1:0][5:0]         shared_caps;
   logic [NUM_QUEUES-1:0][2:0]         soft_caps;
   logic [NUM_QUEUES-1:0][2:0]         mbx_caps;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0] park_wait;
+  logic                               park_end;
+  logic [GDIE_W+QUEUE_W-1:0]          park_end_dq;
 
   // DISPATCH AND JOB EVENTS
   logic [NUM_CHAN-1:0]                disp_valid;
@@ -397,6 +400,9 @@ module ilc_top
     .i_disp_ready     (disp_ready),
     .o_disp           (disp),
     .i_die_idle       (die_idle),
+    .i_park_wait      (park_wait),
+    .o_park_end       (park_end),
+    .o_park_end_dq    (park_end_dq),
     .i_jobend_valid   (jobend_valid),
     .o_jobend_ready   (jobend_ready),
     .i_jobend         (jobend),
@@ -513,6 +519,7 @@ module ilc_top
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_chan_rst     (gcfg.chan_reset),
+    .i_q_aborting   (q_aborting),
     .i_shared_cap   (shared_caps),
     .i_die_rcv_cap  (gcfg.die_rcv_cap),
     .i_alloc_req    (alloc_req),
@@ -526,6 +533,9 @@ module ilc_top
     .i_rcvmark_slot (rcvmark_slot),
     .o_slot_ctx     (slot_ctx),
     .o_slot_busy    (slot_busy),
+    .o_park_wait    (park_wait),
+    .i_park_end     (park_end),
+    .i_park_end_dq  (park_end_dq),
     .i_strm         (strm),
     .i_snap_valid   (snap_valid),
     .o_snap_ready   (snap_ready),

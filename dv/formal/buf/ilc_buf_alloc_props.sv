@@ -9,11 +9,18 @@ module ilc_buf_alloc_props
   localparam int LIST_DEPTH = 1 << $clog2(SHARED),
   localparam int LIST_W = $clog2(LIST_DEPTH),
   localparam int LCNT_W = $clog2(SHARED + 1),
-  localparam int FCNT_W = $clog2(NUM_FREE + 1)
+  localparam int FCNT_W = $clog2(NUM_FREE + 1),
+  localparam int HCNT_W = $clog2(2 * RSV_BANK + 1),
+  localparam int NUM_DQ = NUM_DIES * NUM_QUEUES,
+  localparam int PAIRS = NUM_DQ / NUM_CHAN
 ) (
   input logic                              i_clk,
   input logic                              i_rst_n,
   input logic [NUM_QUEUES-1:0][5:0]        i_shared_cap,
+  input logic [NUM_QUEUES-1:0]             i_q_aborting,
+  input logic [NUM_CHAN-1:0]               i_chan_rst,
+  input logic                              i_park_end,
+  input logic [GDIE_W+QUEUE_W-1:0]         i_park_end_dq,
   input logic [NUM_CHAN-1:0]               i_alloc_req,
   input sect_ctx_t                         i_alloc_ctx [NUM_CHAN],
   input logic [NUM_CHAN-1:0]               o_alloc_ack,
@@ -25,6 +32,7 @@ module ilc_buf_alloc_props
   input logic [SLOT_W-1:0]                 i_rcvmark_slot,
   input sect_ctx_t                         o_slot_ctx [SLOTS],
   input logic [SLOTS-1:0]                  o_slot_busy,
+  input logic [NUM_DQ-1:0]                 o_park_wait,
   input logic [NUM_CHAN-1:0]               rcv_block,
 
   // ALLOCATOR STATE, FOR THE INDUCTION
@@ -36,11 +44,26 @@ module ilc_buf_alloc_props
   input logic [LIST_W-1:0]                 rtl_head,
   input logic [LIST_W-1:0]                 rtl_tail,
   input logic [LCNT_W-1:0]                 rtl_list_cnt,
-  input logic [NUM_CHAN-1:0]               rtl_sh_valid,
+  input logic [NUM_CHAN-1:0]               rtl_sh_room,
   input logic [SLOT_W-1:0]                 rtl_sh_slot [NUM_CHAN],
   input logic [NUM_CHAN-1:0]               rtl_rsv_valid,
   input logic [SLOT_W-1:0]                 rtl_rsv_slot [NUM_CHAN],
-  input logic                              rtl_decided
+  input logic                              rtl_decided,
+  input logic [NUM_DQ-1:0]                 rtl_hold,
+  input logic [NUM_DQ-1:0]                 rtl_hold_sh,
+  input logic [NUM_DQ-1:0]                 rtl_drop,
+  input logic [NUM_CHAN-1:0][HCNT_W-1:0]   rtl_rsv_hold,
+  input logic [LCNT_W-1:0]                 rtl_sh_hold,
+  input logic [NUM_CHAN-1:0]               rtl_rsv_room,
+  input logic [NUM_DQ-1:0]                 rtl_woken,
+  input logic [NUM_DQ-1:0]                 rtl_woken_twice,
+  input logic [NUM_DQ-1:0]                 rtl_cand,
+  input logic [$clog2(NUM_DQ)-1:0]         rtl_cand_idx,
+  input logic                              rtl_cand_any,
+  input logic [NUM_CHAN-1:0]               rtl_req,
+  input logic [NUM_CHAN-1:0]               rtl_ack,
+  input sect_ctx_t                         rtl_req_ctx [NUM_CHAN],
+  input logic [NUM_CHAN-1:0][PAIRS-1:0]    rtl_req_pair
 );
 
   localparam int CNT_W = 8;
@@ -71,6 +94,18 @@ module ilc_buf_alloc_props
     return CHAN_MAP[slot];
   endfunction
 
+  function automatic int dq_of(sect_ctx_t ctx);
+    return (int'(ctx.chan) * DIES_PER_CHAN + int'(ctx.die)) * NUM_QUEUES + int'(ctx.queue);
+  endfunction
+
+  function automatic int dq_chan(int i);
+    return i / (DIES_PER_CHAN * NUM_QUEUES);
+  endfunction
+
+  function automatic int dq_queue(int i);
+    return i % NUM_QUEUES;
+  endfunction
+
   // START
   // The formal run holds reset in its first cycle. Flops without reset start
   // from any value.
@@ -83,6 +118,11 @@ module ilc_buf_alloc_props
     if (!started_r) m_reset_first: assume (!i_rst_n);
   end
 `endif
+
+  // Requests of the cycle before, which the allocator registers
+  logic [NUM_CHAN-1:0] req_prev_r;
+  logic [NUM_CHAN-1:0] ack_prev_r;
+  sect_ctx_t           ctx_prev_r [NUM_CHAN];
 
   // SECTORS HOLDING SLOTS
   // A slot is held from the cycle after its answer until its free.
@@ -127,6 +167,77 @@ module ilc_buf_alloc_props
     end
   end
 
+  // HOLDS FOR PARKED JOBS
+  // Reserved holds per channel and shared holds, in total and per queue. A
+  // dropped hold stays in the allocator's counts for one more cycle, which
+  // the counts with drops follow.
+  logic [NUM_CHAN-1:0][CNT_W-1:0]   rsv_holds;
+  logic [NUM_CHAN-1:0][CNT_W-1:0]   rsv_holds_late;   // with drops
+  logic [CNT_W-1:0]                 sh_holds;
+  logic [CNT_W-1:0]                 sh_holds_late;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] queue_holds;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] queue_holds_late;
+  logic [NUM_DQ-1:0]                drop_cond;
+  logic [NUM_DQ-1:0]                refused;
+  logic [NUM_DQ-1:0]                granted;
+
+  always_comb begin
+    rsv_holds = '0;
+    rsv_holds_late = '0;
+    sh_holds = '0;
+    sh_holds_late = '0;
+    queue_holds = '0;
+    queue_holds_late = '0;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      drop_cond[i] = i_q_aborting[dq_queue(i)] || i_chan_rst[dq_chan(i)]
+                     || (i_park_end && i_park_end_dq == (GDIE_W + QUEUE_W)'(i));
+      if (rtl_hold[i] && !rtl_hold_sh[i]) rsv_holds[dq_chan(i)] += CNT_W'(1);
+      if ((rtl_hold[i] || rtl_drop[i]) && !rtl_hold_sh[i]) rsv_holds_late[dq_chan(i)] += CNT_W'(1);
+      if (rtl_hold[i] && rtl_hold_sh[i]) begin
+        sh_holds += CNT_W'(1);
+        queue_holds[dq_queue(i)] += CNT_W'(1);
+      end
+      if ((rtl_hold[i] || rtl_drop[i]) && rtl_hold_sh[i]) begin
+        sh_holds_late += CNT_W'(1);
+        queue_holds_late[dq_queue(i)] += CNT_W'(1);
+      end
+    end
+    refused = '0;
+    granted = '0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (o_alloc_ack[c] && !o_alloc_ok[c]) refused[dq_of(i_alloc_ctx[c])] = 1'b1;
+      if (o_alloc_ack[c] && o_alloc_ok[c]) granted[dq_of(i_alloc_ctx[c])] = 1'b1;
+    end
+  end
+
+  // Requests that hold a slot, seen at the decision and checked at the answer.
+  logic [NUM_CHAN-1:0] holder_r;
+  logic [NUM_CHAN-1:0] holder_sh_r;
+  logic [NUM_DQ-1:0]   hold_prev_r;
+  logic [NUM_DQ-1:0]   drop_prev_r;
+  logic [NUM_DQ-1:0]   wait_prev_r;
+  logic [NUM_DQ-1:0]   refused_prev_r;
+  logic [NUM_DQ-1:0]   granted_prev_r;
+  logic [NUM_DQ-1:0]   woken_prev_r;     // offered without a hold since the last grant
+  logic [NUM_DQ-1:0]   woken;
+  logic [NUM_DQ-1:0]   woken_twice_prev_r;
+  logic [NUM_DQ-1:0]   woken_twice;
+
+  // Cleared by reset, so the first cycle after it checks nothing stale.
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      holder_r[c] <= i_rst_n && i_alloc_req[c] && rtl_hold[dq_of(i_alloc_ctx[c])];
+      holder_sh_r[c] <= rtl_hold_sh[dq_of(i_alloc_ctx[c])];
+    end
+    hold_prev_r <= i_rst_n ? rtl_hold : '0;
+    drop_prev_r <= drop_cond;
+    wait_prev_r <= i_rst_n ? o_park_wait : '0;
+    refused_prev_r <= i_rst_n ? refused : '0;
+    granted_prev_r <= i_rst_n ? granted : '0;
+    woken_prev_r <= i_rst_n ? woken : '0;
+    woken_twice_prev_r <= i_rst_n ? woken_twice : '0;
+  end
+
   // SHARED SLOTS PER QUEUE
   logic [NUM_QUEUES-1:0][CNT_W-1:0] held_shared;       // before this cycle's answers
   logic [NUM_QUEUES-1:0][CNT_W-1:0] holds_shared;      // with them
@@ -163,7 +274,7 @@ module ilc_buf_alloc_props
       end
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      late_shared[q] = holds_shared[q] + freed_shared_1_r[q] + freed_shared_2_r[q];
+      late_shared[q] = holds_shared[q] + freed_shared_1_r[q] + freed_shared_2_r[q] + queue_holds_late[q];
     end
   end
 
@@ -185,6 +296,11 @@ module ilc_buf_alloc_props
   logic [NUM_QUEUES-1:0][CNT_W-1:0] count_r;           // shared holds at the decision
   logic [NUM_QUEUES-1:0][5:0]       cap_r;
   logic [NUM_CHAN-1:0]              open_r;            // not held back by the recovery cap
+  logic [NUM_CHAN-1:0][CNT_W-1:0]   rsv_holds_prev_r;
+  logic [NUM_CHAN-1:0][CNT_W-1:0]   rsv_holds_seen_r;  // reserved holds the decision saw
+  logic [CNT_W-1:0]                 sh_holds_prev_r;
+  logic [CNT_W-1:0]                 sh_holds_seen_r;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] queue_holds_r;     // true shared holds at the decision
 
   // Candidates are cleared by reset, so the first decision after it sees
   // every slot held.
@@ -194,6 +310,11 @@ module ilc_buf_alloc_props
     count_r <= late_shared;
     cap_r <= i_shared_cap;
     open_r <= ~rcv_block;
+    rsv_holds_prev_r <= rsv_holds_late;
+    rsv_holds_seen_r <= rsv_holds_prev_r;
+    sh_holds_prev_r <= sh_holds_late;
+    sh_holds_seen_r <= sh_holds_prev_r;
+    queue_holds_r <= queue_holds;
   end
 
   // ANSWER CHECKS
@@ -202,11 +323,15 @@ module ilc_buf_alloc_props
   logic [NUM_CHAN-1:0] distinct;
   logic [NUM_CHAN-1:0] rsv_first;
   logic [NUM_CHAN-1:0] refuse_ok;
+  logic [NUM_CHAN-1:0] hold_grant;
   logic [NUM_QUEUES-1:0] cap_ok;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] new_free_shared;  // shared answers without a hold
 
   always_comb begin
+    new_free_shared = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       logic              any_rsv;
+      logic [CNT_W-1:0]  free_rsv;
       logic [CNT_W-1:0]  free_shared;
       logic [CNT_W-1:0]  lower_shared;
       logic [CNT_W-1:0]  lower_queue;
@@ -218,25 +343,89 @@ module ilc_buf_alloc_props
       lower_queue = '0;
       for (int p = 0; p < c; p++) begin
         if (o_alloc_ok[c] && o_alloc_ok[p] && o_alloc_slot[c] == o_alloc_slot[p]) distinct[c] = 1'b0;
-        if (o_alloc_ok[p] && !is_reserved(o_alloc_slot[p])) begin
+        if (o_alloc_ok[p] && !holder_r[p] && !is_reserved(o_alloc_slot[p])) begin
           lower_shared += CNT_W'(1);
           if (i_alloc_ctx[p].queue == i_alloc_ctx[c].queue) lower_queue += CNT_W'(1);
         end
       end
-      any_rsv = 1'b0;
+      free_rsv = '0;
       free_shared = '0;
       for (int s = 0; s < SLOTS; s++) begin
-        if (!seen_r[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) any_rsv = 1'b1;
+        if (!seen_r[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) free_rsv += CNT_W'(1);
         if (!seen_r[s] && !is_reserved(SLOT_W'(s))) free_shared += CNT_W'(1);
       end
+      any_rsv = free_rsv > rsv_holds_seen_r[c];
       at_cap = count_r[i_alloc_ctx[c].queue] + lower_queue >= CNT_W'(cap_r[i_alloc_ctx[c].queue]);
-      rsv_first[c] = !o_alloc_ok[c] || is_reserved(o_alloc_slot[c]) || !any_rsv;
+      rsv_first[c] = !o_alloc_ok[c] || is_reserved(o_alloc_slot[c]) || holder_r[c] || !any_rsv;
       refuse_ok[c] = !(o_alloc_ack[c] && !o_alloc_ok[c] && open_r[c])
-                     || (!any_rsv && (at_cap || free_shared <= lower_shared));
+                     || (!any_rsv && (at_cap || free_shared <= sh_holds_seen_r + lower_shared));
+      hold_grant[c] = !(o_alloc_ack[c] && holder_r[c])
+                      || (o_alloc_ok[c] && is_reserved(o_alloc_slot[c]) == !holder_sh_r[c]);
+      if (o_alloc_ok[c] && !holder_r[c] && !is_reserved(o_alloc_slot[c])) begin
+        new_free_shared[i_alloc_ctx[c].queue] += CNT_W'(1);
+      end
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      cap_ok[q] = (new_shared[q] == '0) || (held_shared[q] + new_shared[q] <= CNT_W'(cap_r[q]));
+      cap_ok[q] = (new_free_shared[q] == '0)
+                  || (held_shared[q] + queue_holds_r[q] + new_free_shared[q] <= CNT_W'(cap_r[q]));
     end
+  end
+
+  // HOLD CHECKS
+  // Held slots stay free for their holders: a channel keeps at least as many
+  // free reserved slots as it has reserved holds, and the shared pool as many
+  // free slots as there are shared holds. A hold ends only by its own
+  // grant or a drop. A wait bit rises only after a refusal of its die and
+  // queue, and never while the pair holds a slot.
+  logic hold_kept;
+  logic hold_taken;
+  logic wait_ok;
+  logic offer_ok;
+
+  always_comb begin
+    logic [CNT_W-1:0] free_sh;
+    hold_kept = 1'b1;
+    free_sh = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!holds[s] && !is_reserved(SLOT_W'(s))) free_sh += CNT_W'(1);
+    end
+    if (sh_holds > free_sh) hold_kept = 1'b0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      logic [CNT_W-1:0] free_rsv;
+      free_rsv = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!holds[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) free_rsv += CNT_W'(1);
+      end
+      if (rsv_holds[c] > free_rsv) hold_kept = 1'b0;
+    end
+
+    hold_taken = 1'b1;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      int c;
+      c = dq_chan(i);
+      if (hold_prev_r[i] && !rtl_hold[i] && !drop_prev_r[i]
+          && !(o_alloc_ack[c] && o_alloc_ok[c] && dq_of(i_alloc_ctx[c]) == i))
+        hold_taken = 1'b0;
+    end
+
+    // An offer lowers a wait bit. The first two after a grant come without
+    // a hold, and the next one with a hold.
+    offer_ok = 1'b1;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      logic fell;
+      logic rose;
+      fell = wait_prev_r[i] && !o_park_wait[i] && !drop_prev_r[i];
+      rose = rtl_hold[i] && !hold_prev_r[i];
+      if (rose && !(fell && woken_twice_prev_r[i])) offer_ok = 1'b0;
+      if (fell && !rose && woken_twice_prev_r[i]) offer_ok = 1'b0;
+      woken[i] = (woken_prev_r[i] || (fell && !rose)) && !granted_prev_r[i] && !drop_prev_r[i];
+      woken_twice[i] = (woken_twice_prev_r[i] || (fell && !rose && woken_prev_r[i])) && !granted_prev_r[i]
+                       && !drop_prev_r[i];
+    end
+
+    wait_ok = (o_park_wait & rtl_hold) == '0
+              && (o_park_wait & ~wait_prev_r & ~refused_prev_r) == '0
+              && (refused_prev_r & ~drop_prev_r & ~o_park_wait) == '0;
   end
 
   // INDUCTION INVARIANTS
@@ -264,6 +453,19 @@ module ilc_buf_alloc_props
     for (int s = 0; s < SLOTS; s++) begin
       if (held_r[s] && o_slot_ctx[s].queue != held_queue_r[s]) state_ok = 1'b0;
     end
+    if ((rtl_hold & rtl_drop) != '0 || CNT_W'(rtl_sh_hold) != sh_holds_late) state_ok = 1'b0;
+    if (rtl_woken != woken || rtl_woken_twice != woken_twice || (woken_twice & ~woken) != '0) state_ok = 1'b0;
+    if (rtl_cand != '0 && rtl_cand != (NUM_DQ'(1) << rtl_cand_idx)) state_ok = 1'b0;
+    if (rtl_cand_any != (rtl_cand != '0)) state_ok = 1'b0;
+    if (rtl_req != req_prev_r || rtl_ack != ack_prev_r) state_ok = 1'b0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (rtl_req[c] && rtl_req_ctx[c] != ctx_prev_r[c]) state_ok = 1'b0;
+      if (rtl_req[c] && rtl_req_pair[c] != (PAIRS'(1) << (int'(ctx_prev_r[c].die) * NUM_QUEUES + int'(ctx_prev_r[c].queue))))
+        state_ok = 1'b0;
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (CNT_W'(rtl_rsv_hold[c]) != rsv_holds_late[c]) state_ok = 1'b0;
+    end
 
     free_shared_now = 0;
     free_shared_prev = 0;
@@ -271,7 +473,8 @@ module ilc_buf_alloc_props
       if (!is_reserved(SLOT_W'(s)) && !holds[s]) free_shared_now++;
       if (!is_reserved(SLOT_W'(s)) && !holds_prev_r[s]) free_shared_prev++;
     end
-    list_ok = int'(rtl_list_cnt) == free_shared_now && rtl_tail == rtl_head + LIST_W'(rtl_list_cnt);
+    list_ok = int'(rtl_list_cnt) == free_shared_now && rtl_tail == rtl_head + LIST_W'(rtl_list_cnt)
+              && int'(sh_holds_late) <= free_shared_now;
     for (int i = 0; i < LIST_DEPTH; i++) window[i] = rtl_list[rtl_head + LIST_W'(i)];
     for (int s = 0; s < SLOTS; s++) begin
       logic [LCNT_W-1:0] seen;
@@ -286,17 +489,27 @@ module ilc_buf_alloc_props
               && (rtl_decided || (holds & ~holds_prev_r) == '0);
     for (int c = 0; c < NUM_CHAN; c++) begin
       logic any_rsv;
+      logic [CNT_W-1:0] free_rsv_prev;
+      logic [CNT_W-1:0] free_rsv_now;
       any_rsv = 1'b0;
+      free_rsv_prev = '0;
+      free_rsv_now = '0;
       for (int s = 0; s < SLOTS; s++) begin
-        if (!holds_prev_r[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) any_rsv = 1'b1;
+        if (!holds_prev_r[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) begin
+          any_rsv = 1'b1;
+          free_rsv_prev += CNT_W'(1);
+        end
+        if (!holds[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) free_rsv_now += CNT_W'(1);
       end
       if (rtl_rsv_valid[c] != any_rsv) cand_ok = 1'b0;
-      if (rtl_sh_valid[c] != (int'(free_shared_prev) > c)) cand_ok = 1'b0;
+      if (rtl_rsv_room[c] != (free_rsv_prev > rsv_holds_prev_r[c])) cand_ok = 1'b0;
+      if (rtl_sh_room[c] != (int'(free_shared_prev) > int'(sh_holds_prev_r) + c)) cand_ok = 1'b0;
+      if (rsv_holds_late[c] > free_rsv_now) cand_ok = 1'b0;
       if (rtl_rsv_valid[c] && (!is_reserved(rtl_rsv_slot[c]) || chan_of(rtl_rsv_slot[c]) != (CHAN_W + 1)'(c)
                                || int'(rtl_rsv_slot[c]) >= SLOTS))
         cand_ok = 1'b0;
       if (!rtl_decided && rtl_rsv_valid[c] && holds[rtl_rsv_slot[c]]) cand_ok = 1'b0;
-      if (!rtl_decided && rtl_sh_valid[c] && rtl_sh_slot[c] != rtl_list[rtl_head + LIST_W'(c)]) cand_ok = 1'b0;
+      if (!rtl_decided && int'(free_shared_prev) > c && rtl_sh_slot[c] != rtl_list[rtl_head + LIST_W'(c)]) cand_ok = 1'b0;
     end
   end
 
@@ -304,16 +517,13 @@ module ilc_buf_alloc_props
   // Sequencer c names channel c and holds its request with its context
   // until the answer. Only a slot's owner frees or marks it, from the cycle
   // after the answer, and never two ports one slot.
-  logic [NUM_CHAN-1:0] req_prev_r;
-  logic [NUM_CHAN-1:0] ack_prev_r;
-  sect_ctx_t           ctx_prev_r [NUM_CHAN];
   logic [NUM_CHAN-1:0] req_ok;
   logic [NUM_FREE-1:0] free_ok;
   logic                mark_ok;
 
   always_ff @(posedge i_clk) begin
     req_prev_r <= i_rst_n ? i_alloc_req : '0;
-    ack_prev_r <= o_alloc_ack;
+    ack_prev_r <= i_rst_n ? o_alloc_ack : '0;
     ctx_prev_r <= i_alloc_ctx;
   end
 
@@ -357,6 +567,14 @@ module ilc_buf_alloc_props
     always_comb if (checking) a_cap: assert (cap_ok[q]);
   end
 
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_hold
+    always_comb if (checking) a_hold_grant: assert (hold_grant[c]);
+  end
+
+  always_comb if (checking) a_hold_kept: assert (hold_kept);
+  always_comb if (checking) a_hold_taken: assert (hold_taken);
+  always_comb if (checking) a_wait: assert (wait_ok);
+  always_comb if (checking) a_offer: assert (offer_ok);
   always_comb if (checking) a_busy: assert (o_slot_busy == holds);
   always_comb if (checking) a_state: assert (state_ok);
   always_comb if (checking) a_list: assert (list_ok);
@@ -392,6 +610,19 @@ module ilc_buf_alloc_props
       else $error("ilc_buf_alloc_props: queue %0d given shared slots past its cap", q);
   end
 
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_hold
+    a_hold_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> hold_grant[c])
+      else $error("ilc_buf_alloc_props: channel %0d refused or given the wrong kind while holding a slot", c);
+  end
+
+  a_hold_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_kept)
+    else $error("ilc_buf_alloc_props: a held slot was given to another request");
+  a_hold_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> hold_taken)
+    else $error("ilc_buf_alloc_props: a hold ended without its own grant or a drop");
+  a_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> wait_ok)
+    else $error("ilc_buf_alloc_props: park wait bit set or kept against its refusals and holds");
+  a_offer: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> offer_ok)
+    else $error("ilc_buf_alloc_props: hold given at a first or second offer, or a third offer without a hold");
   a_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_slot_busy == holds)
     else $error("ilc_buf_alloc_props: busy slots differ from the slots held");
   a_state: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> state_ok)
@@ -414,6 +645,10 @@ bind ilc_buf_alloc ilc_buf_alloc_props #(
   .i_clk            (i_clk),
   .i_rst_n          (i_rst_n),
   .i_shared_cap     (i_shared_cap),
+  .i_q_aborting     (i_q_aborting),
+  .i_chan_rst       (i_chan_rst),
+  .i_park_end       (i_park_end),
+  .i_park_end_dq    (i_park_end_dq),
   .i_alloc_req      (i_alloc_req),
   .i_alloc_ctx      (i_alloc_ctx),
   .o_alloc_ack      (o_alloc_ack),
@@ -425,6 +660,7 @@ bind ilc_buf_alloc ilc_buf_alloc_props #(
   .i_rcvmark_slot   (i_rcvmark_slot),
   .o_slot_ctx       (o_slot_ctx),
   .o_slot_busy      (o_slot_busy),
+  .o_park_wait      (o_park_wait),
   .rcv_block        (rcv_block),
   .rtl_shared_cnt   (shared_cnt_r),
   .rtl_sh_rel       (sh_rel_r),
@@ -434,9 +670,24 @@ bind ilc_buf_alloc ilc_buf_alloc_props #(
   .rtl_head         (head_r),
   .rtl_tail         (tail_r),
   .rtl_list_cnt     (list_cnt_r),
-  .rtl_sh_valid     (sh_valid_r),
+  .rtl_sh_room      (sh_room_r),
   .rtl_sh_slot      (sh_slot_r),
   .rtl_rsv_valid    (rsv_valid_r),
   .rtl_rsv_slot     (rsv_slot_r),
-  .rtl_decided      (decided_r)
+  .rtl_decided      (decided_r),
+  .rtl_hold         (hold_r),
+  .rtl_hold_sh      (hold_sh_r),
+  .rtl_drop         (drop_r),
+  .rtl_rsv_hold     (rsv_hold_r),
+  .rtl_sh_hold      (sh_hold_r),
+  .rtl_rsv_room     (rsv_room_r),
+  .rtl_woken        (woken_r),
+  .rtl_woken_twice  (woken_twice_r),
+  .rtl_cand         (cand_r),
+  .rtl_cand_idx     (cand_idx_r),
+  .rtl_cand_any     (cand_any_r),
+  .rtl_req          (req_r),
+  .rtl_ack          (ack_r),
+  .rtl_req_ctx      (alloc_ctx),
+  .rtl_req_pair     (req_pair_r)
 );

@@ -57,6 +57,8 @@ module tb_buf;
 
   // DUT
   logic [NUM_CHAN-1:0]                chan_rst;
+  logic [NUM_QUEUES-1:0]              q_aborting;
+  logic [NUM_DIES-1:0][NUM_QUEUES-1:0] park_wait;
   logic [NUM_QUEUES-1:0][5:0]         shared_cap;
   logic [4:0]                         die_rcv_cap;
   logic [NUM_CHAN-1:0]                alloc_req;
@@ -123,6 +125,7 @@ module tb_buf;
     .i_clk          (clk),
     .i_rst_n        (rst_n),
     .i_chan_rst     (chan_rst),
+    .i_q_aborting   (q_aborting),
     .i_shared_cap   (shared_cap),
     .i_die_rcv_cap  (die_rcv_cap),
     .i_alloc_req    (alloc_req),
@@ -136,6 +139,9 @@ module tb_buf;
     .i_rcvmark_slot (rcvmark_slot),
     .o_slot_ctx     (slot_ctx),
     .o_slot_busy    (slot_busy),
+    .o_park_wait    (park_wait),
+    .i_park_end     (1'b0),
+    .i_park_end_dq  ('0),
     .i_strm         (strm),
     .i_snap_valid   (snap_valid),
     .o_snap_ready   (snap_ready),
@@ -264,6 +270,28 @@ module tb_buf;
   int                reader_wait [2];
   int                max_reader_wait = 0;
 
+  // Park waits and holds, read from the allocator by edge, newest first.
+  // The late counts keep a dropped hold for one more cycle, as the
+  // allocator's counts do.
+  logic [NUM_DQ-1:0] hold_h [HIST];
+  logic [NUM_DQ-1:0] hold_sh_h [HIST];
+  logic [NUM_DQ-1:0] wait_h [HIST];
+  logic [NUM_DQ-1:0] refused_h [HIST];
+  logic [NUM_QUEUES-1:0] abort_h [HIST];
+  int                rsv_hold_late_h [HIST][NUM_CHAN];
+  int                sh_hold_late_h [HIST];
+  int                q_hold_h [HIST][NUM_QUEUES];
+  int                q_hold_late_h [HIST][NUM_QUEUES];
+  logic [NUM_DQ-1:0] refused_now;
+  int                woken_m [NUM_DQ];                // offers without a hold since the last grant
+  int                waits_set = 0;
+  int                wakes = 0;
+  int                holds_given = 0;
+  int                holds_taken = 0;
+  int                holds_dropped = 0;
+  int                abort_left = 0;
+  int                abort_queue = 0;
+
   // Recovery allowance coverage
   int                grants_beside_cap = 0;           // grants beside a queue at its cap
 
@@ -333,11 +361,14 @@ module tb_buf;
   // cycles before it and compares with the cap of the cycle before it. A
   // shared slot freed in the two cycles before the decision may still count
   // against its queue's cap, so a refusal is checked against that count and
-  // a grant against the true one.
+  // a grant against the true one. Slots held for parked jobs count as taken
+  // for every request but the holder's, which must be granted a slot of the
+  // held kind.
   task automatic check_acks();
     int sh_taken;
     int q_taken [NUM_QUEUES];
     sh_taken = 0;
+    refused_now = '0;
     foreach (q_taken[q]) q_taken[q] = 0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (alloc_ack[c]) begin
@@ -345,6 +376,9 @@ module tb_buf;
         int        dq;
         int        q;
         bit        blocked;
+        bit        holder;
+        bit        holder_sh;
+        int        rsv_free_cnt;
         bit        rsv_free;
         int        sh_free;
         bit        room;
@@ -354,16 +388,20 @@ module tb_buf;
         dq = dq_of(ctx);
         q = int'(ctx.queue);
         blocked = rcap_h[1] != 0 && dq_h[3][dq] >= int'(rcap_h[1]);
-        rsv_free = 1'b0;
+        holder = hold_h[0][dq];
+        holder_sh = hold_sh_h[0][dq];
+        rsv_free_cnt = 0;
         sh_free = -sh_taken;
         for (int s = 0; s < NUM_SLOTS; s++) begin
           if (!busy_h[2][s] && !busy_h[1][s]) begin
-            if (is_reserved(s) && owner_of(s) == c) rsv_free = 1'b1;
+            if (is_reserved(s) && owner_of(s) == c) rsv_free_cnt++;
             if (!is_reserved(s)) sh_free++;
           end
         end
-        room = qcnt_h[1][q] + q_taken[q] < int'(cap_h[0][q]);
-        room_late = qcnt_h[1][q] + qfree_h[1][q] + qfree_h[2][q] + q_taken[q] < int'(cap_h[0][q]);
+        rsv_free = rsv_free_cnt > rsv_hold_late_h[1][c];
+        room = qcnt_h[1][q] + q_hold_h[0][q] + q_taken[q] < int'(cap_h[0][q]);
+        room_late = qcnt_h[1][q] + q_hold_late_h[0][q] + qfree_h[1][q] + qfree_h[2][q] + q_taken[q]
+                    < int'(cap_h[0][q]);
         slot = int'(alloc_slot[c]);
         if (!alloc_req[c]) begin
           $error("alloc ch%0d: ack without a request", c);
@@ -374,7 +412,14 @@ module tb_buf;
             $error("alloc ch%0d: slot %0d granted while busy", c, slot);
             errors++;
           end
-          if (blocked) begin
+          if (holder) begin
+            if (is_reserved(slot) == holder_sh) begin
+              $error("alloc ch%0d: die %0d queue %0d held a %s slot and got slot %0d", c,
+                     dq / NUM_QUEUES, q, holder_sh ? "shared" : "reserved", slot);
+              errors++;
+            end
+            holds_taken++;
+          end else if (blocked) begin
             $error("alloc ch%0d: granted although die %0d queue %0d is at its recovery cap", c,
                    dq / NUM_QUEUES, q);
             errors++;
@@ -386,16 +431,18 @@ module tb_buf;
             end
             grants_rsv++;
           end else begin
-            if (rsv_free) begin
-              $error("alloc ch%0d: shared slot %0d granted while a reserved slot was free", c, slot);
-              errors++;
+            if (!holder) begin
+              if (rsv_free) begin
+                $error("alloc ch%0d: shared slot %0d granted while a reserved slot was free", c, slot);
+                errors++;
+              end
+              if (!room) begin
+                $error("alloc ch%0d: queue %0d over its shared cap %0d", c, q, cap_h[0][q]);
+                errors++;
+              end
+              sh_taken++;
+              q_taken[q]++;
             end
-            if (!room) begin
-              $error("alloc ch%0d: queue %0d over its shared cap %0d", c, q, cap_h[0][q]);
-              errors++;
-            end
-            sh_taken++;
-            q_taken[q]++;
             qcnt_m[q]++;
             grants_sh++;
           end
@@ -421,13 +468,170 @@ module tb_buf;
         end else begin
           refusals++;
           if (blocked) refusals_die++;
-          if (!blocked && (rsv_free || (sh_free > 0 && room_late))) begin
+          refused_now[dq] = 1'b1;
+          if (holder) begin
+            $error("alloc ch%0d: refused while die %0d queue %0d holds a slot", c, dq / NUM_QUEUES, q);
+            errors++;
+          end
+          if (!holder && !blocked && (rsv_free || (sh_free > sh_hold_late_h[1] && room_late))) begin
             $error("alloc ch%0d: refused with reserved free %0b, shared free %0d, room %0b", c,
                    rsv_free, sh_free, room_late);
             errors++;
           end
         end
       end
+    end
+  endtask
+
+  // PARK WAITS AND HOLDS
+  // A hold given in one cycle shows in the next with its wait bit cleared.
+  // A hold ends by the grant of its own die and queue, answered in the cycle
+  // after the decision that took it, or by a drop in the cycle before. This
+  // bench keeps every channel out of reset, so only aborts drop.
+  task automatic check_holds();
+    logic [NUM_DQ-1:0] hold;
+    logic [NUM_DQ-1:0] hold_sh;
+    logic [NUM_DQ-1:0] waits;
+    logic [NUM_DQ-1:0] dropped;
+    int                rises;
+    int                free_sh;
+    int                held_sh;
+    hold = u_dut.u_alloc.hold_r;
+    hold_sh = u_dut.u_alloc.hold_sh_r;
+    waits = park_wait;
+    rises = 0;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      int  c;
+      bit  taken;
+      c = i / (DIES_PER_CHAN * NUM_QUEUES);
+      dropped[i] = abort_h[0][i%NUM_QUEUES];
+      taken = alloc_ack[c] && alloc_ok[c] && dq_of(alloc_ctx[c]) == i;
+      if (hold[i] && !hold_h[0][i]) begin
+        rises++;
+        holds_given++;
+        if (!wait_h[0][i]) begin
+          $error("hold given to die %0d queue %0d, which did not wait", i / NUM_QUEUES, i % NUM_QUEUES);
+          errors++;
+        end
+      end
+      if (!hold[i] && hold_h[0][i] && !taken) begin
+        if (dropped[i]) begin
+          holds_dropped++;
+        end else begin
+          $error("hold of die %0d queue %0d ended without its grant", i / NUM_QUEUES, i % NUM_QUEUES);
+          errors++;
+        end
+      end
+      if (waits[i] && !wait_h[0][i]) begin
+        waits_set++;
+        if (!refused_h[0][i]) begin
+          $error("wait bit of die %0d queue %0d set without a refusal", i / NUM_QUEUES, i % NUM_QUEUES);
+          errors++;
+        end
+      end
+      // The first two offers after a grant lower the wait bit alone, and
+      // the next one brings a hold.
+      if (!waits[i] && wait_h[0][i] && !dropped[i]) begin
+        if (hold[i] && !hold_h[0][i] && woken_m[i] < 2) begin
+          $error("hold given to die %0d queue %0d at offer %0d", i / NUM_QUEUES, i % NUM_QUEUES,
+                 woken_m[i] + 1);
+          errors++;
+        end
+        if (!(hold[i] && !hold_h[0][i]) && woken_m[i] >= 2) begin
+          $error("die %0d queue %0d offered a third time without a hold", i / NUM_QUEUES, i % NUM_QUEUES);
+          errors++;
+        end
+        if (!hold[i]) begin
+          wakes++;
+          woken_m[i]++;
+        end
+      end
+      if (taken || dropped[i]) woken_m[i] = 0;
+      if (refused_h[0][i] && !dropped[i] && !waits[i]) begin
+        $error("refusal of die %0d queue %0d left its wait bit low", i / NUM_QUEUES, i % NUM_QUEUES);
+        errors++;
+      end
+      if (waits[i] && hold[i]) begin
+        $error("die %0d queue %0d both waits and holds", i / NUM_QUEUES, i % NUM_QUEUES);
+        errors++;
+      end
+    end
+    if (rises > 1) begin
+      $error("%0d holds given in one cycle", rises);
+      errors++;
+    end
+    if (rises > 0 && alloc_ack != '0) begin
+      $error("hold given in the cycle of a decision");
+      errors++;
+    end
+
+    // Held slots stay free for their holders.
+    free_sh = 0;
+    held_sh = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (!slot_busy[s] && !is_reserved(s)) free_sh++;
+    end
+    for (int i = 0; i < NUM_DQ; i++) begin
+      if (hold[i] && hold_sh[i]) held_sh++;
+    end
+    if (held_sh > free_sh) begin
+      $error("%0d shared holds with %0d shared slots free", held_sh, free_sh);
+      errors++;
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      int free_rsv;
+      int held_rsv;
+      free_rsv = 0;
+      held_rsv = 0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (!slot_busy[s] && is_reserved(s) && owner_of(s) == c) free_rsv++;
+      end
+      for (int i = c * DIES_PER_CHAN * NUM_QUEUES; i < (c + 1) * DIES_PER_CHAN * NUM_QUEUES; i++) begin
+        if (hold[i] && !hold_sh[i]) held_rsv++;
+      end
+      if (held_rsv > free_rsv) begin
+        $error("channel %0d: %0d reserved holds with %0d reserved slots free", c, held_rsv, free_rsv);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic record_holds();
+    logic [NUM_DQ-1:0] hold;
+    logic [NUM_DQ-1:0] late;
+    logic [NUM_DQ-1:0] kind;
+    for (int h = HIST - 1; h > 0; h--) begin
+      hold_h[h] = hold_h[h-1];
+      hold_sh_h[h] = hold_sh_h[h-1];
+      wait_h[h] = wait_h[h-1];
+      refused_h[h] = refused_h[h-1];
+      abort_h[h] = abort_h[h-1];
+      rsv_hold_late_h[h] = rsv_hold_late_h[h-1];
+      sh_hold_late_h[h] = sh_hold_late_h[h-1];
+      q_hold_h[h] = q_hold_h[h-1];
+      q_hold_late_h[h] = q_hold_late_h[h-1];
+    end
+    hold = u_dut.u_alloc.hold_r;
+    kind = u_dut.u_alloc.hold_sh_r;
+    late = hold | u_dut.u_alloc.drop_r;
+    hold_h[0] = hold;
+    hold_sh_h[0] = kind;
+    wait_h[0] = park_wait;
+    refused_h[0] = refused_now;
+    abort_h[0] = q_aborting;
+    foreach (rsv_hold_late_h[0][c]) rsv_hold_late_h[0][c] = 0;
+    foreach (q_hold_h[0][q]) begin
+      q_hold_h[0][q] = 0;
+      q_hold_late_h[0][q] = 0;
+    end
+    sh_hold_late_h[0] = 0;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      if (late[i] && !kind[i]) rsv_hold_late_h[0][i/(DIES_PER_CHAN*NUM_QUEUES)]++;
+      if (late[i] && kind[i]) begin
+        sh_hold_late_h[0]++;
+        q_hold_late_h[0][i%NUM_QUEUES]++;
+      end
+      if (hold[i] && kind[i]) q_hold_h[0][i%NUM_QUEUES]++;
     end
   endtask
 
@@ -832,6 +1036,7 @@ module tb_buf;
         end
       end
       check_acks();
+      check_holds();
 
       // Slot table against the model, before this edge's frees.
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -1014,6 +1219,7 @@ module tb_buf;
       dq_h[0] = dq_m;
       cap_h[0] = shared_cap;
       rcap_h[0] = die_rcv_cap;
+      record_holds();
 
       drive_next();
     end
@@ -1029,6 +1235,7 @@ module tb_buf;
       if (!fill_stress && (!alloc_req[c] || alloc_ack[c])) begin
         if ($urandom_range(9) < 3 && !(alloc_req[c] && alloc_ack[c] && $urandom_range(1) == 0)) begin
           sect_ctx_t ctx;
+          int        held [$];
           ctx = '0;
           ctx.job = JOB_W'($urandom());
           ctx.queue = QUEUE_W'(tight_caps ? $urandom_range(1) : $urandom_range(NUM_QUEUES - 1));
@@ -1036,8 +1243,28 @@ module tb_buf;
           ctx.die = DIE_W'(tight_caps ? $urandom_range(1) : $urandom_range(DIES_PER_CHAN - 1));
           ctx.row = ROW_W'($urandom());
           ctx.mode = random_mode();
-          alloc_req[c] <= 1'b1;
-          alloc_ctx[c] <= ctx;
+
+          // Parked jobs come back once they are offered, with or without a
+          // hold. Like the job manager, the bench leaves a waiting die and
+          // queue alone, because a request of a waiting pair would hide an
+          // offer from the wait bit.
+          for (int i = c * DIES_PER_CHAN * NUM_QUEUES; i < (c + 1) * DIES_PER_CHAN * NUM_QUEUES; i++) begin
+            if (u_dut.u_alloc.hold_r[i] || (woken_m[i] != 0 && !park_wait[i/NUM_QUEUES][i%NUM_QUEUES])) begin
+              held.push_back(i);
+            end
+          end
+          if (held.size() != 0 && $urandom_range(1) == 0) begin
+            int i;
+            i = held[$urandom_range(held.size() - 1)];
+            ctx.die = DIE_W'((i / NUM_QUEUES) % DIES_PER_CHAN);
+            ctx.queue = QUEUE_W'(i % NUM_QUEUES);
+          end
+          if (park_wait[dq_of(ctx)/NUM_QUEUES][ctx.queue]) begin
+            alloc_req[c] <= 1'b0;
+          end else begin
+            alloc_req[c] <= 1'b1;
+            alloc_ctx[c] <= ctx;
+          end
         end else begin
           alloc_req[c] <= 1'b0;
         end
@@ -1058,6 +1285,15 @@ module tb_buf;
         end
       end
     end
+
+    // Queue aborts now and then, which drop the queue's waits and holds.
+    if (abort_left > 0) begin
+      abort_left--;
+    end else if (!fill_stress && $urandom_range(599) == 0) begin
+      abort_queue = int'($urandom_range(tight_caps ? 1 : NUM_QUEUES - 1));
+      abort_left = int'($urandom_range(20, 1));
+    end
+    q_aborting <= (abort_left > 0) ? NUM_QUEUES'(1) << abort_queue : '0;
 
     // Recovery marks of busy slots.
     rcvmark_valid <= 1'b0;
@@ -1157,6 +1393,8 @@ module tb_buf;
     void'($urandom(seed));
 
     chan_rst = '0;
+    q_aborting = '0;
+    refused_now = '0;
     for (int q = 0; q < NUM_QUEUES; q++) shared_cap[q] = tight_caps ? 6'd2 : 6'd12;
     die_rcv_cap = tight_caps ? 5'd1 : 5'd8;
     alloc_req = '0;
@@ -1223,6 +1461,17 @@ module tb_buf;
     foreach (qfree_m[q]) qfree_m[q] = 0;
     foreach (dq_m[d]) dq_m[d] = 0;
     for (int h = 0; h < HIST; h++) begin
+      hold_h[h] = '0;
+      hold_sh_h[h] = '0;
+      wait_h[h] = '0;
+      refused_h[h] = '0;
+      abort_h[h] = '0;
+      sh_hold_late_h[h] = 0;
+      foreach (rsv_hold_late_h[h][c]) rsv_hold_late_h[h][c] = 0;
+      foreach (q_hold_h[h][q]) begin
+        q_hold_h[h][q] = 0;
+        q_hold_late_h[h][q] = 0;
+      end
       busy_h[h] = busy_m;
       qcnt_h[h] = qcnt_m;
       qfree_h[h] = qfree_m;
@@ -1244,6 +1493,9 @@ module tb_buf;
     $display("allocation: %0d reserved, %0d shared, %0d refused (%0d at the recovery cap)",
              grants_rsv, grants_sh, refusals, refusals_die);
     $display("grants on a die where another queue is at its recovery cap: %0d", grants_beside_cap);
+    $display("park waits set %0d, offers without a hold %0d, holds given %0d, taken %0d, dropped %0d",
+             waits_set, wakes, holds_given,
+             holds_taken, holds_dropped);
     $display("soft slots: %0d reserved, %0d shared, %0d freed, %0d cycles of a queue at its cap",
              ss_grants_rsv, ss_grants_sh, ss_frees, ss_cap_waits);
     $display("soft store: %0d writes, %0d lane reads, %0d Chase reads, %0d Chase waits",
@@ -1264,6 +1516,10 @@ module tb_buf;
     end
     if (!fill_stress && (refusals_die == 0 || grants_beside_cap == 0)) begin
       $error("the recovery allowance was not exercised");
+      errors++;
+    end
+    if (!fill_stress && (waits_set == 0 || wakes == 0 || holds_given == 0 || holds_taken == 0)) begin
+      $error("park waits and holds were not exercised");
       errors++;
     end
     if (sreads2_checked == 0 || ss_grants_rsv == 0 || ss_grants_sh == 0 || ss_cap_waits == 0

@@ -70,6 +70,7 @@ module tb_jobq;
   logic [NC-1:0]                 disp_ready;
   disp_t                         disp [NC];
   logic [NC-1:0][ND-1:0]         die_idle;
+  logic [NUM_DIES-1:0][NQ-1:0]   park_wait;
   logic [NC-1:0]                 jobend_valid;
   logic [NC-1:0]                 jobend_ready;
   jobend_t                       jobend [NC];
@@ -120,6 +121,7 @@ module tb_jobq;
     .i_disp_ready     (disp_ready),
     .o_disp           (disp),
     .i_die_idle       (die_idle),
+    .i_park_wait      (park_wait),
     .i_jobend_valid   (jobend_valid),
     .o_jobend_ready   (jobend_ready),
     .i_jobend         (jobend),
@@ -236,6 +238,12 @@ module tb_jobq;
     longint      submit_cyc;
     bit          completed;
     bit          skip;                              // never fetched, no completion expected
+    int          park_at;                           // sector refused a slot once, -1 for none
+    bit          parked;                            // handed back, not yet dispatched again
+    int          resume;
+    int          parks;
+    int          n_disp;
+    longint      disp_cyc;
   } jd_t;
 
   jd_t         jd [$];
@@ -245,6 +253,7 @@ module tb_jobq;
   int          ferr2id [int];
   int          next_tag = 1;
   int          next_row = 1;
+  int          next_park_at = -1;                   // park_at of the next descriptor built
   bit [31:0]   list_ptr = 32'h0010_0000;
   bit [18:0]   mode_raw [NQ][NUM_PTYPES];
 
@@ -416,6 +425,8 @@ module tb_jobq;
     end
 
     d.live = d.count;
+    d.park_at = next_park_at;
+    next_park_at = -1;
     d.submit_cyc = cyc;
     d.finish_cyc = -1;
     d.job = -1;
@@ -523,6 +534,8 @@ module tb_jobq;
     int         job;
     int         status;
     bit [31:0]  unread;
+    bit         park;
+    int         resume;
   } jev_t;
 
   int          die_id [NC][ND];
@@ -531,6 +544,12 @@ module tb_jobq;
   int          die_stop [NC][ND];                   // sector at which a NAND time-out hits
   bit          die_hold [NC][ND];
   bit          die_slow [NC][ND];
+  bit          die_parking [NC][ND];                // parking job end not yet taken
+  longint      park_free_t [NUM_DIES][NQ];          // slot wait ends, unless held
+  bit          park_hold = 1'b0;                    // keep every slot wait up
+  int          park_pct = 0;                        // chance of a refusal at a sector, in percent
+  int          park_wait_max = 300;
+  int          release_extra = 0;                   // added delay of every sector end
   longint      chan_wake [NC];
   int          sect_cycles_min = 2;
   int          sect_cycles_max = 12;
@@ -557,8 +576,40 @@ module tb_jobq;
     e.job = jd[id].job;
     e.status = (unread == 0) ? S_OK : status;
     e.unread = unread;
+    e.park = 1'b0;
+    e.resume = 0;
     jq[c].push_back(e);
     die_id[c][d] = -1;
+  endfunction
+
+  // A refused slot: the job is handed back at the current sector and the die
+  // stays busy until that job end is taken. The allocator's wait bit rises
+  // in the next cycle.
+  task automatic park_on_die(int c, int d);
+    jev_t e;
+    int id;
+    id = die_id[c][d];
+    e.id = id;
+    e.job = jd[id].job;
+    e.status = S_OK;
+    e.unread = '0;
+    e.park = 1'b1;
+    e.resume = die_next[c][d];
+    jq[c].push_back(e);
+    jd[id].parked = 1'b1;
+    jd[id].resume = die_next[c][d];
+    jd[id].park_at = -1;
+    jd[id].parks++;
+    die_parking[c][d] = 1'b1;
+    park_wait[c*ND+d][jd[id].q] <= 1'b1;
+    park_free_t[c*ND+d][jd[id].q] = cyc + rnd(1, park_wait_max);
+  endtask
+
+  function automatic bit park_now(int c, int d);
+    int id;
+    id = die_id[c][d];
+    if (jd[id].park_at >= 0) return die_next[c][d] == jd[id].park_at;
+    return rnd(0, 99) < park_pct;
   endfunction
 
   function automatic void stream_sector(int c, int d);
@@ -584,12 +635,36 @@ module tb_jobq;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NC; c++) begin
-        for (int d = 0; d < ND; d++) die_id[c][d] = -1;
+        for (int d = 0; d < ND; d++) begin
+          die_id[c][d] = -1;
+          die_parking[c][d] = 1'b0;
+        end
         jq[c].delete();
         chan_wake[c] = 0;
       end
       die_idle <= '0;
+      park_wait <= '0;
     end else begin
+      // Parking job ends taken: the die is idle from the next cycle.
+      for (int c = 0; c < NC; c++) begin
+        if (jobend_valid[c] && jobend_ready[c] && jobend[c].park) begin
+          for (int d = 0; d < ND; d++) begin
+            if (die_parking[c][d] && jd[die_id[c][d]].job == int'(jobend[c].job)) begin
+              die_parking[c][d] = 1'b0;
+              die_id[c][d] = -1;
+            end
+          end
+        end
+      end
+
+      // Slot waits end, or are dropped by an abort or a channel reset.
+      for (int g = 0; g < NUM_DIES; g++) begin
+        for (int q = 0; q < NQ; q++) begin
+          if (park_wait[g][q] && (q_aborting[q] || chan_reset[g/ND] || (!park_hold && cyc >= park_free_t[g][q])))
+            park_wait[g][q] <= 1'b0;
+        end
+      end
+
       // Dispatch taken
       for (int c = 0; c < NC; c++) begin
         if (disp_valid[c] && disp_ready[c]) begin
@@ -600,26 +675,42 @@ module tb_jobq;
           end else begin
             id = row2id[int'(disp[c].row)];
             m = spec_mode(mode_raw[jd[id].q][jd[id].ptype]);
-            if (jd[id].dispatched) fail_msg($sformatf("descriptor tag %0d dispatched twice", jd[id].tag));
+            if (jd[id].dispatched && !jd[id].parked)
+              fail_msg($sformatf("descriptor tag %0d dispatched twice", jd[id].tag));
+            if (int'(disp[c].skip) != (jd[id].parked ? jd[id].resume : 0))
+              fail_msg($sformatf("tag %0d dispatched with skip %0d, parked %0d at %0d", jd[id].tag, disp[c].skip,
+                                 jd[id].parked, jd[id].resume));
+            if (park_wait[c*ND+int'(disp[c].die)][jd[id].q])
+              fail_msg($sformatf("tag %0d dispatched while its queue waits for a slot on the die", jd[id].tag));
+            foreach (jd[i]) begin
+              if (i != id && jd[i].parked && !jd[i].completed && jd[i].q == jd[id].q && jd[i].chan == c &&
+                  jd[i].die == jd[id].die)
+                fail_msg($sformatf("tag %0d passed parked tag %0d of its queue", jd[id].tag, jd[i].tag));
+            end
             if (jd[id].desc_err || jd[id].seg_err || jd[id].fetch_err)
               fail_msg($sformatf("failing descriptor tag %0d dispatched", jd[id].tag));
             if (jd[id].chan != c || jd[id].die != int'(disp[c].die) || jd[id].q != int'(disp[c].queue) ||
                 jd[id].ptype != int'(disp[c].ptype) || jd[id].first != int'(disp[c].first) ||
                 jd[id].count != int'(disp[c].count) || m != disp[c].mode)
               fail_msg($sformatf("dispatch fields of tag %0d differ", jd[id].tag));
-            if (job2id.exists(int'(disp[c].job)))
+            if (job2id.exists(int'(disp[c].job)) && !(jd[id].parked && job2id[int'(disp[c].job)] == id))
               fail_msg($sformatf("job entry %0d dispatched while still in use", disp[c].job));
             if (q_aborting[jd[id].q]) fail_msg("job of an aborting queue dispatched");
             if (chan_reset[c]) fail_msg("job dispatched to a channel in reset");
             if (die_id[c][int'(disp[c].die)] != -1) fail_msg("job dispatched to a busy die");
+            if (!jd[id].dispatched) begin
+              m_open[jd[id].q]++;
+              if (m_open[jd[id].q] > m_open_max[jd[id].q]) m_open_max[jd[id].q] = m_open[jd[id].q];
+              disp_sectors[jd[id].q] += jd[id].count;
+            end
             jd[id].dispatched = 1'b1;
+            jd[id].parked = 1'b0;
+            jd[id].n_disp++;
+            jd[id].disp_cyc = cyc;
             jd[id].job = int'(disp[c].job);
             job2id[int'(disp[c].job)] = id;
-            m_open[jd[id].q]++;
-            if (m_open[jd[id].q] > m_open_max[jd[id].q]) m_open_max[jd[id].q] = m_open[jd[id].q];
-            disp_sectors[jd[id].q] += jd[id].count;
             die_id[c][int'(disp[c].die)] = id;
-            die_next[c][int'(disp[c].die)] = 0;
+            die_next[c][int'(disp[c].die)] = int'(disp[c].skip);
             die_t[c][int'(disp[c].die)] = cyc + rnd(sect_cycles_min, sect_cycles_max);
             die_stop[c][int'(disp[c].die)] = (rnd(0, 99) < nand_timeout_pct) ? rnd(0, jd[id].count - 1) : 99;
           end
@@ -630,7 +721,7 @@ module tb_jobq;
       for (int c = 0; c < NC; c++) begin
         if (chan_reset[c]) chan_wake[c] = cyc + 20;
         for (int d = 0; d < ND; d++) begin
-          if (die_id[c][d] >= 0) begin
+          if (die_id[c][d] >= 0 && !die_parking[c][d]) begin
             int id;
             id = die_id[c][d];
             if (chan_reset[c]) begin
@@ -640,6 +731,8 @@ module tb_jobq;
             end else if (cyc >= die_t[c][d]) begin
               if (die_next[c][d] == die_stop[c][d]) begin
                 end_on_die(c, d, S_NAND);
+              end else if (park_now(c, d)) begin
+                park_on_die(c, d);
               end else begin
                 stream_sector(c, d);
                 die_t[c][d] = cyc + (die_slow[c][d] ? 3000 : rnd(sect_cycles_min, sect_cycles_max));
@@ -709,7 +802,7 @@ module tb_jobq;
         if (!jd[id].meta_only && (seg_lk.addr != jd[id].seg_ad[k] || int'(seg_lk.len) != jd[id].seg_len[k] ||
                                   seg_lk.last != (k == jd[id].segs - 1)))
           fail_msg($sformatf("segment lookup tag %0d seg %0d differs", jd[id].tag, k));
-        e.t_release = cyc + rnd(0, 30);
+        e.t_release = cyc + rnd(0, 30) + release_extra;
         pool.push_back(e);
         lookups++;
       end
@@ -738,6 +831,7 @@ module tb_jobq;
   function automatic void count_jobend(jev_t e);
     int id;
     id = e.id;
+    if (e.park) return;
     jd[id].live -= popc(e.unread);
     jd[id].ended = 1'b1;
     jd[id].fail |= e.unread;
@@ -810,6 +904,8 @@ module tb_jobq;
           jobend[c].job <= JOB_W'(jq[c][0].job);
           jobend[c].status <= status_e'(jq[c][0].status);
           jobend[c].unread <= jq[c][0].unread;
+          jobend[c].park <= jq[c][0].park;
+          jobend[c].resume <= SECT_W'(jq[c][0].resume);
         end
       end
     end
@@ -930,15 +1026,25 @@ module tb_jobq;
         if (fail != mask_of(jd[id].count) || dbl != 0 || rec != 0 || bits != 0 || maxb != 0)
           fail_msg($sformatf("tag %0d: undispatched job fields differ (fail %h)", tag, fail));
       end else begin
-        if (jd[id].live != 0 || !jd[id].ended)
+        bit [31:0] exp_fail;
+        exp_fail = jd[id].fail;
+        if (jd[id].parked) begin
+          // Killed while parked: its sectors from the resume point on are unread,
+          // and the ones streamed before it must all have ended.
+          if (jd[id].live != jd[id].count - jd[id].resume)
+            fail_msg($sformatf("tag %0d completed while parked with %0d sectors open, %0d unread", tag,
+                               jd[id].live, jd[id].count - jd[id].resume));
+          exp_fail |= mask_of(jd[id].count) & ~mask_of(jd[id].resume);
+        end else if (jd[id].live != 0 || !jd[id].ended) begin
           fail_msg($sformatf("tag %0d completed with %0d sectors open, job end %0d", tag, jd[id].live,
                              jd[id].ended));
+        end
         if (!status_ok(id, st, jd[id].status, 1'b1))
           fail_msg($sformatf("tag %0d: status %0d, events give %0d", tag, st, jd[id].status));
-        if (fail != jd[id].fail || dbl != jd[id].dbl || rec != jd[id].rec || bits != jd[id].bits ||
+        if (fail != exp_fail || dbl != jd[id].dbl || rec != jd[id].rec || bits != jd[id].bits ||
             maxb != jd[id].maxb)
           fail_msg($sformatf("tag %0d: fail %h/%h dbl %h/%h rec %h/%h bits %0d/%0d max %0d/%0d", tag,
-                             fail, jd[id].fail, dbl, jd[id].dbl, rec, jd[id].rec, bits, jd[id].bits,
+                             fail, exp_fail, dbl, jd[id].dbl, rec, jd[id].rec, bits, jd[id].bits,
                              maxb, jd[id].maxb));
       end
     end

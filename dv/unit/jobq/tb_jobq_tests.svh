@@ -350,9 +350,9 @@ task automatic t_chanreset();
 endtask
 
 // REVIEW CASE
-// Queue A's job waits in die 5's list behind queue B's job while die 5 is
-// busy, and A's second job waits for a slow segment list. A is aborted (or
-// channel 0 reset). Both complete at once, and queue C then fills the table
+// Queue A's job and queue B's job wait for die 5 while it is busy, and A's
+// second job waits for a slow segment list. A is aborted (or channel 0
+// reset). Both of A's jobs complete at once, and queue C then fills the table
 // so a freed entry is reused at once.
 task automatic t_review(bit by_reset);
   int   b1;
@@ -386,10 +386,10 @@ task automatic t_review(bit by_reset);
   while (!(jd[a1].completed && jd[a2].completed) && cyc - t0 < 1000) @(posedge clk);
   if (!(jd[a1].completed && jd[a2].completed))
     fail_msg("cancelled jobs did not complete at once");
-  // Their entries stay taken: A's first job is still linked (behind B's job
-  // unless the reset killed B too), A's second still has a list read out.
+  // A's first job leaves its own list at once. A's second still has a list
+  // read out, and B's job still waits unless the reset killed it too.
   wait_cycles(100);
-  if ($countones(u_dut.u_tab.alloc_r) < (by_reset ? 1 : 3))
+  if ($countones(u_dut.u_tab.alloc_r) < (by_reset ? 1 : 2))
     fail_msg($sformatf("cancelled entries released early, %0d entries in use", $countones(u_dut.u_tab.alloc_r)));
   if (by_reset) begin
     wait_cycles(200);
@@ -506,6 +506,124 @@ task automatic t_random();
   check_idle();
 endtask
 
+// PARKED JOBS
+// Queue 0's first job is refused a slot at sector 3 of die 3 and handed
+// back. Queue 1's jobs must run on the die meanwhile, and queue 0's later
+// jobs on the die must wait behind the parked job, which resumes at sector 3
+// only once its slot wait ends.
+task automatic t_park();
+  int     a0;
+  int     a1;
+  int     a2;
+  int     b0;
+  int     b1;
+  longint t0;
+  longint t_free;
+  sect_cycles_min = 60;
+  sect_cycles_max = 80;
+  setup_queue(0, 16, 16, 1, 8);
+  setup_queue(1, 16, 16, 1, 8);
+  enable_queue(0);
+  enable_queue(1);
+  park_hold = 1'b1;
+  next_park_at = 3;
+  submit(0, K_VALID, 0, 3, 8, a0);
+  while (!jd[a0].dispatched) @(posedge clk);
+  submit(0, K_VALID, 0, 3, 4, a1);
+  submit(1, K_VALID, 0, 3, 4, b0);
+  submit(0, K_VALID, 0, 3, 4, a2);
+  submit(1, K_VALID, 0, 3, 4, b1);
+  while (!jd[a0].parked) @(posedge clk);
+  if (jd[a1].dispatched || jd[b0].dispatched) fail_msg("park setup did not hold");
+
+  // The die serves queue 1 while the parked job waits.
+  t0 = cyc;
+  while (!(jd[b0].completed && jd[b1].completed) && cyc - t0 < 20000) @(posedge clk);
+  if (!(jd[b0].completed && jd[b1].completed)) fail_msg("other queue's jobs did not run on the parked job's die");
+  wait_cycles(300);
+  if (jd[a1].dispatched || jd[a2].dispatched) fail_msg("later job of the parked job's queue ran first");
+  if (jd[a0].n_disp != 1) fail_msg("parked job offered while it waits for a slot");
+
+  park_hold = 1'b0;
+  t_free = cyc;
+  wait_done(8'h03);
+  if (jd[a0].n_disp != 2 || jd[a0].disp_cyc < t_free) fail_msg("parked job did not resume after its slot wait");
+  if (!(jd[a1].disp_cyc > jd[a0].disp_cyc && jd[a2].disp_cyc > jd[a1].disp_cyc))
+    fail_msg("queue 0's jobs on the die did not keep their order");
+  check_rings(0);
+  check_rings(1);
+  check_idle();
+endtask
+
+// KILL OF A PARKED JOB
+// The job parks at sector 5 of 12 while its streamed sectors still wait in
+// the writer. The abort (or channel reset) kills it, and its completion must
+// wait for those sectors and mark only sectors 5 to 11 as failed.
+task automatic t_parkkill(bit by_reset);
+  int     a0;
+  int     a1;
+  int     b0;
+  longint t0;
+  sect_cycles_min = 20;
+  sect_cycles_max = 30;
+  bad_sector_pct = 0;
+  release_extra = 600;
+  setup_queue(0, 16, 16, 1, 8);
+  setup_queue(1, 16, 16, 1, 8);
+  enable_queue(0);
+  enable_queue(1);
+  park_hold = 1'b1;
+  next_park_at = 5;
+  submit(0, K_VALID, 1, 2, 12, a0);
+  while (!jd[a0].dispatched) @(posedge clk);
+  submit(0, K_VALID, 1, 2, 4, a1);
+  submit(1, K_VALID, 1, 2, 4, b0);
+  while (!jd[a0].parked) @(posedge clk);
+  wait_cycles(20);
+  if (by_reset) begin
+    chan_reset[1] <= 1'b1;
+    m_cr_on[1] = cyc;
+  end else begin
+    abort_queue(0);
+  end
+  t0 = cyc;
+  while (!jd[a0].completed && cyc - t0 < 5000) @(posedge clk);
+  if (!jd[a0].completed) fail_msg("killed parked job did not complete");
+  if (jd[a0].n_disp != 1) fail_msg("killed parked job was dispatched again");
+  if (cyc - t0 < 300) fail_msg("killed parked job completed before its streamed sectors ended");
+  release_extra = 0;
+  park_hold = 1'b0;
+  if (by_reset) begin
+    chan_reset[1] <= 1'b0;
+    m_cr_off[1] = cyc;
+    wait_done(8'h03);
+  end else begin
+    while (qstat[0].state != QS_DISABLED) @(posedge clk);
+    mark_unfetched(0);
+    wait_done(8'h03);
+    enable_queue(0);
+    submit_n(0, 4, K_VALID, 1, 2);
+    wait_done(8'h01);
+    check_rings(0);
+  end
+  check_rings(1);
+  check_idle();
+endtask
+
+// RANDOM TRAFFIC WITH PARKED JOBS
+int park_seen = 0;
+
+task automatic t_parkrand();
+  park_pct = 4;
+  park_wait_max = 400;
+  t_random();
+  foreach (jd[i]) begin
+    if (jd[i].parks > 0) park_seen++;
+  end
+  $display("parkrand: %0d jobs parked", park_seen);
+  if (park_seen < 10) fail_msg($sformatf("only %0d jobs parked", park_seen));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":       t_basic();
@@ -523,6 +641,10 @@ task automatic run_test(string name);
     "review_cr":   t_review(1'b1);
     "meta":        t_meta();
     "random":      t_random();
+    "park":        t_park();
+    "parkkill":    t_parkkill(1'b0);
+    "parkkill_cr": t_parkkill(1'b1);
+    "parkrand":    t_parkrand();
     default:       fail_msg($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -127,6 +127,7 @@ module tb_seq;
   int    rr_slow;          // re-reads whose die never finishes the first array read
   int    rst_gap;          // cycles at least between channel resets
   int    inject;           // mean cycles between re-reads of made-up sectors, 0 for none
+  int    hit_park;         // time channel resets and aborts to follow a refusal
 
   // CHECK STATE
   int       errors;
@@ -503,6 +504,12 @@ module tb_seq;
     int          array_reads;
     int          col_sets;
     int          preempts;
+    bit          parked;         // handed back and not yet offered again
+    longint      park_due;
+    int          skip;
+    int          parks;
+    bit          reset_on_die;   // a channel reset came while the job was on its die
+    bit          park_at_reset;  // its park event was on the port at a channel reset
   } job_t;
 
   job_t        jobs [NUM_JOBS];
@@ -515,17 +522,30 @@ module tb_seq;
   bit          die_dead_seen [NDIE];
   int          dispatch_stop;
   bit          pend_valid;
+  bit          pend_resume;
   disp_t       pend;
+  int          parks_seen;
+  int          resumes;
+  int          park_passes;        // dispatches to a die on which another job is parked
+  int          park_kills;
+  int          park_idle_die;      // die whose park event was taken last cycle, or -1
+  int          park_idle_next;
+  int          park_idle_checks;
   logic [31:0] expect_ofs [NDIE];     // offsets each die has after its last set-offset
 
   function automatic int flash_len(mode_t m);
     return int'(flash_bytes(m));
   endfunction
 
+  // Bounded draws go through a variable before they reach a field of a
+  // wide struct, because Verilator 5.052 splits an assignment to a field that
+  // crosses a 32-bit word and evaluates $urandom once for each part.
   function automatic disp_t make_job(int id, int d);
     disp_t j;
     int spp;
     int cnt;
+    int tsel;
+    int first;
     j.job = JOB_W'(id);
     j.queue = QUEUE_W'($urandom);
     j.die = DIE_W'(d);
@@ -533,13 +553,18 @@ module tb_seq;
     j.row = ROW_W'($urandom);
     j.mode = '0;
     j.mode.sect_1k = ($urandom % 4) == 0;
-    j.mode.tsel = tsel_e'($urandom % 6);
+    tsel = int'($urandom % 6);
+    j.mode.tsel = tsel_e'(tsel);
     if (int'($urandom % 100) < meta_pct) j.mode.kind = KIND_META;
     spp = j.mode.sect_1k ? 16 : 32;
     cnt = count_min + int'($urandom % (count_max - count_min + 1));
     if (cnt > spp) cnt = spp;
     j.count = COUNT_W'(cnt);
-    j.first = SECT_W'($urandom % (spp - cnt + 1));
+    first = int'($urandom % (spp - cnt + 1));
+    j.first = SECT_W'(first);
+    if (int'(j.first) + cnt > spp)
+      fail($sformatf("job %0d made with sectors %0d to %0d of %0d", id, j.first, int'(j.first) + cnt - 1, spp));
+    j.skip = '0;
     return j;
   endfunction
 
@@ -556,8 +581,44 @@ module tb_seq;
     return -1;
   endfunction
 
-  // Dispatcher stand-in: offers a job to an idle die, holds it until taken
+  function automatic bit parked_on(int d, int q);
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (jobs[j].open && jobs[j].parked && int'(jobs[j].d.die) == d && int'(jobs[j].d.queue) == q) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Job table stand-in for parked jobs: a parked job of an aborting queue or
+  // of a reset channel ends without the sequencer, with its sectors from the
+  // resume point unread.
+  function automatic void park_kill();
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (!jobs[j].open || !jobs[j].parked || (pend_valid && pend_resume && int'(pend.job) == j)) continue;
+      if (jobs[j].chan_reset_seen || q_aborting[jobs[j].d.queue]) begin
+        status_count[jobs[j].chan_reset_seen ? ST_CHANNEL_RESET : ST_ABORTED]++;
+        jobs[j].open = 0;
+        jobs_ended++;
+        park_kills++;
+      end
+    end
+  endfunction
+
+  // Dispatcher stand-in: offers a job to an idle die, holds it until taken.
+  // A parked job is offered again with skip = resume once its time is up;
+  // other queues' jobs may take its die meanwhile.
   function automatic void disp_drive();
+    park_kill();
+    if (!pend_valid && !chan_rst) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (!pend_valid && jobs[j].open && jobs[j].parked && cycle >= jobs[j].park_due
+            && die_idle[jobs[j].d.die] && !q_aborting[jobs[j].d.queue] && !jobs[j].chan_reset_seen) begin
+          pend = jobs[j].d;
+          pend.skip = SECT_W'(jobs[j].skip);
+          pend_valid = 1;
+          pend_resume = 1;
+        end
+      end
+    end
     if (!pend_valid && jobs_made < num_jobs && cycle < dispatch_stop && !chan_rst) begin
       int id;
       int d;
@@ -571,8 +632,9 @@ module tb_seq;
       if (d >= 0) spread_next = (d + 1) % NDIE;
       if (id >= 0 && d >= 0 && ($urandom % 4) != 0) begin
         pend = make_job(id, d);
-        while (q_aborting[pend.queue]) pend.queue = QUEUE_W'($urandom);
+        while (q_aborting[pend.queue] || parked_on(d, int'(pend.queue))) pend.queue = QUEUE_W'($urandom);
         pend_valid = 1;
+        pend_resume = 0;
       end
     end
     disp_valid = pend_valid;
@@ -589,15 +651,33 @@ module tb_seq;
     if (disp_valid && disp_ready) begin
       int id;
       id = pend.job;
-      if (jobs[id].open) fail($sformatf("job %0d dispatched while open", id));
       if (!die_idle[pend.die]) fail("dispatch taken by a die that is not idle");
       if (rr_since[pend.die] >= 0 && cycle > rr_since[pend.die] + 2)
         fail($sformatf("die %0d: job dispatched while a re-read waits", pend.die));
-      jobs[id] = '{open: 1, d: pend, streamed: 0, next_rel: 0, alloc_rel: 0, chan_reset_seen: 0, abort_seen: 0,
-                   trouble_seen: die_trouble[pend.die], sof_after_abort: 0, ofs: retry[pend.ptype][0],
-                   douts: 0, array_reads: 0, col_sets: 0, preempts: 0};
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (j != id && jobs[j].open && jobs[j].parked && jobs[j].d.die == pend.die) begin
+          park_passes++;
+          break;
+        end
+      end
+      if (pend_resume) begin
+        if (!jobs[id].open || !jobs[id].parked) fail($sformatf("job %0d offered again but not parked", id));
+        jobs[id].parked = 0;
+        jobs[id].reset_on_die = 0;
+        jobs[id].park_at_reset = 0;
+        jobs[id].douts = jobs[id].skip;
+        jobs[id].ofs = retry[pend.ptype][0];
+        if (die_trouble[pend.die]) jobs[id].trouble_seen = 1;
+        resumes++;
+      end else begin
+        if (jobs[id].open) fail($sformatf("job %0d dispatched while open", id));
+        jobs[id] = '{open: 1, d: pend, streamed: 0, next_rel: 0, alloc_rel: 0, chan_reset_seen: 0, abort_seen: 0,
+                     trouble_seen: die_trouble[pend.die], sof_after_abort: 0, ofs: retry[pend.ptype][0],
+                     douts: 0, array_reads: 0, col_sets: 0, preempts: 0, parked: 0, park_due: 0, skip: 0, parks: 0,
+                     reset_on_die: 0, park_at_reset: 0};
+        jobs_made++;
+      end
       pend_valid = 0;
-      jobs_made++;
       jobs_on_die[pend.die]++;
       die_last[pend.die] = id;
     end
@@ -612,10 +692,36 @@ module tb_seq;
       int id;
       logic [31:0] expect_unread;
       id = jobend.job;
-      if (!jobs[id].open) begin
-        fail($sformatf("job end for job %0d, which is not open", id));
+      if (!jobs[id].open || jobs[id].parked) begin
+        fail($sformatf("job end for job %0d, which is not open or is parked", id));
         return;
       end
+      // A park event comes after every sector before the refused one has
+      // streamed, and the die is idle from the next cycle.
+      if (jobend.park) begin
+        if (jobend.status != ST_OK || jobend.unread != 0)
+          fail($sformatf("job %0d: park event with status %0d, unread %08h", id, jobend.status, jobend.unread));
+        if (int'(jobend.resume) != jobs[id].next_rel || int'(jobend.resume) != jobs[id].alloc_rel
+            || int'(jobend.resume) < jobs[id].skip || int'(jobend.resume) >= int'(jobs[id].d.count))
+          fail($sformatf("job %0d: parked at sector %0d, streamed %0d, reserved %0d, skip %0d", id, jobend.resume,
+                         jobs[id].next_rel, jobs[id].alloc_rel, jobs[id].skip));
+        if (jobs[id].reset_on_die && !jobs[id].park_at_reset)
+          fail($sformatf("job %0d: handed back across a channel reset", id));
+        if (jobs[id].streamed != low_mask(int'(jobend.resume)))
+          fail($sformatf("job %0d: parked at sector %0d with sectors %08h streamed", id, jobend.resume,
+                         jobs[id].streamed));
+        if (!chan_rst && !rr_pend[jobs[id].d.die] && u_dut.phase[jobs[id].d.die] == ilc_seq_pkg::PH_IDLE
+            && !u_dut.rr_act[jobs[id].d.die] && !u_dut.hold_valid[jobs[id].d.die])
+          park_idle_next = jobs[id].d.die;
+        jobs[id].parked = 1;
+        jobs[id].skip = int'(jobend.resume);
+        jobs[id].park_due = cycle + 50 + longint'($urandom % 400);
+        jobs[id].parks++;
+        parks_seen++;
+        return;
+      end
+      if ((jobend.unread & low_mask(jobs[id].skip)) != 0)
+        fail($sformatf("job %0d: unread %08h below its skip %0d", id, jobend.unread, jobs[id].skip));
       expect_unread = low_mask(jobs[id].d.count) & ~jobs[id].streamed;
       if (jobend.unread !== expect_unread)
         fail($sformatf("job %0d: unread %08h, expected %08h", id, jobend.unread, expect_unread));
@@ -632,7 +738,7 @@ module tb_seq;
       // A metadata-only job reads the array once and runs the data-out
       // program once for each sector it streams.
       if (jobs[id].d.mode.kind == KIND_META) begin
-        if (jobs[id].array_reads > 1 + jobs[id].preempts)
+        if (jobs[id].array_reads > 1 + jobs[id].preempts + jobs[id].parks)
           fail($sformatf("job %0d: %0d array reads for a metadata-only job", id, jobs[id].array_reads));
         if (!jobs[id].chan_reset_seen && !jobs[id].abort_seen && !jobs[id].trouble_seen
             && jobs[id].col_sets != $countones(jobs[id].streamed))
@@ -662,6 +768,7 @@ module tb_seq;
   int          ack_wait;
   int          allocs;
   int          refusals;
+  int          refused_queue;      // queue of the last refusal
   int          seq_frees;
 
   function automatic void alloc_drive();
@@ -701,7 +808,7 @@ module tb_seq;
       int id;
       ack_wait = -1;
       id = alloc_ctx.job;
-      if (!jobs[id].open) fail($sformatf("slot asked for job %0d, which is not open", id));
+      if (!jobs[id].open || jobs[id].parked) fail($sformatf("slot asked for job %0d, which is not open or is parked", id));
       if (alloc_ctx.chan != CHAN_W'(CHAN) || alloc_ctx.die != jobs[id].d.die || alloc_ctx.row != jobs[id].d.row
           || alloc_ctx.queue != jobs[id].d.queue || alloc_ctx.ptype != jobs[id].d.ptype
           || alloc_ctx.mode != jobs[id].d.mode || alloc_ctx.rkind != RK_NORMAL
@@ -716,6 +823,7 @@ module tb_seq;
         jobs[id].alloc_rel++;
       end else begin
         refusals++;
+        refused_queue = int'(alloc_ctx.queue);
       end
     end
     if (free_valid) begin
@@ -764,7 +872,9 @@ module tb_seq;
       if (strm_ctx != slot_ctx[strm.slot]) fail("stream context differs from the slot's context");
       c = slot_ctx[strm.slot];
       id = c.job;
-      if (!jobs[id].open) fail($sformatf("sector streamed for job %0d, which is not open", id));
+      if (!jobs[id].open || jobs[id].parked)
+        fail($sformatf("sector streamed for job %0d, which is not open or is parked", id));
+      if (jobs[id].streamed[c.rel]) fail($sformatf("job %0d: sector %0d streamed twice", id, c.rel));
       if (int'(c.rel) != jobs[id].next_rel)
         fail($sformatf("job %0d: sector %0d streamed, expected %0d", id, c.rel, jobs[id].next_rel));
       if (q_aborting[jobs[id].d.queue]) jobs[id].sof_after_abort++;
@@ -832,6 +942,8 @@ module tb_seq;
   function automatic void rr_queue(int s);
     reread_t r;
     sect_ctx_t c;
+    int soft_base;
+    int rowsel;
     c = slot_ctx[s];
     if (chan_rst || q_aborting[c.queue]) return;
     r.slot = SLOT_W'(s);
@@ -840,9 +952,11 @@ module tb_seq;
     // the sequencer takes the page type from the re-read, never from the die's job
     if ($urandom % 2) r.ctx.ptype = PTYPE_W'($urandom);
     r.ctx.mode.soft5 = 1'($urandom);
-    r.ctx.mode.soft_base = ROWSEL_W'(1 + $urandom % (RETRY_ROWS - 1));
+    soft_base = 1 + int'($urandom % (RETRY_ROWS - 1));
+    r.ctx.mode.soft_base = ROWSEL_W'(soft_base);
     r.soft_read = int'($urandom % 100) < soft_pct;
-    r.rowsel = ROWSEL_W'(1 + $urandom % (RETRY_ROWS - 1));
+    rowsel = 1 + int'($urandom % (RETRY_ROWS - 1));
+    r.rowsel = ROWSEL_W'(rowsel);
     r.soft_slot = SOFT_W'($urandom);
     slot_state[s] = SL_RR;
     rr_slot[s] = '{queued: 1, taken: 0, r: r, reads: 0, confirms: 0, chan_seen: 0, abort_seen: 0, trouble_seen: 0,
@@ -856,6 +970,8 @@ module tb_seq;
   function automatic void rr_inject();
     int s;
     int start;
+    int tsel;
+    int sector;
     sect_ctx_t c;
     if (inject == 0 || chan_rst || jobs_made >= num_jobs || ($urandom % inject) != 0 || slots_held >= slot_cap) return;
     s = -1;
@@ -872,8 +988,10 @@ module tb_seq;
     c.ptype = PTYPE_W'($urandom);
     c.row = ROW_W'($urandom);
     c.mode.sect_1k = ($urandom % 4) == 0;
-    c.mode.tsel = tsel_e'($urandom % 6);
-    c.sector = SECT_W'($urandom % (c.mode.sect_1k ? 16 : 32));
+    tsel = int'($urandom % 6);
+    c.mode.tsel = tsel_e'(tsel);
+    sector = int'($urandom % (c.mode.sect_1k ? 16 : 32));
+    c.sector = SECT_W'(sector);
     if (q_aborting[c.queue]) return;
     slot_ctx[s] = c;
     slot_state[s] = SL_RR;
@@ -1197,7 +1315,7 @@ module tb_seq;
   function automatic int die_job(int d);
     int id;
     id = -1;
-    for (int j = 0; j < NUM_JOBS; j++) if (jobs[j].open && int'(jobs[j].d.die) == d) id = j;
+    for (int j = 0; j < NUM_JOBS; j++) if (jobs[j].open && !jobs[j].parked && int'(jobs[j].d.die) == d) id = j;
     return id;
   endfunction
 
@@ -1257,9 +1375,11 @@ module tb_seq;
   endfunction
 
   function automatic void mark_events();
+    if (chan_rst && jobend_valid && jobend.park) jobs[jobend.job].park_at_reset = 1;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (!jobs[j].open) continue;
       if (chan_rst) jobs[j].chan_reset_seen = 1;
+      if (chan_rst && !jobs[j].parked) jobs[j].reset_on_die = 1;
       if (q_aborting[jobs[j].d.queue]) jobs[j].abort_seen = 1;
       if (die_trouble[jobs[j].d.die] || rr_trouble[jobs[j].d.die]) jobs[j].trouble_seen = 1;
     end
@@ -1306,14 +1426,42 @@ module tb_seq;
       jobend_sample();
       check_die_idle();
       check_abort_start();
+      check_park_abort();
     end
   end
 
-  // A die in its reset pass is not idle
+  // A refused job of a queue that was already aborting ends in the die and
+  // is not handed back.
+  logic [NDIE-1:0] park_pend_prev;
+
+  function automatic void check_park_abort();
+    for (int d = 0; d < NDIE; d++) begin
+      bit now;
+      int q;
+      now = u_dut.u_die.end_pend_r[d] && u_dut.u_die.end_park_r[d];
+      q = int'(u_dut.job[d].queue);
+      if (now && !park_pend_prev[d] && q_aborting[q] && cycle > abort_rise[q] + 4)
+        fail($sformatf("die %0d: job %0d of aborting queue %0d handed back", d, u_dut.job[d].job, q));
+      park_pend_prev[d] = now;
+    end
+  endfunction
+
+  // A die in its reset pass is not idle. A die whose park event waits on
+  // the port is not idle, and it is idle in the cycle after the event is
+  // taken unless something else keeps it.
   function automatic void check_die_idle();
     for (int d = 0; d < NDIE; d++) begin
       if (die_idle[d] && d_need_ffh[d]) fail($sformatf("die %0d idle before its reset program", d));
     end
+    if (park_idle_die >= 0) begin
+      park_idle_checks++;
+      if (!die_idle[park_idle_die])
+        fail($sformatf("die %0d not idle in the cycle after its park event was taken", park_idle_die));
+    end
+    park_idle_die = park_idle_next;
+    park_idle_next = -1;
+    if (jobend_valid && jobend.park && jobs[jobend.job].open && die_idle[jobs[jobend.job].d.die])
+      fail($sformatf("die %0d idle while its park event waits", jobs[jobend.job].d.die));
     if (chan_rst && chan_rst_prev && !rst_busy) fail("reset pass not flagged during a channel reset");
   endfunction
 
@@ -1400,6 +1548,8 @@ module tb_seq;
     run_jobs(num_jobs_main());
     wait_drain(400000);
     if (refusals == 0) fail("no slot was refused, parking not exercised");
+    if (resumes == 0 || park_passes == 0)
+      fail($sformatf("%0d parked jobs resumed, %0d jobs passed a parked one", resumes, park_passes));
   endtask
 
   task automatic scenario_ofs();
@@ -1495,12 +1645,22 @@ module tb_seq;
     if (meta_jobs_ended == 0 || meta_sectors == 0) fail("no metadata-only job ran");
   endtask
 
+  // With hit_park the reset or abort comes soon after a refusal, while the
+  // refused job's last sector streams or its park event waits.
+  task automatic wait_refusal();
+    int seen;
+    seen = refusals;
+    for (int n = 0; n < 100000 && refusals == seen; n++) @(negedge clk);
+    wait_cycles($urandom % 500);
+  endtask
+
   task automatic scenario_chanrst();
     for (int k = 0; k < 8; k++) begin
       fork
         run_jobs(8);
         begin
           wait_cycles(rst_gap + $urandom % 9000);
+          if (hit_park) wait_refusal();
           pulse_chan_rst(1 + $urandom % 40);
         end
       join
@@ -1517,6 +1677,10 @@ module tb_seq;
           int q;
           q = $urandom % NUM_QUEUES;
           wait_cycles(300 + $urandom % 3000);
+          if (hit_park) begin
+            wait_refusal();
+            q = refused_queue;
+          end
           abort_nxt[q] = 1;
           wait_cycles(4);
           // the queue stays ABORTING until none of its jobs is open
@@ -1550,6 +1714,7 @@ module tb_seq;
     if (!$value$plusargs("rr_slow=%d", rr_slow)) rr_slow = 0;
     if (!$value$plusargs("rst_gap=%d", rst_gap)) rst_gap = 1000;
     if (!$value$plusargs("inject=%d", inject)) inject = 0;
+    if (!$value$plusargs("hit_park=%d", hit_park)) hit_park = 0;
 
     chan_rst = 0;
     chan_rst_nxt = 0;
@@ -1590,6 +1755,10 @@ module tb_seq;
     foreach (slot_state[s]) slot_state[s] = SL_FREE;
     ack_wait = -1;
     strm_slot_cur = -1;
+    pend_resume = 0;
+    park_pend_prev = '0;
+    park_idle_die = -1;
+    park_idle_next = -1;
     dispatch_stop = 64'h7FFF_FFFF;
     num_jobs = 0;
     $display("test %s seed %0d early ready %0d", test_name, seed, early_ready);
@@ -1627,6 +1796,11 @@ module tb_seq;
     end
     $display("jobs %0d, sectors %0d, slots %0d, refusals %0d, sequencer frees %0d", jobs_ended,
              sectors_streamed, allocs, refusals, seq_frees);
+    $display("park events %0d, resumes %0d, jobs passing a parked one %0d, parked jobs ended by the job table %0d, idle checks %0d",
+             parks_seen, resumes, park_passes, park_kills, park_idle_checks);
+    // Without aborts and channel resets every refusal hands its job back.
+    if (status_count[ST_ABORTED] == 0 && status_count[ST_CHANNEL_RESET] == 0 && refusals != parks_seen)
+      fail($sformatf("%0d refusals but %0d park events", refusals, parks_seen));
     if (meta_pct > 0) $display("metadata-only jobs %0d, sectors %0d", meta_jobs_ended, meta_sectors);
     if (spread) begin
       for (int d = 0; d < NDIE; d++) if (jobs_on_die[d] == 0) fail($sformatf("no job ran on die %0d", d));

@@ -1,0 +1,469 @@
+// Slot refusals, frees, cap writes and array reads of parked jobs, and a probe on ilc_top's nets.
+package ilc_tb_park_pkg;
+
+  import ilc_pkg::NUM_CHAN;
+  import ilc_pkg::NUM_QUEUES;
+  import ilc_pkg::MAX_SECTORS;
+  import ilc_pkg::SLOTS_PER_BANK;
+  import ilc_pkg::RSV_PER_BANK;
+  import ilc_pkg::RSV_PER_CHAN;
+  import ilc_pkg::NUM_SLOTS;
+  import ilc_pkg::sect_ctx_t;
+  import ilc_pkg::jobend_t;
+  import ilc_tb_env_pkg::*;
+  import ilc_tb_sb_pkg::*;
+
+  // The allocator sees a free up to four cycles late and a cap write a few cycles after its
+  // handshake, so an event this many cycles before a refusal still counts as after it.
+  localparam int EVENT_SLACK = 8;
+
+  // The specification's bound from a parked job's last data-out step to the array read of
+  // another queue's job on the idle die
+  localparam int HANDOVER_BOUND = 64;
+
+  localparam int V_NO_EVENT = 0;       // array read with no free or cap write since the refusal
+  localparam int V_REFUSED_AGAIN = 1;  // parked job refused after its offer with a hold
+  localparam int V_NO_READ = 2;        // granted again without an array read
+  localparam int V_NO_PARK_END = 3;    // no park job-end after a refusal
+  localparam int V_BAD_PARK_END = 4;   // park job-end with the wrong fields
+  localparam int V_KINDS = 5;
+
+  bit probe_on;                  // set by the bound probe
+  bit trace;
+
+  // One step on a channel's PHY port, stopped in the cycle its ready returns
+  class phy_step;
+    int op;
+    int ce;
+    int arg;
+    longint unsigned take;
+    longint unsigned stop;
+  endclass
+
+  // An array read (00h, five address cycles, 30h) as sent on the PHY port
+  class array_read;
+    int chan;
+    int die;
+    int row;
+    int column;
+    bit own;                     // the job's own read, not a re-read of a streamed sector
+    longint unsigned start;      // 00h taken
+    phy_step prior;             // the channel's step before the 00h
+  endclass
+
+  // A refused slot request and what followed it
+  class refusal;
+    int chan;
+    int die;
+    int queue;
+    int job;
+    int row;
+    int sector;
+    int rel;
+    longint unsigned cycle;
+    bit handed_back;             // park job-end seen
+    bit read_again;              // own array read seen since
+    int repeats;                 // refusals of the same request since
+    bit channel_full;            // every reserved slot of the channel held
+    longint unsigned resume_read;
+    string event_seen;
+  endclass
+
+  class park_log;
+    array_read reads[$];
+    array_read own_reads[int unsigned][$];   // by page
+    refusal refusals[$];
+    refusal open[int unsigned];              // by page, until the job's next grant
+    int refusals_of[int unsigned];
+    int grants;
+    bit held[NUM_SLOTS];
+    int full_refusals;           // refused with the channel's reserved slots all held
+    int repeat_refusals;         // parked jobs refused again after an offer without a hold
+
+    // Latest events that can let a parked job take a slot
+    longint unsigned rsv_free[NUM_CHAN];
+    longint unsigned shared_free;
+    longint unsigned shared_cap_write[NUM_QUEUES];
+    longint unsigned rcv_cap_write;
+
+    // Violations by kind, each counted and the first few printed
+    int count[V_KINDS];
+    string notes[$];
+
+    function automatic int unsigned key(int chan, int die, int row);
+      return {chan[1:0], die[2:0], row[23:0]};
+    endfunction
+
+    function automatic void violation(int kind, string msg);
+      count[kind]++;
+      if (notes.size() >= 24) return;
+      notes.push_back($sformatf("%0d: %s", cycle, msg));
+      $display("%0d: park: %s", cycle, msg);
+    endfunction
+
+    function automatic string page_name(int chan, int die, int row);
+      return $sformatf("page %0d.%0d.%06h", chan, die, row);
+    endfunction
+
+    // SLOT ANSWERS
+    function automatic bit channel_full(int chan);
+      int n;
+      n = 0;
+      for (int s = 0; s < NUM_SLOTS; s++)
+        if (held[s] && s % SLOTS_PER_BANK < RSV_PER_BANK && s / SLOTS_PER_BANK / 2 == chan) n++;
+      return n == RSV_PER_CHAN;
+    endfunction
+
+    function automatic void answer(sect_ctx_t ctx, bit ok, int slot);
+      int unsigned k;
+      k = key(ctx.chan, ctx.die, ctx.row);
+      if (ok) begin
+        grants++;
+        held[slot] = 1;
+        if (open.exists(k)) begin
+          if (!open[k].read_again)
+            violation(V_NO_READ,
+                      $sformatf("%s queue %0d sector %0d granted after its refusal at %0d without an array read",
+                                page_name(ctx.chan, ctx.die, ctx.row), ctx.queue, ctx.sector, open[k].cycle));
+          if (!open[k].handed_back)
+            violation(V_NO_PARK_END,
+                      $sformatf("%s queue %0d refused at %0d and granted again without a park job-end",
+                                page_name(ctx.chan, ctx.die, ctx.row), ctx.queue, open[k].cycle));
+          open.delete(k);
+        end
+        return;
+      end
+      // The first two offers after a refusal hold no slot, so the job may be
+      // refused twice more. Its next offer holds a slot for it.
+      if (open.exists(k)) begin
+        open[k].repeats++;
+        if (open[k].repeats <= 2) repeat_refusals++;
+        if (open[k].repeats == 3)
+          violation(V_REFUSED_AGAIN,
+                    $sformatf("%s queue %0d sector %0d refused a fourth time, first at %0d (%s)",
+                              page_name(ctx.chan, ctx.die, ctx.row), ctx.queue, ctx.sector,
+                              open[k].cycle, open[k].read_again ? "after its array read" : "no array read between"));
+        return;
+      end
+      begin
+        refusal r;
+        r = new;
+        r.chan = ctx.chan;
+        r.die = ctx.die;
+        r.queue = ctx.queue;
+        r.job = ctx.job;
+        r.row = ctx.row;
+        r.sector = ctx.sector;
+        r.rel = ctx.rel;
+        r.cycle = cycle;
+        r.channel_full = channel_full(r.chan);
+        full_refusals += r.channel_full;
+        refusals.push_back(r);
+        open[k] = r;
+        refusals_of[k]++;
+        if (trace)
+          $display("%0d: park trace: %s queue %0d job %0d refused at sector %0d (relative %0d)", cycle,
+                   page_name(r.chan, r.die, r.row), r.queue, r.job, r.sector, r.rel);
+      end
+    endfunction
+
+    // JOB ENDS
+    function automatic void job_end(int chan, jobend_t e);
+      foreach (open[k]) begin
+        refusal r;
+        r = open[k];
+        if (r.chan != chan || r.job != int'(e.job) || r.handed_back) continue;
+        if (e.park !== 1'b1) begin
+          violation(V_NO_PARK_END,
+                    $sformatf("%s queue %0d refused at %0d, job-end of job %0d with park %b status %0d",
+                              page_name(r.chan, r.die, r.row), r.queue, r.cycle, r.job, e.park, e.status));
+        end else if (int'(e.resume) != r.rel || e.status != ilc_pkg::ST_OK || e.unread != '0) begin
+          violation(V_BAD_PARK_END,
+                    $sformatf("%s queue %0d park job-end resume %0d status %0d unread %h, refused at relative sector %0d",
+                              page_name(r.chan, r.die, r.row), r.queue, e.resume, e.status, e.unread, r.rel));
+        end
+        r.handed_back = 1;
+      end
+    endfunction
+
+    // FREES AND CAP WRITES
+    function automatic void slot_free(int slot);
+      int bank;
+      held[slot] = 0;
+      bank = slot / SLOTS_PER_BANK;
+      if (slot % SLOTS_PER_BANK < RSV_PER_BANK) rsv_free[bank / 2] = cycle;
+      else shared_free = cycle;
+    endfunction
+
+    function automatic void reg_write(int unsigned addr);
+      if (addr == R_DIE_RCV_CAP) rcv_cap_write = cycle;
+      if (addr >= 'h100 && addr < 'h100 + 'h40 * NUM_QUEUES && (addr & 'h3F) == Q_SHARED_CAP)
+        shared_cap_write[(addr - 'h100) / 'h40] = cycle;
+    endfunction
+
+    // ARRAY READS
+    // A read is the job's own when no data-out of its sector has been seen, because a re-read
+    // is always of a sector that was streamed. Tests give every job a fresh page.
+    function automatic void read_seen(array_read a, int sector_bytes);
+      int unsigned k;
+      int sector;
+      sector_read found[$];
+      k = key(a.chan, a.die, a.row);
+      sector = sector_bytes > 0 ? a.column / sector_bytes : -1;
+      if (sector >= 0) store.reads_of(a.chan, a.die, a.row, sector, 0, found);
+      a.own = sector >= 0 && sector < MAX_SECTORS && found.size() == 0;
+      reads.push_back(a);
+      if (!a.own) return;
+      own_reads[k].push_back(a);
+      if (trace)
+        $display("%0d: park trace: array read of %s sector %0d", cycle, page_name(a.chan, a.die, a.row),
+                 sector);
+      if (open.exists(k) && !open[k].read_again) begin
+        refusal r;
+        longint unsigned since;
+        r = open[k];
+        r.read_again = 1;
+        r.resume_read = a.start;
+        since = r.cycle > EVENT_SLACK ? r.cycle - EVENT_SLACK : 0;
+        if (rsv_free[r.chan] >= since) r.event_seen = $sformatf("reserved free at %0d", rsv_free[r.chan]);
+        else if (shared_free >= since) r.event_seen = $sformatf("shared free at %0d", shared_free);
+        else if (shared_cap_write[r.queue] >= since)
+          r.event_seen = $sformatf("SHARED_CAP write at %0d", shared_cap_write[r.queue]);
+        else if (rcv_cap_write >= since) r.event_seen = $sformatf("DIE_RCV_CAP write at %0d", rcv_cap_write);
+        else
+          violation(V_NO_EVENT,
+                    $sformatf("%s queue %0d refused at %0d, array read at %0d with no free or cap write between",
+                              page_name(r.chan, r.die, r.row), r.queue, r.cycle, a.start));
+      end
+    endfunction
+
+    // Own array reads of a page, oldest first
+    function automatic int own_count(int chan, int die, int row);
+      int unsigned k;
+      k = key(chan, die, row);
+      return own_reads.exists(k) ? own_reads[k].size() : 0;
+    endfunction
+
+    function automatic array_read own_read(int chan, int die, int row, int index);
+      int unsigned k;
+      k = key(chan, die, row);
+      if (!own_reads.exists(k) || index >= own_reads[k].size()) return null;
+      if (index < 0) return own_reads[k][own_reads[k].size() - 1];
+      return own_reads[k][index];
+    endfunction
+
+    function automatic refusal first_refusal(int chan, int die, int row);
+      foreach (refusals[i])
+        if (refusals[i].chan == chan && refusals[i].die == die && refusals[i].row == row) return refusals[i];
+      return null;
+    endfunction
+
+    function automatic int violations();
+      int n;
+      n = 0;
+      foreach (count[i]) n += count[i];
+      return n;
+    endfunction
+
+    function automatic void report(string what);
+      int read_again;
+      read_again = 0;
+      foreach (refusals[i]) read_again += refusals[i].read_again;
+      $display("%s: %0d refusals on %0d pages (%0d with the channel's reserved slots all held), %0d followed by an own array read, %0d grants, %0d array reads (%0d own)",
+               what, refusals.size(), refusals_of.num(), full_refusals, read_again, grants, reads.size(),
+               own_total());
+      $display("%s: refused again after an offer without a hold %0d, no event before the read %0d, refused a fourth time %0d, granted without a read %0d, no park job-end %0d, wrong park job-end %0d",
+               what, repeat_refusals, count[V_NO_EVENT], count[V_REFUSED_AGAIN], count[V_NO_READ], count[V_NO_PARK_END],
+               count[V_BAD_PARK_END]);
+      foreach (notes[i]) $display("  %s", notes[i]);
+    endfunction
+
+    function automatic int own_total();
+      int n;
+      n = 0;
+      foreach (own_reads[k]) n += own_reads[k].size();
+      return n;
+    endfunction
+  endclass
+
+  park_log plog = new;
+
+  // BOUND ON THE DIE'S NEXT JOB
+  // Cycles from the end of the channel's last step before the other job's first array read,
+  // or from the parked job's refusal when that is later, to the 00h of that read. The step
+  // before is the parked job's last data-out step while nothing else runs on the channel.
+  // Returns -1 when the other job has no array read after the refusal, -2 when the parked
+  // job was never refused and -3 when the other job's read came first.
+  function automatic longint other_read_gap(tb_job parked, tb_job other, output string note);
+    refusal r;
+    array_read a;
+    longint unsigned from;
+    note = "";
+    r = plog.first_refusal(parked.chan, parked.die, parked.row);
+    a = plog.own_read(other.chan, other.die, other.row, 0);
+    if (r == null) return -2;
+    if (a == null) return -1;
+    if (a.start < r.cycle) return -3;
+    from = r.cycle;
+    if (a.prior != null && a.prior.stop > from) from = a.prior.stop;
+    note = $sformatf("refusal at %0d, step before the read op %0d die %0d ended at %0d, 00h at %0d",
+                     r.cycle, a.prior == null ? -1 : a.prior.op, a.prior == null ? -1 : a.prior.ce,
+                     a.prior == null ? 0 : a.prior.stop, a.start);
+    return longint'(a.start - from);
+  endfunction
+
+  // Bytes of a sector on flash for the page, or 0 when the testbench holds no such page
+  function automatic int page_sector_len(int chan, int die, int row);
+    nand_page p;
+    p = store.find(chan, die, row);
+    return p == null ? 0 : p.len;
+  endfunction
+
+endpackage
+
+`ifdef ILC_TB_PARK_PROBE
+// Allocator answers, frees, job ends, register writes and PHY steps, read from ilc_top's nets.
+module ilc_tb_park_probe
+  import ilc_pkg::*;
+#(
+  parameter int NUM_FREE_PORTS = 2 + NUM_CHAN
+) (
+  input logic                                  clk,
+  input logic                                  rst_n,
+  input logic [NUM_CHAN-1:0]                   step_valid,
+  input logic [NUM_CHAN-1:0]                   step_ready,
+  input logic [NUM_CHAN-1:0][2:0]              step_op,
+  input logic [NUM_CHAN-1:0][DIE_W-1:0]        step_ce,
+  input logic [NUM_CHAN-1:0][15:0]             step_arg,
+  input logic [NUM_CHAN-1:0]                   alloc_req,
+  input sect_ctx_t                             alloc_ctx [NUM_CHAN],
+  input logic [NUM_CHAN-1:0]                   alloc_ack,
+  input logic [NUM_CHAN-1:0]                   alloc_ok,
+  input logic [SLOT_W-1:0]                     alloc_slot [NUM_CHAN],
+  input logic [NUM_FREE_PORTS-1:0]             free_valid,
+  input logic [SLOT_W-1:0]                     free_slot [NUM_FREE_PORTS],
+  input logic [NUM_CHAN-1:0]                   jobend_valid,
+  input logic [NUM_CHAN-1:0]                   jobend_ready,
+  input jobend_t                               jobend [NUM_CHAN],
+  input logic                                  awvalid,
+  input logic                                  awready,
+  input logic [CSR_AW-1:0]                     awaddr,
+  input logic                                  wvalid,
+  input logic                                  wready
+);
+  import ilc_tb_env_pkg::*;
+  import ilc_tb_park_pkg::*;
+
+  localparam int OP_CMD = 0;
+  localparam int OP_ADDR = 1;
+  localparam int OP_DOUT = 4;
+
+  phy_step last_step [NUM_CHAN];
+  phy_step open_step [NUM_CHAN];
+  array_read building [NUM_CHAN];
+  int naddr [NUM_CHAN];
+  byte unsigned addr [NUM_CHAN][5];
+  bit aw_seen;
+  bit w_seen;
+  logic [CSR_AW-1:0] write_addr;
+
+  initial begin
+    probe_on = 1;
+    trace = $test$plusargs("park_trace");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      aw_seen = 0;
+      w_seen = 0;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        open_step[c] = null;
+        building[c] = null;
+      end
+    end else begin
+      // PHY STEPS
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (open_step[c] != null && step_ready[c] === 1'b1) begin
+          open_step[c].stop = cycle;
+          open_step[c] = null;
+        end
+        if (step_valid[c] === 1'b1 && step_ready[c] === 1'b1) begin
+          phy_step s;
+          s = new;
+          s.op = step_op[c];
+          s.ce = step_ce[c];
+          s.arg = step_arg[c];
+          s.take = cycle;
+          if (s.op == OP_CMD && s.arg[7:0] == 8'h00) begin
+            building[c] = new;
+            building[c].chan = c;
+            building[c].die = s.ce;
+            building[c].start = cycle;
+            building[c].prior = last_step[c];
+            naddr[c] = 0;
+          end else if (s.op == OP_ADDR && building[c] != null) begin
+            if (naddr[c] < 5) addr[c][naddr[c]] = s.arg[7:0];
+            naddr[c]++;
+          end else if (s.op == OP_CMD && s.arg[7:0] == 8'h30 && building[c] != null) begin
+            if (naddr[c] == 5) begin
+              building[c].column = addr[c][0] | (int'(addr[c][1]) << 8);
+              building[c].row = addr[c][2] | (int'(addr[c][3]) << 8) | (int'(addr[c][4]) << 16);
+              plog.read_seen(building[c], page_sector_len(c, building[c].die, building[c].row));
+            end
+            building[c] = null;
+          end else if (s.op != OP_ADDR) begin
+            building[c] = null;
+          end
+          open_step[c] = s;
+          last_step[c] = s;
+        end
+      end
+
+      // SLOT ANSWERS, FREES AND JOB ENDS
+      for (int c = 0; c < NUM_CHAN; c++)
+        if (alloc_req[c] === 1'b1 && alloc_ack[c] === 1'b1) plog.answer(alloc_ctx[c], alloc_ok[c] === 1'b1, int'(alloc_slot[c]));
+      for (int k = 0; k < NUM_FREE_PORTS; k++)
+        if (free_valid[k] === 1'b1) plog.slot_free(int'(free_slot[k]));
+      for (int c = 0; c < NUM_CHAN; c++)
+        if (jobend_valid[c] === 1'b1 && jobend_ready[c] === 1'b1) plog.job_end(c, jobend[c]);
+
+      // REGISTER WRITES
+      if (awvalid === 1'b1 && awready === 1'b1) begin
+        write_addr = awaddr;
+        aw_seen = 1;
+      end
+      if (wvalid === 1'b1 && wready === 1'b1) w_seen = 1;
+      if (aw_seen && w_seen) begin
+        plog.reg_write(int'(write_addr) & ~3);
+        aw_seen = 0;
+        w_seen = 0;
+      end
+    end
+  end
+endmodule
+
+bind ilc_top ilc_tb_park_probe u_park_probe (
+  .clk          (i_clk),
+  .rst_n        (i_rst_n),
+  .step_valid   (o_phy_step_valid),
+  .step_ready   (i_phy_step_ready),
+  .step_op      (o_phy_step_op),
+  .step_ce      (o_phy_step_ce),
+  .step_arg     (o_phy_step_arg),
+  .alloc_req    (alloc_req),
+  .alloc_ctx    (alloc_ctx),
+  .alloc_ack    (alloc_ack),
+  .alloc_ok     (alloc_ok),
+  .alloc_slot   (alloc_slot),
+  .free_valid   (free_valid),
+  .free_slot    (free_slot),
+  .jobend_valid (jobend_valid),
+  .jobend_ready (jobend_ready),
+  .jobend       (jobend),
+  .awvalid      (i_csr_awvalid),
+  .awready      (o_csr_awready),
+  .awaddr       (i_csr_awaddr),
+  .wvalid       (i_csr_wvalid),
+  .wready       (o_csr_wready)
+);
+`endif
