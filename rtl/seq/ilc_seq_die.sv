@@ -147,6 +147,8 @@ module ilc_seq_die
   status_e rr_status_nxt[NDIE];
   logic [NDIE-1:0] under_r;  // a parked job waits beneath the re-read
   logic [NDIE-1:0] under_nxt;
+  logic [NDIE-1:0] unread_r;  // and has not read its page since its dispatch
+  logic [NDIE-1:0] unread_nxt;
   logic [NDIE-1:0] drop_pend_r;
   logic [NDIE-1:0] drop_pend_nxt;
 
@@ -174,6 +176,7 @@ module ilc_seq_die
   logic [NDIE-1:0] rr_done;
   logic [NDIE-1:0] under_end;  // the job beneath ends for its queue's abort
   logic [NDIE-1:0] under_stay;
+  phase_e resume_phase[NDIE];  // phase of the job beneath once its re-read is over
 
   // IDLE AND OPEN FLAGS
   logic [NDIE-1:0] idle_r;
@@ -218,6 +221,7 @@ module ilc_seq_die
       rr_done[d] = rr_act_r[d] && phase_r[d] == PH_FIN && !i_strm_rr[d];
       under_end[d] = under_r[d] && aborting[d] && !i_strm_job[d];
       under_stay[d] = under_r[d] && !under_end[d];
+      resume_phase[d] = (unread_r[d] && !i_rr_pend[d]) ? PH_READ : PH_PARK;
       o_hold_drop[d] = hold_valid_r[d] && !keeps_hold[d];
       o_need_ofs[d] = tgt_ofs_r[d] != ofs_r[d];
     end
@@ -303,6 +307,7 @@ module ilc_seq_die
     rr_act_nxt = rr_act_r;
     rr_fail_nxt = rr_fail_r;
     under_nxt = under_r;
+    unread_nxt = unread_r;
     drop_pend_nxt = drop_pend_r;
 
     // Start columns; a die that timed out in its reset and is still busy
@@ -344,7 +349,7 @@ module ilc_seq_die
         if (i_eng_end) begin
           case (i_run_prog)
             PG_RESET: begin
-              phase_nxt[d] = under_stay[d] ? PH_PARK : PH_IDLE;
+              phase_nxt[d] = under_stay[d] ? resume_phase[d] : PH_IDLE;
               under_nxt[d] = 1'b0;
               pass_nxt[d]  = 1'b0;
               dead_nxt[d]  = 1'b0;
@@ -428,9 +433,16 @@ module ilc_seq_die
           phase_nxt[d] = PH_FIN;
           end_park_nxt[d] = 1'b1;
           refused_nxt[d] = 1'b0;
-        end else if (phase_r[d] inside {PH_READ, PH_DOUT} && rr_pend_r[d] && !alloc_here[d]) begin
+        end else if (phase_r[d] == PH_DOUT && rr_pend_r[d] && !alloc_here[d]) begin
           phase_nxt[d]   = PH_PARK;
           refused_nxt[d] = 1'b0;
+          unread_nxt[d]  = 1'b0;
+        end else if (phase_r[d] == PH_READ && rr_pend_r[d] && i_rr_pend[d] && !alloc_here[d]) begin
+          phase_nxt[d]   = PH_PARK;
+          refused_nxt[d] = 1'b0;
+          unread_nxt[d]  = 1'b1;
+        end else if (phase_r[d] == PH_PARK && unread_r[d] && !under_r[d] && !i_rr_pend[d]) begin
+          phase_nxt[d] = PH_READ;
         end
       end else if (phase_r[d] == PH_READ && rr_abort[d]) begin
         phase_nxt[d] = PH_FIN;
@@ -440,7 +452,7 @@ module ilc_seq_die
 
       if (phase_r[d] == PH_SUSP && expired_r[d] && !ready[d]) begin
         if (prog_r[d] == PG_RESET) begin
-          phase_nxt[d] = under_stay[d] ? PH_PARK : PH_IDLE;
+          phase_nxt[d] = under_stay[d] ? resume_phase[d] : PH_IDLE;
           under_nxt[d] = 1'b0;
           pass_nxt[d]  = 1'b0;
           dead_nxt[d]  = 1'b1;
@@ -470,7 +482,7 @@ module ilc_seq_die
       if (rr_done[d]) begin
         rr_act_nxt[d] = 1'b0;
         if (rr_fail_r[d]) drop_pend_nxt[d] = 1'b1;
-        phase_nxt[d] = rst_after_r[d] ? PH_RST : under_stay[d] ? PH_PARK : PH_IDLE;
+        phase_nxt[d] = rst_after_r[d] ? PH_RST : under_stay[d] ? resume_phase[d] : PH_IDLE;
         if (!rst_after_r[d]) under_nxt[d] = 1'b0;
         rst_after_nxt[d] = 1'b0;
       end else if (!rr_act_r[d] && phase_r[d] == PH_FIN && !i_strm_job[d]) begin
@@ -499,6 +511,7 @@ module ilc_seq_die
         next_nxt[d] = '0;
         refused_nxt[d] = 1'b0;
         end_park_nxt[d] = 1'b0;
+        unread_nxt[d] = 1'b0;
       end
       if (i_rr_hot[d]) begin
         phase_nxt[d]   = PH_LOAD;
@@ -519,6 +532,7 @@ module ilc_seq_die
       if (i_start_hot[d]) begin
         phase_nxt[d] = PH_RUN;
         prog_nxt[d]  = i_start_prog;
+        if (!rr_act_r[d] && !under_r[d]) unread_nxt[d] = 1'b0;
       end
       if (i_run_hot[d] && i_stop_park) phase_nxt[d] = refused_r[d] ? PH_FIN : PH_PARK;
     end
@@ -548,6 +562,7 @@ module ilc_seq_die
         end
         rr_act_nxt[d] = 1'b0;
         under_nxt[d] = 1'b0;
+        unread_nxt[d] = 1'b0;
         phase_nxt[d] = PH_RST;
         pass_nxt[d] = 1'b1;
         rst_after_nxt[d] = 1'b0;
@@ -579,6 +594,7 @@ module ilc_seq_die
       rr_act_r <= '0;
       rr_fail_r <= '0;
       under_r <= '0;
+      unread_r <= '0;
       drop_pend_r <= '0;
     end else begin
       for (int d = 0; d < NDIE; d++) begin
@@ -601,6 +617,7 @@ module ilc_seq_die
       rr_act_r <= rr_act_nxt;
       rr_fail_r <= rr_fail_nxt;
       under_r <= under_nxt;
+      unread_r <= unread_nxt;
       drop_pend_r <= drop_pend_nxt;
     end
   end
@@ -718,6 +735,18 @@ module ilc_seq_die
   a_take_disp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rr_hot & i_disp_hot) == '0)
   else $error("ilc_seq_die: dispatch and re-read into one die in one cycle");
+
+  // A job that has not read its page since its dispatch asks for no slot
+  for (genvar d = 0; d < NDIE; d++) begin : g_unread
+    a_unread_park :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (phase_r[d] == PH_PARK && unread_r[d] && !rr_act_r[d]) |-> rr_pend_r[d])
+    else $error("ilc_seq_die: die %0d parked before its array read with no re-read waiting", d);
+    a_unread_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_here[d] |-> !unread_r[d])
+    else $error("ilc_seq_die: die %0d asks for a slot before its array read", d);
+  end
+
   retry_row_t tgt_want;
   logic [2:0] run_reads;
 
