@@ -214,9 +214,10 @@ whose channel is in reset in cycle m is cleared from cycle m + 1. The
 allocator's counts still include a dropped hold in cycle m + 1. A hold
 whose request is decided in a cycle where the hold would be dropped is
 taken, not dropped. ``ilc_jobq`` pulses ``o_park_end`` with the die and
-queue of a job that had parked when the job ends (its final ``jobend`` or a
-kill), and the allocator drops an unused hold of that die and queue from
-the next cycle. At most one job of a queue is parked on a die, because later
+queue of a job that had parked when it takes the job's final ``jobend``,
+and the allocator drops an unused hold of that die and queue from the next
+cycle. A kill needs no pulse, because the abort or channel reset behind it
+drops the holds itself. At most one job of a queue is parked on a die, because later
 jobs of that queue on the die wait behind it, so a die and queue name their
 parked job.
 

@@ -153,6 +153,8 @@ module ilc_jobq
   status_e                               kill_status;
   logic                                  fin;
   logic [JOB_W-1:0]                      fin_job;
+  logic                                  job_end;       // final job end taken
+  logic [JOB_W-1:0]                      job_end_job;
   logic [NUM_JOBS-1:0][QUEUE_W-1:0]      job_queue;
   logic [NUM_JOBS-1:0][COUNT_W-1:0]      job_count;
   logic [NUM_JOBS-1:0]                   job_crhit;
@@ -477,6 +479,8 @@ module ilc_jobq
     .o_kill_status  (kill_status),
     .i_fin          (fin),
     .i_fin_job      (fin_job),
+    .i_end          (job_end),
+    .i_end_job      (job_end_job),
     .i_release      (release_valid),
     .i_release_job  (release_job),
     .o_job_queue    (job_queue),
@@ -524,6 +528,8 @@ module ilc_jobq
     .o_park         (park),
     .o_park_job     (park_job),
     .o_park_resume  (park_resume),
+    .o_end          (job_end),
+    .o_end_job      (job_end_job),
     .o_fin          (fin),
     .o_fin_job      (fin_job),
     .o_list_ne      (list_ne),

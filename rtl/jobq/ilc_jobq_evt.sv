@@ -37,6 +37,8 @@ module ilc_jobq_evt
   output logic                                o_park,
   output logic [JOB_W-1:0]                    o_park_job,
   output logic [SECT_W-1:0]                   o_park_resume,
+  output logic                                o_end,        // final job end taken
+  output logic [JOB_W-1:0]                    o_end_job,
 
   // FINISHED JOBS
   output logic                                o_fin,
@@ -288,6 +290,8 @@ module ilc_jobq_evt
 
   // A parking job end hands its job back to the table and changes no count.
   assign o_park = s1_r && (s1_ev_r.kind == EV_JOBEND) && s1_ev_r.park;
+  assign o_end = s1_r && (s1_ev_r.kind == EV_JOBEND) && !s1_ev_r.park;
+  assign o_end_job = s1_ev_r.job;
   assign o_park_job = s1_ev_r.job;
   assign o_park_resume = s1_ev_r.rel;
 

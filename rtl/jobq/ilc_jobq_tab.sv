@@ -32,6 +32,8 @@ module ilc_jobq_tab
   // JOB LIFE
   input  logic                                    i_fin,
   input  logic [JOB_W-1:0]                        i_fin_job,
+  input  logic                                    i_end,
+  input  logic [JOB_W-1:0]                        i_end_job,
   input  logic                                    i_release,
   input  logic [JOB_W-1:0]                        i_release_job,
   output logic [NUM_JOBS-1:0][QUEUE_W-1:0]        o_job_queue,
@@ -345,14 +347,17 @@ module ilc_jobq_tab
   // The final end of a job that had parked lets the allocator drop a hold
   // that the job never used, for example after a die timeout in its array
   // read. Kills need no such pulse, because an abort or a channel reset
-  // drops the holds of its queue or channel.
+  // drops the holds of its queue or channel. The pulse follows the job end
+  // taken from the sequencer, not the job's completion, because the next job
+  // of the die and queue may park before the last sector completes, and its
+  // wait bit and hold must stay.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) park_end_r <= 1'b0;
-    else park_end_r <= i_fin && was_parked_r[i_fin_job];
+    else park_end_r <= i_end && was_parked_r[i_end_job];
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fin) park_end_dq_r <= {gdie_r[i_fin_job], queue_r[i_fin_job]};
+    if (i_end) park_end_dq_r <= {gdie_r[i_end_job], queue_r[i_end_job]};
   end
 
   assign o_park_end = park_end_r;
