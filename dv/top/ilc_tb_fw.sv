@@ -49,6 +49,7 @@ package ilc_tb_fw_pkg;
   int fw_released[8];
   int fw_rejected[8];
   int fw_timeouts[8];            // answers expected to lose against the timeout
+  tb_job fw_withheld[$];         // jobs of the sectors left unanswered under FW_NEVER, in order
   int fw_ambiguous;              // answers too close to the timeout to predict
   int fw_missed;                 // ready slots that were freed before the handler read them
 
@@ -618,6 +619,7 @@ package ilc_tb_fw_pkg;
       FW_NEVER: begin
         sb.mbx_answer(v.job, v.sector, MBX_TIMEOUT, positions);
         fw_timeouts[q]++;
+        fw_withheld.push_back(v.job);
         fw_end_of[fw_key(v.job, v.sector)] = FW_NO_COMMAND;
         return;
       end

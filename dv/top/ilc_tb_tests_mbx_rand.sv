@@ -285,6 +285,24 @@ package ilc_tb_mbx_rand_pkg;
       return sb.jobs.exists(j.id) && (q < 0 || j.queue == q) && (c < 0 || j.chan == c);
     endfunction
 
+    // The first sector that firmware leaves unanswered and no cut has taken must reach its
+    // timeout, so a cut that would take its job waits until the job has ended.
+    function automatic tb_job withheld_job();
+      foreach (fw_withheld[i])
+        if (!cut_status_of.exists(fw_withheld[i].id)) return fw_withheld[i];
+      return null;
+    endfunction
+
+    task automatic spare_withheld(int q, int c);
+      tb_job j;
+      longint unsigned start;
+      j = withheld_job();
+      if (j == null || !is_victim(j, q, c)) return;
+      $display("%0d: cut waits for tag %0h, whose sector firmware leaves to time out", cycle, j.tag);
+      start = cycle;
+      while (is_victim(j, q, c) && cycle - start < 4 * period + 60_000) tick(128);
+    endtask
+
     // Wait until a mailbox sector of the victim is at the aimed point, or at any point once
     // half the time is gone. The fourth aim is a handler at work on a victim's sector.
     task automatic wait_victim_sector(int q, int c, output int found_chan,
@@ -430,9 +448,11 @@ package ilc_tb_mbx_rand_pkg;
         wait_victim_sector(q, -1, found_chan);
         if (found_chan >= 0) c = found_chan;
       end
+      spare_withheld(q, c);
       cut_active = 1;
       while (feeding) tick();
       tick($urandom_range(1500));
+      spare_withheld(q, c);
       $display("%0d: %s %0d", cycle, by_reset ? "channel reset" : "abort of queue",
                by_reset ? c : q);
       mark_victims(q, c, by_reset ? ST_CHANNEL_RESET : ST_ABORTED);
