@@ -1238,7 +1238,10 @@ Sharing rules
   still counts against its queue's cap, and a hold dropped in cycle n-3 or
   later still counts as held. Frees are registered where they enter the
   buffer, and the count lags further because the freed slot's queue is
-  looked up and registered before the count moves.
+  looked up and registered before the count moves. A request answered in
+  cycle n is judged, for its grant and for this rule, against the
+  ``SHARED_CAP`` that the register held in cycle n-2, so a cap write applies
+  to answers from the second cycle after the register takes the new value.
 * There are eight soft slots. Soft slot c is reserved for channel c, and the
   other four are shared. A sector takes its channel's reserved soft slot when
   it is free, otherwise a shared one while its queue holds fewer shared soft

@@ -172,7 +172,9 @@ cycle after the answer.
 
 The allocator registers each request and its context where they enter. It
 decides in the cycle before the answer, from the registered request and
-from candidates registered in the cycle before the decision. The registered
+from candidates registered in the cycle before the decision. The
+``SHARED_CAP`` fields are registered at the allocator's input as well, so a
+decision and the offers of a cycle use the caps of the cycle before. The registered
 copy of a request in the cycle after its answer is ignored. The allocator
 makes a decision or gives a hold only in a cycle that follows one with
 neither, and when requests and an offer both wait in such a cycle, the one

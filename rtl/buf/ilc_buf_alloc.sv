@@ -311,6 +311,16 @@ module ilc_buf_alloc
     for (int c = 0; c < NUM_CHAN; c++) req_hot[c] = NUM_DQ'(req_pair_r[c]) << (c * DQ_CHAN);
   end
 
+  // CAP REGISTER
+  // The shared caps are registered at the edge because they come from the
+  // register block. A cap write therefore reaches the decision a cycle later.
+  logic [NUM_QUEUES-1:0][5:0]          shared_cap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) shared_cap_r <= '0;
+    else shared_cap_r <= i_shared_cap;
+  end
+
   // DECISION
   // Candidates and rooms come from the state of the previous cycle, so a
   // decision or a hold is made only when the previous cycle made neither.
@@ -361,7 +371,7 @@ module ilc_buf_alloc
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (req_queue[c][q]) begin
           req_cnt[c] = req_cnt[c] | shared_cnt_r[q];
-          req_cap[c] = req_cap[c] | i_shared_cap[q];
+          req_cap[c] = req_cap[c] | shared_cap_r[q];
         end
       end
       rcv_block[c] = (req_hot[c] & rcv_full_r) != '0;
@@ -475,7 +485,7 @@ module ilc_buf_alloc
   always_comb begin
     sh_room = list_cnt_r > sh_hold_r;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      queue_room[q] = shared_cnt_r[q] < i_shared_cap[q];
+      queue_room[q] = shared_cnt_r[q] < shared_cap_r[q];
     end
     refused = '0;
     granted = '0;

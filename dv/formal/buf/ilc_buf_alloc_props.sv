@@ -289,12 +289,14 @@ module ilc_buf_alloc_props
   end
 
   // DECISION CYCLE
-  // Candidates are registered, so a decision sees the slots held one cycle
-  // before it. The answer arrives in the cycle after the decision.
+  // Candidates and caps are registered, so a decision sees the slots held
+  // and the caps of one cycle before it. The answer arrives in the cycle
+  // after the decision.
   logic [SLOTS-1:0]                 holds_prev_r;
   logic [SLOTS-1:0]                 seen_r;            // holds as the decision saw it
   logic [NUM_QUEUES-1:0][CNT_W-1:0] count_r;           // shared holds at the decision
-  logic [NUM_QUEUES-1:0][5:0]       cap_r;
+  logic [NUM_QUEUES-1:0][5:0]       cap_prev_r;
+  logic [NUM_QUEUES-1:0][5:0]       cap_r;             // caps the decision saw
   logic [NUM_CHAN-1:0]              open_r;            // not held back by the recovery cap
   logic [NUM_CHAN-1:0][CNT_W-1:0]   rsv_holds_prev_r;
   logic [NUM_CHAN-1:0][CNT_W-1:0]   rsv_holds_seen_r;  // reserved holds the decision saw
@@ -308,7 +310,8 @@ module ilc_buf_alloc_props
     holds_prev_r <= i_rst_n ? holds : '1;
     seen_r <= holds_prev_r;
     count_r <= late_shared;
-    cap_r <= i_shared_cap;
+    cap_prev_r <= i_shared_cap;
+    cap_r <= cap_prev_r;
     open_r <= ~rcv_block;
     rsv_holds_prev_r <= rsv_holds_late;
     rsv_holds_seen_r <= rsv_holds_prev_r;

@@ -358,7 +358,7 @@ module tb_buf;
   // Ack seen at this edge: decision made two cycles ago with the counts of
   // that cycle, and candidates from the slot state one cycle before. The
   // recovery allowance of that decision counts marks and frees up to three
-  // cycles before it and compares with the cap of the cycle before it. A
+  // cycles before it. Both caps are those of the cycle before the decision. A
   // shared slot freed in the two cycles before the decision may still count
   // against its queue's cap, so a refusal is checked against that count and
   // a grant against the true one. Slots held for parked jobs count as taken
@@ -399,9 +399,9 @@ module tb_buf;
           end
         end
         rsv_free = rsv_free_cnt > rsv_hold_late_h[1][c];
-        room = qcnt_h[1][q] + q_hold_h[0][q] + q_taken[q] < int'(cap_h[0][q]);
+        room = qcnt_h[1][q] + q_hold_h[0][q] + q_taken[q] < int'(cap_h[1][q]);
         room_late = qcnt_h[1][q] + q_hold_late_h[0][q] + qfree_h[1][q] + qfree_h[2][q] + q_taken[q]
-                    < int'(cap_h[0][q]);
+                    < int'(cap_h[1][q]);
         slot = int'(alloc_slot[c]);
         if (!alloc_req[c]) begin
           $error("alloc ch%0d: ack without a request", c);
@@ -437,7 +437,7 @@ module tb_buf;
                 errors++;
               end
               if (!room) begin
-                $error("alloc ch%0d: queue %0d over its shared cap %0d", c, q, cap_h[0][q]);
+                $error("alloc ch%0d: queue %0d over its shared cap %0d", c, q, cap_h[1][q]);
                 errors++;
               end
               sh_taken++;
