@@ -332,7 +332,7 @@ module ilc_buf_alloc
   logic                                give;
   logic                                want_hold;
   logic [NUM_CHAN-1:0]                 take_rsv;
-  logic [NUM_CHAN-1:0]                 take_sh;
+  logic [NUM_CHAN-1:0]                 take_held_sh;   // shared holds taken
   logic [NUM_CHAN-1:0]                 take_free_sh;   // shared takes without a hold
   logic [NUM_CHAN-1:0]                 take;
   logic [SLOT_W-1:0]                   take_slot [NUM_CHAN];
@@ -411,7 +411,12 @@ module ilc_buf_alloc
       if (take_free_sh[c]) next_room = next_room + 1'b1;
       take[c] = take_rsv[c] || taken[c];
     end
-    take_sh = taken;
+  end
+
+  // Formed apart from the shared takes, so the hold count stays off the
+  // shared candidates' chain.
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) take_held_sh[c] = decide && holder[c] && holder_sh[c];
   end
 
   // ANSWERS
@@ -618,7 +623,7 @@ module ilc_buf_alloc
         rsv_hold_r[c] <= rsv_hold_r[c] + HCNT_W'(give_rsv_chan[c])
                          - HCNT_W'(decide && holder[c] && !holder_sh[c]) - drop_rsv_cnt[c];
       end
-      sh_hold_r <= sh_hold_r + LCNT_W'(give_sh) - LCNT_W'($countones(take_sh & holder))
+      sh_hold_r <= sh_hold_r + LCNT_W'(give_sh) - LCNT_W'($countones(take_held_sh))
                    - drop_sh_total;
     end
   end
