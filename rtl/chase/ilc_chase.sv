@@ -511,29 +511,54 @@ module ilc_chase
   end
 
   // APPLY
+  // The position on offer and the one after it are kept in flops, so the
+  // pool's queue starts from a register and not from the list read. A take
+  // moves the next position up and reads the one after it.
   logic             pos_take;
-  logic [POS_W-1:0] apply_pos;
+  logic [POS_W-1:0] pos_r;
+  logic [POS_W-1:0] pos_next_r;
+  logic             pos_last_r;
+  logic [POS_W-1:0] pos_ahead;
+  logic [ LIST_W:0] idx_ahead;  // two past the index, so one bit wider
 
-  // The list index is wider than the list, so the read is decoded in full.
+  // The read index can pass the list, so the read is decoded in full.
   always_comb begin
-    apply_pos = '0;
+    idx_ahead = (LIST_W + 1)'(list_idx_r) + (LIST_W + 1)'(2);
+    pos_ahead = '0;
     for (int e = 0; e < LIST_DEPTH; e++) begin
-      if (list_idx_r == LIST_W'(e)) apply_pos = list_r[e];
+      if (idx_ahead == (LIST_W + 1)'(e)) pos_ahead = list_r[e];
     end
   end
 
   assign o_apply_valid = (state_r == CS_APPLY) && i_rst_n;
   assign o_apply_slot = slot_r;
   assign o_apply_pos_valid = (state_r == CS_POS) && i_rst_n;
-  assign o_apply_pos = apply_pos;
-  assign o_apply_pos_last = (list_idx_r == list_cnt_r - LIST_W'(1));
+  assign o_apply_pos = pos_r;
+  assign o_apply_pos_last = pos_last_r;
   assign o_apply_res_ready = (state_r == CS_ARES);
   assign pos_take = o_apply_pos_valid && i_apply_pos_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) list_idx_r <= '0;
-    else if (state_r == CS_APPLY) list_idx_r <= '0;
-    else if (pos_take) list_idx_r <= list_idx_r + LIST_W'(1);
+    if (!i_rst_n) begin
+      list_idx_r <= '0;
+      pos_last_r <= 1'b0;
+    end else if (state_r == CS_APPLY) begin
+      list_idx_r <= '0;
+      pos_last_r <= (list_cnt_r == LIST_W'(1));
+    end else if (pos_take) begin
+      list_idx_r <= list_idx_r + LIST_W'(1);
+      pos_last_r <= (idx_ahead == (LIST_W + 1)'(list_cnt_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == CS_APPLY) begin
+      pos_r <= list_r[0];
+      pos_next_r <= list_r[1];
+    end else if (pos_take) begin
+      pos_r <= pos_next_r;
+      pos_next_r <= pos_ahead;
+    end
   end
 
   // CONTROL
@@ -733,6 +758,11 @@ module ilc_chase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == CS_FLIPS) |-> (int'(flip_b_r) < L_MAX))
   else $error("ilc_chase: winner flip %0d", flip_b_r);
+  a_apply_pos_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_apply_pos_valid |-> (o_apply_pos == list_r[list_idx_r]
+                             && o_apply_pos_last == (list_idx_r == list_cnt_r - LIST_W'(1))))
+  else $error("ilc_chase: position on offer differs from list entry %0d", list_idx_r);
   a_list_idx_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_apply_pos_valid |-> (list_idx_r < list_cnt_r && int'(list_cnt_r) <= LIST_DEPTH))
