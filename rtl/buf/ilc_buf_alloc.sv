@@ -195,6 +195,8 @@ module ilc_buf_alloc
   logic [LIST_W-1:0]                  tail_nxt;
   logic [LCNT_W-1:0]                  push_cnt;
   logic [LCNT_W-1:0]                  pop_cnt;
+  logic [NUM_CHAN:0][LIST_W-1:0]      head_step;     // head after k pops
+  logic [NUM_CHAN:0][LCNT_W-1:0]      list_step;     // count after the pushes and k pops
   logic [SLOT_W-1:0]                  sh_slot_r [SH_CANDS];
   logic [LCNT_W-1:0]                  sh_hold_r;      // shared slots held for parked jobs
   logic [SH_CANDS-1:0]                sh_room_r;      // free shared slots beyond the held ones
@@ -206,6 +208,10 @@ module ilc_buf_alloc
     end
     push_cnt = LCNT_W'(free_pushes_r);
     tail_nxt = tail_r + LIST_W'(free_pushes_r);
+    for (int k = 0; k <= NUM_CHAN; k++) begin
+      head_step[k] = head_r + LIST_W'(k);
+      list_step[k] = list_cnt_r + push_cnt - LCNT_W'(k);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -222,9 +228,9 @@ module ilc_buf_alloc
           if (push[k] && push_at[k] == LIST_W'(e)) list_r[e] <= free_slot_r[k];
         end
       end
-      head_r <= head_r + LIST_W'(pop_cnt);
+      head_r <= head_step[pop_cnt];
       tail_r <= tail_nxt;
-      list_cnt_r <= list_cnt_r + push_cnt - pop_cnt;
+      list_cnt_r <= list_step[pop_cnt];
       for (int r = 0; r < SH_CANDS; r++) begin
         sh_room_r[r] <= (LCNT_W + 1)'(list_cnt_r) > (LCNT_W + 1)'(sh_hold_r) + (LCNT_W + 1)'(r);
         sh_slot_r[r] <= list_r[head_r+LIST_W'(r)];
@@ -286,6 +292,7 @@ module ilc_buf_alloc
   logic [NUM_CHAN-1:0]                 alloc_req;
   sect_ctx_t                           alloc_ctx [NUM_CHAN];
   logic [NUM_CHAN-1:0][DQ_CHAN-1:0]    req_pair_r;     // die and queue within the channel
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] req_queue_r;
   logic [NUM_CHAN-1:0][NUM_DQ-1:0]     req_hot;
 
   always_ff @(posedge i_clk) begin
@@ -302,6 +309,7 @@ module ilc_buf_alloc
     for (int c = 0; c < NUM_CHAN; c++) begin
       alloc_ctx[c] <= i_alloc_ctx[c];
       req_pair_r[c] <= DQ_CHAN'(1) << {i_alloc_ctx[c].die, i_alloc_ctx[c].queue};
+      req_queue_r[c] <= NUM_QUEUES'(1) << i_alloc_ctx[c].queue;
     end
   end
 
@@ -336,9 +344,8 @@ module ilc_buf_alloc
   logic [NUM_CHAN-1:0]                 take_free_sh;   // shared takes without a hold
   logic [NUM_CHAN-1:0]                 take;
   logic [SLOT_W-1:0]                   take_slot [NUM_CHAN];
-  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] req_queue;      // one-hot
-  logic [NUM_CHAN-1:0][SCNT_W-1:0]     req_cnt;        // the queue's shared count
-  logic [NUM_CHAN-1:0][5:0]            req_cap;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] under;          // by lower takes, queues under their cap
+  logic [NUM_CHAN-1:0][NUM_CHAN-1:0]   req_under;      // by channel and lower takes of its queue
   logic [NUM_CHAN-1:0]                 rcv_block;
   logic [NUM_CHAN-1:0]                 holder;
   logic [NUM_CHAN-1:0]                 holder_sh;
@@ -360,20 +367,18 @@ module ilc_buf_alloc
   assign give = offer_turn && offer_ok && cand_woken_twice;
   assign wake = offer_turn && offer_ok && !cand_woken_twice;
 
+  // Each queue's room is compared with its cap for every count of takes by
+  // lower channels before the request selects it, so the chain across the
+  // channels only selects.
   always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      req_queue[c] = '0;
-      for (int d = 0; d < DIES_PER_CHAN; d++) begin
-        req_queue[c] = req_queue[c] | req_pair_r[c][d*NUM_QUEUES+:NUM_QUEUES];
-      end
-      req_cnt[c] = '0;
-      req_cap[c] = '0;
+    for (int j = 0; j < NUM_CHAN; j++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (req_queue[c][q]) begin
-          req_cnt[c] = req_cnt[c] | shared_cnt_r[q];
-          req_cap[c] = req_cap[c] | shared_cap_r[q];
-        end
+        under[j][q] = (SCNT_W + 1)'(shared_cnt_r[q]) + (SCNT_W + 1)'(j)
+                      < (SCNT_W + 1)'(shared_cap_r[q]);
       end
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int j = 0; j < NUM_CHAN; j++) req_under[c][j] = (req_queue_r[c] & under[j]) != '0;
       rcv_block[c] = (req_hot[c] & rcv_full_r) != '0;
       holder[c] = alloc_req[c] && (req_hot[c] & hold_r) != '0;
       holder_sh[c] = (req_hot[c] & hold_sh_r) != '0;
@@ -385,7 +390,7 @@ module ilc_buf_alloc
   always_comb begin
     logic [$clog2(SH_CANDS)-1:0] next_cand;
     logic [$clog2(SH_CANDS)-1:0] next_room;
-    logic [SCNT_W:0]             held;
+    logic [$clog2(NUM_CHAN)-1:0] lower;         // lower takes of the same queue
     logic [NUM_CHAN-1:0]         taken;
     next_cand = '0;
     next_room = '0;
@@ -395,13 +400,12 @@ module ilc_buf_alloc
     for (int c = 0; c < NUM_CHAN; c++) begin
       take_rsv[c] = decide && alloc_req[c]
                     && (holder[c] ? !holder_sh[c] : (!rcv_block[c] && rsv_room_r[c]));
-      held = (SCNT_W + 1)'(req_cnt[c]);
+      lower = '0;
       for (int p = 0; p < c; p++) begin
-        if (take_free_sh[p] && (req_queue[p] & req_queue[c]) != '0) held = held + 1'b1;
+        if (take_free_sh[p] && (req_queue_r[p] & req_queue_r[c]) != '0) lower = lower + 1'b1;
       end
       take_free_sh[c] = decide && alloc_req[c] && !holder[c] && !rcv_block[c] && !rsv_room_r[c]
-                        && (held < (SCNT_W + 1)'(req_cap[c]))
-                        && sh_room_r[next_room];
+                        && req_under[c][lower] && sh_room_r[next_room];
       taken[c] = take_free_sh[c] || (decide && holder[c] && holder_sh[c]);
       take_slot[c] = taken[c] ? sh_slot_r[next_cand] : rsv_slot_r[c];
       if (taken[c]) begin
@@ -641,9 +645,16 @@ module ilc_buf_alloc
     mark_hit = '0;
     write_hit = '0;
     for (int s = 0; s < SLOTS; s++) write_ctx[s] = '0;
+    // The shared takes pop the candidates in order, so the first pop_cnt
+    // candidates are the ones granted.
+    for (int r = 0; r < SH_CANDS; r++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (pop_cnt > LCNT_W'(r) && sh_slot_r[r] == SLOT_W'(s)) grant_hit[s] = 1'b1;
+      end
+    end
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (take[c] && take_slot[c] == SLOT_W'(s)) grant_hit[s] = 1'b1;
+        if (take_rsv[c] && rsv_slot_r[c] == SLOT_W'(s)) grant_hit[s] = 1'b1;
         if (o_alloc_ok[c] && o_alloc_slot[c] == SLOT_W'(s)) begin
           write_hit[s] = 1'b1;
           write_ctx[s] = write_ctx[s] | alloc_ctx[c];
@@ -720,7 +731,8 @@ module ilc_buf_alloc
   // count's adders. A queue's shared count therefore drops from the third
   // cycle after the free, which is the fourth after the port. The count
   // also holds the queue's shared holds, so a hold taken leaves it as it is,
-  // and a dropped hold leaves it one cycle after the drop.
+  // and a dropped hold leaves it one cycle after the drop. The takes come
+  // last in the cycle, so they select among counts already stepped ahead.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sh_rel_r <= '0;
@@ -731,18 +743,22 @@ module ilc_buf_alloc
       sh_rel_r <= free_shared;
       sh_rel_queue_r <= free_queue;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        logic [FCNT_W-1:0] dec;
-        logic [SCNT_W-1:0] cnt;
+        logic [FCNT_W-1:0]               dec;
+        logic [SCNT_W-1:0]               cnt;
+        logic [$clog2(NUM_CHAN+1)-1:0]   takes;
+        logic [NUM_CHAN:0][SCNT_W-1:0]   cnt_step;
         dec = '0;
         for (int k = 0; k < NUM_FREE; k++) begin
           if (sh_rel_r[k] && sh_rel_queue_r[k] == QUEUE_W'(q)) dec = dec + 1'b1;
         end
         sh_dec_r[q] <= dec;
         cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]) - drop_sh_cnt[q] + SCNT_W'(give_sh_queue[q]);
+        for (int k = 0; k <= NUM_CHAN; k++) cnt_step[k] = cnt + SCNT_W'(k);
+        takes = '0;
         for (int c = 0; c < NUM_CHAN; c++) begin
-          if (take_free_sh[c] && req_queue[c][q]) cnt = cnt + 1'b1;
+          if (take_free_sh[c] && req_queue_r[c][q]) takes = takes + 1'b1;
         end
-        shared_cnt_r[q] <= cnt;
+        shared_cnt_r[q] <= cnt_step[takes];
       end
     end
   end
