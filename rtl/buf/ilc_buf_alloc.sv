@@ -536,6 +536,18 @@ module ilc_buf_alloc
     return idx;
   endfunction
 
+  function automatic logic [MEMBERS-1:0] first_member_hot(logic [MEMBERS-1:0] bits);
+    logic [MEMBERS-1:0] hot;
+    for (int i = 0; i < MEMBERS; i++) hot[i] = bits[i] && (bits & MEMBERS'((1 << i) - 1)) == '0;
+    return hot;
+  endfunction
+
+  function automatic logic [GROUPS-1:0] first_group_hot(logic [GROUPS-1:0] bits);
+    logic [GROUPS-1:0] hot;
+    for (int i = 0; i < GROUPS; i++) hot[i] = bits[i] && (bits & GROUPS'((1 << i) - 1)) == '0;
+    return hot;
+  endfunction
+
   always_comb begin
     logic [GROUPS-1:0][MEMBERS-1:0]   members;
     logic [GROUPS-1:0][MEMBER_W-1:0]  firsts;
@@ -545,6 +557,10 @@ module ilc_buf_alloc
     logic [GROUP_W-1:0]               ptr_group;
     logic [MEMBER_W-1:0]              ptr_member;
     logic [GROUP_W-1:0]               group;
+    logic [GROUPS-1:0][MEMBERS-1:0]   firsts_hot;
+    logic [MEMBERS-1:0]               own_hot;
+    logic [GROUPS-1:0]                ptr_hot;
+    logic [GROUPS-1:0]                group_hot;
     {ptr_group, ptr_member} = hold_ptr_r;
     members = elig_r;
     for (int g = 0; g < GROUPS; g++) begin
@@ -555,7 +571,17 @@ module ilc_buf_alloc
     for (int m = 0; m < MEMBERS; m++) own[m] = members[ptr_group][m] && MEMBER_W'(m) >= ptr_member;
     group = (group_after != '0) ? first_group(group_after) : first_group(group_any);
     pick_idx = (own != '0) ? {ptr_group, first_member(own)} : {group, firsts[group]};
-    pick = (elig_r != '0) ? NUM_DQ'(1) << pick_idx : '0;
+
+    // The one-hot pick is formed beside the index and not decoded from it.
+    ptr_hot = GROUPS'(1) << ptr_group;
+    for (int g = 0; g < GROUPS; g++) firsts_hot[g] = first_member_hot(members[g]);
+    own_hot = first_member_hot(own);
+    group_hot = (group_after != '0) ? first_group_hot(group_after) : first_group_hot(group_any);
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int m = 0; m < MEMBERS; m++) begin
+        pick[g*MEMBERS+m] = (own != '0) ? (ptr_hot[g] && own_hot[m]) : (group_hot[g] && firsts_hot[g][m]);
+      end
+    end
   end
 
   assign cand_chan = cand_idx_r[DQ_W-1-:CHAN_W];
