@@ -334,12 +334,12 @@ written. The findings and the top-level tests that cover them:
      - A member decode fails, a member die times out, a member channel is reset or the target is aborted during a member decode. The slot is freed while other members still wait for it or later XOR into its next owner, and a decoder result dropped for a discarded slot leaves the rebuild waiting.
      - serious
      - Every end goes through one drain: no new member reads, ungranted ones cancelled, granted ones run to their end, the pool always reports a member decode's end, and the slot is released only then. Rebuild numbers refuse late messages, and a member read to a channel in reset ends at once.
-     - ``top.xor_end_decode``, ``top.xor_end_timeout``, ``top.xor_end_reset_before``, ``top.xor_end_reset_during``, ``top.xor_end_abort_dout``, ``top.xor_end_abort_decode``, ``top.xor_end_target_reset`` and ``top.xor_end_no_group``, each followed by traffic that reuses the slots. The scoreboard checks that no member data-out ends after the target's completion. The slot itself is not visible at the ports and is left to the RTL assertions.
+     - ``top.xor_end_decode``, ``top.xor_end_timeout``, ``top.xor_end_reset_before``, ``top.xor_end_reset_during``, ``top.xor_end_abort_dout``, ``top.xor_end_abort_decode``, ``top.xor_end_target_reset`` and ``top.xor_end_no_group``, each followed by traffic that reuses the slots. The scoreboard checks that no member data-out ends after the target's completion. Testbench assertions bound to ``ilc_xor``'s ports and the buffer's slot frees check that the result comes only with no member read outstanding and that the target slot is not freed before the result is taken (``dv/top/xor/README.rst``, "Assertions").
    * - 4
      - A credit on bus cycles alone ignores the array read a member read also holds its die for. With a rebuild always in flight during the storm, channels 1 to 3 fall to about 72 % of their storm-free rate.
      - serious
      - Member reads may take ``XOR_SHARE``/16 of a die's time, from array read to the end of data-out, and of a channel's bus while other work waits, and a member asks for the accumulator only when its debt allows.
-     - ``top.xor_storm`` (rate of channels 1 to 3 against 90 %, member share of die and bus printed)
+     - ``top.xor_storm`` (rate of channels 1 to 3 against 90 %, member share of die and bus printed), ``top.xor_share_load`` and ``top.xor_share_load4`` (member share of a die's time and of a bus under load against ``XOR_SHARE``/16)
    * - 5
      - ``XOR_SHARE`` written to zero while a granted member waits for credit holds its die, the slot and the unit for good, and further sectors join a wait list nobody serves.
      - serious

@@ -23,12 +23,13 @@ package ilc_tb_xor_pkg;
     // SETUP
     // Queue 0 recovers with XOR_EN (retry row 1, three soft reads, Chase at L = 4), queue 1
     // reads plainly for traffic.
-    task automatic xor_setup(int tsel = 1, bit xor_en = 1, int die_timeout = 'h000F_FFFF);
+    task automatic xor_setup(int tsel = 1, bit xor_en = 1, int die_timeout = 'h000F_FFFF,
+                             bit sect_1k = 0);
       fw_init(die_timeout);
       standard_table();
       queue_setup(0, 32, 32, 1, 16);
       queue_setup(1, 64, 64, 1, 16);
-      set_mode(0, 0, make_rcv_mode(0, tsel, 0, 4, 1, SOFT_ROW) | (xor_en ? MODE_XOR_EN : 0));
+      set_mode(0, 0, make_rcv_mode(sect_1k, tsel, 0, 4, 1, SOFT_ROW) | (xor_en ? MODE_XOR_EN : 0));
       set_mode(1, 0, make_mode(0, 1, 0));
       extra_ok = '{default: 0};
       extra_fail = '{default: 0};
@@ -212,22 +213,34 @@ package ilc_tb_xor_pkg;
     endtask
 
     // BASIC REBUILD AND ITS TIME
-    // Four dies, one a channel, all idle. The target sector fails every step, the rebuild reads
-    // the three members, and the time from the target's last read (the join) and from the end
-    // of the members' array reads to the job's completion is printed.
+    // Four dies, one a channel, all idle, 1 KiB sectors at t = 40. The target sector fails every
+    // step, the rebuild reads the three members, and its time from the wait-list grant (seen by
+    // the rebuild unit's checker) to the job's completion is taken less one array read.
+    function automatic int last_rebuild_of(int c, int d);
+      int found;
+      found = -1;
+      foreach (ilc_tb_xor_sva_pkg::rebuilds[i])
+        if (ilc_tb_xor_sva_pkg::rebuilds[i].chan == c && ilc_tb_xor_sva_pkg::rebuilds[i].die == d)
+          found = i;
+      return found;
+    endfunction
+
     task automatic t_basic();
       tb_job j;
       tb_job k;
       int unsigned mask;
       int row;
       int len;
+      int rb;
       sector_read found[$];
       longint unsigned join_at;
       longint unsigned first_array;
       longint unsigned last_array;
       longint unsigned done_at;
-      longint unsigned after_arrays;
-      xor_setup(3);
+      longint unsigned start_at;
+      longint unsigned result_at;
+      longint unsigned after_read;
+      xor_setup(3, 1, 'h000F_FFFF, 1);
       mask = column_mask(3);
       set_group(0, mask, 3, 3);
       row = stripe(mask, fw_mode[0][0]);
@@ -250,12 +263,19 @@ package ilc_tb_xor_pkg;
         if (at > last_array) last_array = at;
       end
       done_at = completion_of(j);
-      after_arrays = done_at > last_array + dies[1][3].t_r ? done_at - last_array - dies[1][3].t_r : 0;
-      $display("basic: target's last read ends at %0d, member array reads begin at %0d to %0d, completion at %0d",
-               join_at, first_array, last_array, done_at);
-      $display("basic: rebuild took %0d cycles from the join and %0d from the first member array read, %0d after the members' array reads (tR %0d)",
-               done_at - join_at, done_at - first_array, after_arrays, dies[1][3].t_r);
-      $display("TARGET xor_rebuild_cycles %0d 3000 %s", after_arrays, after_arrays <= 3000 && done_at != 0 ? "MET" : "MISSED");
+      rb = last_rebuild_of(0, 3);
+      start_at = rb >= 0 ? ilc_tb_xor_sva_pkg::rebuilds[rb].start : 0;
+      result_at = rb >= 0 ? ilc_tb_xor_sva_pkg::rebuilds[rb].ended : 0;
+      if (rb < 0 || done_at == 0) tb_error("basic: no rebuild of die 0.3 or no completion was seen");
+      after_read = done_at > start_at + dies[1][3].t_r ? done_at - start_at - dies[1][3].t_r : 0;
+      $display("basic: target's last read ends at %0d, rebuild starts at %0d, member array reads begin at %0d to %0d, result at %0d, completion at %0d",
+               join_at, start_at, first_array, last_array, result_at, done_at);
+      $display("basic: %0d cycles from the rebuild's start to the completion, %0d to its result, %0d from the last member array read to the completion (tR %0d)",
+               done_at - start_at, result_at - start_at, done_at - last_array, dies[1][3].t_r);
+      $display("TARGET xor_rebuild_cycles %0d 3000 %s", after_read,
+               after_read <= 3000 && rb >= 0 && done_at != 0 ? "MET" : "MISSED");
+      if (after_read > 3000)
+        tb_error($sformatf("basic: %0d cycles after the array read, budget 3000", after_read));
       check_xor_regs("basic", XOR_LAST_REBUILT);
 
       // The parity member as the target
@@ -651,6 +671,185 @@ package ilc_tb_xor_pkg;
       sb.xor_final();
     endtask
 
+    // MEMBER SHARE UNDER LOAD
+    // Group 0 is die 3 of every channel with parity on 0.3. Failing sectors of queue 0 on die
+    // 0.3 keep a rebuild in flight or waiting, and queue 1 keeps dies 3 to 7 of channels 1 to 3
+    // busy with page reads, so work waits for the member dies and every bus is full. The loaded
+    // window runs from the first data-out on every loaded die to the last array read of a
+    // loaded die, after which a die may have nothing queued. A member read starts only at zero
+    // debt while work waits, so between the starts of two member reads of one die inside the
+    // window the reads hold the die (array read to the end of data-out) for at most
+    // XOR_SHARE/16 of that time. The same holds for the bus between the starts of two member
+    // data-outs of one channel, because a member asks at zero bus debt.
+    task automatic member_share(int rows[$], longint unsigned window_start,
+                                longint unsigned window_end, int c, output real die_pct,
+                                output real bus_pct, output int reads);
+      longint unsigned starts[$];
+      longint unsigned ends[$];
+      longint unsigned dout_starts[$];
+      longint unsigned dout_ends[$];
+      longint unsigned held;
+      foreach (rows[r]) begin
+        if (!dies[c][3].row_reads.exists(rows[r])) continue;
+        foreach (dies[c][3].row_reads[rows[r]][i]) begin
+          longint unsigned at;
+          longint unsigned dout_first;
+          longint unsigned dout_last;
+          at = dies[c][3].row_reads[rows[r]][i];
+          if (at < window_start || at >= window_end) continue;
+          dout_first = 0;
+          dout_last = at + dies[c][3].t_r;
+          for (int s = 0; s < 8; s++) begin
+            sector_read found[$];
+            store.reads_of(c, 3, rows[r], s, at, found);
+            foreach (found[f])
+              if (found[f].first_cycle >= at &&
+                  (dout_first == 0 || found[f].first_cycle < dout_first)) begin
+                dout_first = found[f].first_cycle;
+                dout_last = found[f].last_cycle;
+              end
+          end
+          starts.push_back(at);
+          ends.push_back(dout_last);
+          if (dout_first != 0) begin
+            dout_starts.push_back(dout_first);
+            dout_ends.push_back(dout_last);
+          end
+        end
+      end
+      reads = starts.size();
+      die_pct = 0.0;
+      bus_pct = 0.0;
+      if (starts.size() >= 2) begin
+        longint unsigned first;
+        longint unsigned last;
+        first = starts[0];
+        last = starts[0];
+        foreach (starts[i]) begin
+          if (starts[i] < first) first = starts[i];
+          if (starts[i] > last) last = starts[i];
+        end
+        held = 0;
+        foreach (starts[i])
+          if (starts[i] < last) held += (ends[i] < last ? ends[i] : last) - starts[i];
+        die_pct = 100.0 * held / (last - first);
+        $display("share load: die %0d.3, %0d member reads from %0d to %0d held it %0d of %0d cycles (%0.2f%%)",
+                 c, starts.size(), first, last, held, last - first, die_pct);
+      end
+      if (dout_starts.size() >= 2) begin
+        longint unsigned first;
+        longint unsigned last;
+        first = dout_starts[0];
+        last = dout_starts[0];
+        foreach (dout_starts[i]) begin
+          if (dout_starts[i] < first) first = dout_starts[i];
+          if (dout_starts[i] > last) last = dout_starts[i];
+        end
+        held = 0;
+        foreach (dout_starts[i])
+          if (dout_starts[i] < last)
+            held += (dout_ends[i] < last ? dout_ends[i] : last) - dout_starts[i];
+        bus_pct = 100.0 * held / (last - first);
+        $display("share load: channel %0d, %0d member data-outs from %0d to %0d held the bus %0d of %0d cycles (%0.2f%%)",
+                 c, dout_starts.size(), first, last, held, last - first, bus_pct);
+      end
+    endtask
+
+    task automatic t_share_load();
+      tb_job load[$];
+      tb_job j;
+      int share;
+      int per_die;
+      int target_jobs;
+      int loaded[$];
+      int rows[$];
+      int thin;
+      longint unsigned window_start;
+      longint unsigned window_end;
+      real die_max;
+      real bus_max;
+      real limit_pct;
+      if (!$value$plusargs("jobs=%d", per_die)) per_die = 12;
+      if (!$value$plusargs("targets=%d", target_jobs)) target_jobs = 2;
+      xor_setup();
+      if ($value$plusargs("share=%d", share)) set_share(share);
+      else share = 1;
+      limit_pct = 100.0 * share / 16;
+      set_group(0, column_mask(3), 0, 3);
+      for (int c = 1; c < 4; c++)
+        for (int d = 3; d < 8; d++) loaded.push_back(8 * c + d);
+
+      // Failing sectors first, so that the wait list fills while the load starts
+      for (int t = 0; t < target_jobs; t++) begin
+        rows.push_back(stripe(column_mask(3), fw_mode[0][0]));
+        rebuild_job(0, 0, 3, rows[t], 0, 8, '{0, 1, 2, 3, 4, 5, 6, 7}, j);
+      end
+      for (int n = 0; n < per_die; n++)
+        foreach (loaded[i]) begin
+          clean_job(1, loaded[i] / 8, loaded[i] % 8, 0, j, 16, 1, 0, 1, 1 + $urandom_range(7));
+          load.push_back(j);
+          if (i == loaded.size() - 1) ring(1);
+        end
+      wait_done(2_000_000);
+
+      // Loaded window from the loaded dies' own reads
+      window_start = 0;
+      window_end = 0;
+      foreach (loaded[i]) begin
+        longint unsigned first_dout;
+        longint unsigned last_array;
+        first_dout = 0;
+        last_array = 0;
+        foreach (load[k]) begin
+          longint unsigned at;
+          if (8 * load[k].chan + load[k].die != loaded[i]) continue;
+          at = array_read_before(load[k].chan, load[k].die, load[k].row, cycle);
+          if (at > last_array) last_array = at;
+          for (int s = load[k].first; s < load[k].first + load[k].count; s++) begin
+            sector_read found[$];
+            store.reads_of(load[k].chan, load[k].die, load[k].row, s, load[k].submit_cycle, found);
+            foreach (found[f])
+              if (first_dout == 0 || found[f].first_cycle < first_dout) first_dout = found[f].first_cycle;
+          end
+        end
+        if (first_dout > window_start) window_start = first_dout;
+        if (window_end == 0 || last_array < window_end) window_end = last_array;
+      end
+      $display("share load: XOR_SHARE %0d, loaded window %0d to %0d (%0d cycles), %0d rebuilds ended in all",
+               share, window_start, window_end, window_end - window_start,
+               ilc_tb_xor_sva_pkg::rebuilds.size());
+
+      // Member reads of channels 1 to 3
+      die_max = 0.0;
+      bus_max = 0.0;
+      thin = 0;
+      for (int c = 1; c < 4; c++) begin
+        real die_pct;
+        real bus_pct;
+        int reads;
+        member_share(rows, window_start, window_end, c, die_pct, bus_pct, reads);
+        if (reads < 2) thin++;
+        if (die_pct > die_max) die_max = die_pct;
+        if (bus_pct > bus_max) bus_max = bus_pct;
+      end
+      $display("TARGET xor_member_die_share_pct %0.2f %0.2f %s", die_max, limit_pct,
+               die_max <= limit_pct && thin == 0 ? "MET" : "MISSED");
+      $display("TARGET xor_member_bus_share_pct %0.2f %0.2f %s", bus_max, limit_pct,
+               bus_max <= limit_pct && thin == 0 ? "MET" : "MISSED");
+      if (thin != 0)
+        tb_error($sformatf("share load: %0d member dies had fewer than two member reads in the loaded window, too few to judge",
+                           thin));
+      if (die_max > limit_pct)
+        tb_error($sformatf("share load: member reads held a die %0.2f%% of the time, XOR_SHARE/16 is %0.2f%%",
+                           die_max, limit_pct));
+      if (bus_max > limit_pct)
+        tb_error($sformatf("share load: member data-outs held a bus %0.2f%% of the time, XOR_SHARE/16 is %0.2f%%",
+                           bus_max, limit_pct));
+      foreach (load[i]) expect_status(load[i], ST_OK, "share load traffic");
+      check_xor_regs("share load");
+      sb.xor_final();
+    endtask
+
     // PHY PEAK
     // With +phy_peak every beat carries 4 bytes. A rebuild runs while clean jobs keep every
     // channel's bus busy.
@@ -796,8 +995,8 @@ package ilc_tb_xor_pkg;
     // Queue 0 recovers with XOR_EN, queue 1 adds the mailbox (firmware releases every slot, so
     // such sectors go on to the rebuild), queue 2 reads plainly. Groups of four (dies 3), of
     // four over two channels (dies 4 and 5 of channels 0 and 1) and of eight (dies 6 and 7).
-    // Odd seeds abort queue 2 mid-run, even seeds reset channel 3, and jobs the cut can reach
-    // are judged loosely.
+    // Each seed aborts one queue and resets one channel, and jobs a cut can reach are judged
+    // loosely.
     int unsigned rnd_groups[3] = '{'h0808_0808, 'h0000_3030, 'hC0C0_C0C0};
 
     function automatic int group_of(int c, int d);
@@ -813,9 +1012,17 @@ package ilc_tb_xor_pkg;
       bit by_reset;
       int run_seed;
       int loose_jobs;
+      int cut_at[2];
+      int cut_chan[2];
+      int cut_queue[2];
       if (!$value$plusargs("jobs=%d", jobs_count)) jobs_count = 40;
       if (!$value$plusargs("seed=%d", run_seed)) run_seed = 1;
+      // Odd seeds abort queue 2 and later reset channel 1, even seeds reset channel 3 and later
+      // abort queue 0, whose sectors are rebuilt
       by_reset = run_seed % 2 == 0;
+      cut_at = '{jobs_count / 3, 2 * jobs_count / 3};
+      cut_chan = by_reset ? '{3, -1} : '{-1, 1};
+      cut_queue = by_reset ? '{-1, 0} : '{2, -1};
       xor_setup();
       queue_setup(2, 32, 32, 2, 8);
       set_mode(1, 0, mbx_mode(0, 1, 0, 2, 1) | MODE_XOR_EN);
@@ -869,29 +1076,39 @@ package ilc_tb_xor_pkg;
         end
         j = make_job(q, c, d, 0, row, first, count, $urandom_range(1));
         random_segments(j, 1 + $urandom_range(3));
-        if (by_reset && (c == 3 || (g >= 0 && rnd_groups[g][8 * 3 + d]) ||
-                         (g >= 0 && (rnd_groups[g] & 'hFF00_0000) != 0))) begin
-          j.alt_status.push_back(ST_CHANNEL_RESET);
-          j.alt_status.push_back(ST_UNCORRECTABLE);
-          j.alt_status.push_back(ST_OK);
-          j.timeout_ok = 1;
-          loose_jobs++;
-        end
-        if (!by_reset && q == 2) begin
-          j.alt_status.push_back(ST_ABORTED);
-          j.timeout_ok = 1;
-          loose_jobs++;
+        // Jobs that a later cut can reach are judged loosely
+        for (int k = 0; k < 2; k++) begin
+          if (n > cut_at[k] || j.alt_status.size() != 0) continue;
+          if (cut_chan[k] >= 0 && (c == cut_chan[k] ||
+                                   (g >= 0 && ((rnd_groups[g] >> (8 * cut_chan[k])) & 'hFF) != 0))) begin
+            j.alt_status.push_back(ST_CHANNEL_RESET);
+            j.alt_status.push_back(ST_UNCORRECTABLE);
+            j.alt_status.push_back(ST_OK);
+            j.timeout_ok = 1;
+            loose_jobs++;
+          end
+          if (cut_chan[k] < 0 && q == cut_queue[k]) begin
+            j.alt_status.push_back(ST_ABORTED);
+            j.alt_status.push_back(ST_UNCORRECTABLE);
+            j.alt_status.push_back(ST_OK);
+            j.timeout_ok = 1;
+            loose_jobs++;
+          end
         end
         submit(j);
         all.push_back(j);
         tick($urandom_range(400));
-        if (n == jobs_count / 2) begin
-          if (by_reset) chan_reset(3);
+        if (n == cut_at[0] || n == cut_at[1]) begin
+          int k;
+          k = n == cut_at[0] ? 0 : 1;
+          if (cut_chan[k] >= 0) chan_reset(cut_chan[k]);
           else begin
-            abort_and_wait(2);
-            restart_queue(2);
+            abort_and_wait(cut_queue[k]);
+            restart_queue(cut_queue[k]);
           end
-          $display("%0d: %s after %0d jobs", cycle, by_reset ? "channel 3 reset" : "queue 2 abort", n + 1);
+          $display("%0d: %s after %0d jobs", cycle,
+                   cut_chan[k] >= 0 ? $sformatf("channel %0d reset", cut_chan[k]) :
+                                      $sformatf("queue %0d abort", cut_queue[k]), n + 1);
         end
       end
       wait_done(2_500_000);
@@ -929,6 +1146,7 @@ package ilc_tb_xor_pkg;
         "xor_storm": t_storm_xor();
         "xor_share_zero": t_share_zero();
         "xor_peak": t_peak();
+        "xor_share_load": t_share_load();
         "xor_two": t_two();
         "xor_eight": t_eight();
         "xor_off": t_off();
