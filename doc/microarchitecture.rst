@@ -84,7 +84,8 @@ Dispatch (``ilc_jobq`` to ``ilc_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``o_die_idle[c][d]``, from flops, is high while die d of channel c holds no
-job, active or parked beneath a re-read, and runs no reset program. The bit falls in the cycle
+job, active or parked beneath a re-read, has no member read of the XOR
+rebuild waiting or running, and runs no reset program. The bit falls in the cycle
 the die's state does. It rises in that cycle too, except at the end of a die
 reset program and after a slot answer, where it rises one cycle later.
 ``ilc_jobq`` raises ``o_disp_valid[c]`` only for a job whose die is idle.
@@ -670,6 +671,17 @@ Member reads (``ilc_xor`` to ``ilc_seq``)
   sequencer runs the read as the interface specification gives it, with its
   stream tagged by ``xor_tag_t`` instead of a slot answer.
 
+  In the sequencer, ``ilc_seq_xor`` keeps the waiting member reads, the
+  asks, the cancels, the member ends and the debts. A member read enters its
+  die only while the die is idle with no re-read waiting and no dispatch or
+  re-read taken in that cycle, one die a cycle, and from then on it runs in
+  the die's re-read place as a retry read of row 0 (``RK_RETRY``, one read)
+  into the target slot. A die with a member read waiting or running keeps
+  its ``o_die_idle`` bit low, so no new or parked job of the job table takes
+  it first, while a re-read that waits still goes ahead. A member read is
+  never dropped to ``ilc_rcv``. Its stream carries ``xor_tag_t`` from
+  ``sof`` to ``eof`` beside the context.
+
 Accumulator (``ilc_seq`` to ``ilc_xor``)
   A sequencer raises ``ask_valid[c]`` with the die and rebuild number once
   the member's array read has ended and its bus debt allows, and holds it
@@ -773,6 +785,13 @@ Sharing (``ilc_seq``)
   maximum. That covers a member read that holds its die for 2^20 cycles at
   S = 1, far beyond an array read. A longer hold, which only a die timeout
   can cause, makes the debt stop short.
+
+  Work waits for a die while the die has a re-read waiting or ``ilc_jobq``
+  holds a job in one of the die's lists (``o_die_wait[c][d]``, from the
+  lists' non-empty flops). A member read holds its die from the cycle it
+  enters to the cycle after its last beat has left the stream. A die waits
+  for a program while it is a candidate of the program scheduler (a resume,
+  a die reset, an array read or a data-out) and holds no member read.
 
 Bank rule (``ilc_buf``)
   While ``o_acc_active`` is high, the allocator gives no shared slot in the

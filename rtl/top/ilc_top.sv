@@ -332,9 +332,21 @@ module ilc_top
   logic                               bg_res_ok;
   logic [TAG_W-1:0]                   bg_res_tag;
 
+  // XOR REBUILD, MEMBER READS
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_wait;
+  logic [NUM_CHAN-1:0]                mr_valid;
+  xor_read_t                          mr;
+  logic                               xor_cancel;
+  logic [XNUM_W-1:0]                  xor_cancel_num;
+  logic [NUM_CHAN-1:0]                ask_valid;
+  logic [NUM_CHAN-1:0]                ask_ready;
+  xor_ask_t                           ask [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                grant_valid;
+  xor_grant_t                         grant;
+  logic [NUM_CHAN-1:0]                mend_valid;
+  xor_mend_t                          mend [NUM_CHAN];
+
   // XOR REBUILD, DATA SIDE
-  // Member stream tags stay clear until the sequencers send them, and the
-  // rebuild's requests stay idle until ilc_xor is placed here.
   xor_tag_t                           strm_xor [NUM_CHAN];
   logic [NUM_CHAN-1:0]                msynd_valid;
   xor_synd_t                          msynd [NUM_CHAN];
@@ -352,23 +364,6 @@ module ilc_top
   logic                               chk_res_valid;
   logic                               chk_res_ready;
   xor_dec_res_t                       chk_res;
-  logic                               xor_data_unused;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) strm_xor[c] = '0;
-  end
-
-  assign acc_active = 1'b0;
-  assign acc_slot = '0;
-  assign mdec_req = 1'b0;
-  assign mdec = '0;
-  assign mdec_res_ready = 1'b1;
-  assign chk_valid = 1'b0;
-  assign chk = '0;
-  assign chk_res_ready = 1'b1;
-
-  assign xor_data_unused = ^{msynd_valid, msynd[0], msynd[1], msynd[2], msynd[3], mdec_grant,
-                             mdec_res_valid, mdec_res, chk_ready, chk_res_valid, chk_res};
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -459,6 +454,7 @@ module ilc_top
     .i_disp_ready     (disp_ready),
     .o_disp           (disp),
     .i_die_idle       (die_idle),
+    .o_die_wait       (die_wait),
     .i_park_wait      (park_wait),
     .o_park_end       (park_end),
     .o_park_end_dq    (park_end_dq),
@@ -510,13 +506,26 @@ module ilc_top
       .i_retry        (retry_tab),
       .i_die_timeout  (gcfg.die_timeout),
       .i_q_aborting   (q_aborting),
+      .i_xor_share    (xor_share),
       .i_disp_valid   (disp_valid[c]),
       .o_disp_ready   (disp_ready[c]),
       .i_disp         (disp[c]),
       .o_die_idle     (die_idle[c]),
+      .i_die_wait     (die_wait[c]),
       .o_jobend_valid (jobend_valid[c]),
       .i_jobend_ready (jobend_ready[c]),
       .o_jobend       (jobend[c]),
+      .i_mr_valid     (mr_valid[c]),
+      .i_mr           (mr),
+      .i_cancel       (xor_cancel),
+      .i_cancel_num   (xor_cancel_num),
+      .o_ask_valid    (ask_valid[c]),
+      .i_ask_ready    (ask_ready[c]),
+      .o_ask          (ask[c]),
+      .i_grant_valid  (grant_valid[c]),
+      .i_grant        (grant),
+      .o_mend_valid   (mend_valid[c]),
+      .o_mend         (mend[c]),
       .o_alloc_req    (alloc_req[c]),
       .o_alloc_ctx    (alloc_ctx[c]),
       .i_alloc_ack    (alloc_ack[c]),
@@ -543,6 +552,7 @@ module ilc_top
       .o_strm         (strm[c]),
       .o_strm_ctx     (strm_ctx[c]),
       .o_strm_soft    (strm_soft[c]),
+      .o_strm_xor     (strm_xor[c]),
       .o_busy         (chan_busy[c]),
       .o_rst_busy     (chan_rst_busy[c])
     );
@@ -740,11 +750,6 @@ module ilc_top
   );
 
   // XOR REBUILD
-  // The member-read ports (sequencers) and the member decode, check and bank
-  // rule ports (pool, syndrome units, buffer) are tied idle until those
-  // units take them. A rebuild that starts sends its member reads into the
-  // void and ends only by a discard of its target or XOR_SHARE at zero.
-  /* verilator lint_off PINCONNECTEMPTY */
   ilc_xor u_xor (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -757,42 +762,41 @@ module ilc_top
     .i_xw_slot        (xw_slot),
     .o_xw_grant       (xw_grant),
     .o_xw_grant_q     (xw_grant_q),
-    .o_mr_valid       (),
-    .o_mr             (),
-    .o_cancel         (),
-    .o_cancel_num     (),
-    .i_ask_valid      ('0),
-    .o_ask_ready      (),
-    .i_ask            ('{default: xor_ask_t'('0)}),
-    .o_grant_valid    (),
-    .o_grant          (),
-    .i_mend_valid     ('0),
-    .i_mend           ('{default: xor_mend_t'('0)}),
-    .i_msynd_valid    ('0),
-    .i_msynd          ('{default: xor_synd_t'('0)}),
-    .o_mdec_req       (),
-    .o_mdec           (),
-    .i_mdec_grant     (1'b0),
-    .i_mdec_res_valid (1'b0),
-    .o_mdec_res_ready (),
-    .i_mdec_res       ('0),
-    .o_chk_valid      (),
-    .i_chk_ready      (1'b0),
-    .o_chk            (),
-    .i_chk_res_valid  (1'b0),
-    .o_chk_res_ready  (),
-    .i_chk_res        ('0),
+    .o_mr_valid       (mr_valid),
+    .o_mr             (mr),
+    .o_cancel         (xor_cancel),
+    .o_cancel_num     (xor_cancel_num),
+    .i_ask_valid      (ask_valid),
+    .o_ask_ready      (ask_ready),
+    .i_ask            (ask),
+    .o_grant_valid    (grant_valid),
+    .o_grant          (grant),
+    .i_mend_valid     (mend_valid),
+    .i_mend           (mend),
+    .i_msynd_valid    (msynd_valid),
+    .i_msynd          (msynd),
+    .o_mdec_req       (mdec_req),
+    .o_mdec           (mdec),
+    .i_mdec_grant     (mdec_grant),
+    .i_mdec_res_valid (mdec_res_valid),
+    .o_mdec_res_ready (mdec_res_ready),
+    .i_mdec_res       (mdec_res),
+    .o_chk_valid      (chk_valid),
+    .i_chk_ready      (chk_ready),
+    .o_chk            (chk),
+    .i_chk_res_valid  (chk_res_valid),
+    .o_chk_res_ready  (chk_res_ready),
+    .i_chk_res        (chk_res),
     .o_xres_valid     (xres_valid),
     .i_xres_ready     (xres_ready),
     .o_xres           (xres),
-    .o_acc_active     (),
-    .o_acc_slot       (),
+    .o_acc_active     (acc_active),
+    .o_acc_slot       (acc_slot),
     .o_status         (xor_status),
     .o_count_valid    (xor_count_valid),
     .o_count_queue    (xor_count_queue),
     .o_count_ok       (xor_count_ok)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // CHASE
   ilc_chase u_chase (
