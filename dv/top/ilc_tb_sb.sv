@@ -591,7 +591,7 @@ package ilc_tb_sb_pkg;
     endfunction
 
     // First whole read of every member at the target's row and sector since the job began,
-    // in group order, stopping at the first member with none.
+    // in group order, members without one left out.
     function int xor_gather(tb_job j, int sector, int members[$], xor_note note);
       int len;
       int n;
@@ -604,7 +604,7 @@ package ilc_tb_sb_pkg;
         store.reads_of(members[m] / 8, members[m] % 8, j.row, sector, j.submit_cycle, found);
         foreach (found[f])
           if (first == null && found[f].first == 0 && found[f].last == len - 1) first = found[f];
-        if (first == null) break;
+        if (first == null) continue;
         check_offsets(j, sector, first, 0, 0);
         for (int b = 0; b < len; b++) xor_member_reads[n * len + b] = first.raw[b];
         n++;
@@ -769,10 +769,25 @@ package ilc_tb_sb_pkg;
           xor_last = XOR_LAST_REBUILT;
           rcv_rebuilt = 1;
         end else if (!loose) begin
-          fail($sformatf("tag %0h chan %0d die %0d sector %0d: rebuild with %0d of %0d member reads",
-                         j.tag, j.chan, j.die, sector, nmembers, group_size - 1));
+          // Members not yet granted are cancelled once a granted member fails its decode, so
+          // the members read must hold a failing one
+          byte unsigned image[MAX_L];
+          byte unsigned xhost[1024];
+          longint unsigned x0;
+          longint unsigned x1;
+          int xbits;
+          int xmeta;
+          first_failed = -1;
+          if (nmembers > 0)
+            void'(ilc_m_xor_rebuild(j.t(), j.s_bytes(), j.row, sector, nmembers,
+                                    xor_member_reads, image, xhost, x0, x1, xbits, xmeta,
+                                    first_failed));
+          if (first_failed < 0)
+            fail($sformatf("tag %0h chan %0d die %0d sector %0d: rebuild with %0d of %0d member reads and none failing its decode",
+                           j.tag, j.chan, j.die, sector, nmembers, group_size - 1));
+          else xor_failed_sectors++;
           xor_failed[j.queue]++;
-          xor_last = -1;
+          xor_last = first_failed >= 0 ? XOR_LAST_MEMBER_DECODE : -1;
           result = 1;
         end
       end

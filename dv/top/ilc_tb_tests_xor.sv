@@ -653,6 +653,7 @@ package ilc_tb_xor_pkg;
       xor_setup();
       mask = column_mask(3);
       set_group(0, mask, 0, 3);
+      set_group(1, column_mask(4), 2, 4);
       row = stripe(mask, fw_mode[0][0]);
       rebuild_job(0, 0, 3, row, 0, 4, '{1, 3}, j);
       traffic('{8 * 1 + 3, 8 * 2 + 3, 8 * 3 + 3, 8 * 1 + 3, 8 * 2 + 3, 8 * 3 + 3}, list, 8);
