@@ -1,3 +1,4 @@
+rtl/common/ilc_pkg.sv
 dv/top/ilc_tb_dpi_pkg.sv
 dv/top/ilc_tb_env_pkg.sv
 dv/top/ilc_tb_cover_pkg.sv
