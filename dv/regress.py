@@ -8,6 +8,8 @@ The words @ci-p=PLUSARG and @ci-v=PLUSARG shorten a long test in CI: the
 simulator's (p) or Verilator's (v) runs take PLUSARG in place of the plusarg
 of the same name. With --full (make test-full) they are ignored, and every
 run takes the plusargs as listed.
+With --init-offset N, Verilator seeds its random start state with the
+run's seed plus N, so a second start state runs with the same stimulus.
 A test's first seed always runs. Its further seeds run with --seeds all, or
 by default (--seeds auto) only when this process may use FULL_SEED_CORES
 cores or more, and every run left out is printed with the reason.
@@ -299,14 +301,14 @@ def build_verilator(flist, top, build, coverage=False, threads=BUILD_THREADS, op
     return out, "", cpu
 
 
-def run_verilator(test, build_root, timeout, build_task, cov_dir):
+def run_verilator(test, build_root, timeout, build_task, cov_dir, init_offset=0):
     log = log_file(build_root, test)
     exe, text, _ = build_task.result or (None, "build did not run", 0.0)
     if exe is None:
         open(log, "w").write(text)
         return [(test, False, "build failed", 0.0, 0.0)]
     # Verilator always starts from a random state here.
-    cmd = [exe, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2", f"+seed={test['seed']}"]
+    cmd = [exe, f"+verilator+seed+{test['seed'] + init_offset}", "+verilator+rand+reset+2", f"+seed={test['seed']}"]
     cmd += [a for a in test["args"] if not a.startswith("@randinit=")]
     # A coverage build always writes its data at the end, so a further seed
     # writes to the null device rather than to the working folder.
@@ -395,6 +397,8 @@ def main():
     ap.add_argument("--list", action="store_true", help="print the runs and those left out, run nothing")
     ap.add_argument("--full", action="store_true",
                     help="run every test at its listed length, without the shorter CI values of @ci-p and @ci-v")
+    ap.add_argument("--init-offset", type=int, default=0,
+                    help="add N to Verilator's seed of the random start state, the test's own seed unchanged")
     ap.add_argument("--build-only", action="store_true", help="make the Verilator builds of the runs, run nothing")
     opts = ap.parse_args()
     cov_dir = os.path.abspath(opts.coverage) if opts.coverage else None
@@ -464,7 +468,7 @@ def main():
                 continue
             for t in runs:
                 sched.add(Task(("v", t), 1, estimates.run(t),
-                               lambda t=t, b=build: run_verilator(t, build_root, opts.timeout, b, cov_dir),
+                               lambda t=t, b=build: run_verilator(t, build_root, opts.timeout, b, cov_dir, opts.init_offset),
                                after=build))
             continue
         if opts.build_only:
