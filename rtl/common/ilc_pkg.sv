@@ -92,8 +92,6 @@ package ilc_pkg;
   localparam int POS_W = GF_M;
   localparam int TAG_W = $clog2(CHASE_PATTERNS);
   localparam int RR_W = 8;                       // widest round-robin, eight queues or dies
-  localparam int LOW_W = NUM_JOBS;               // widest lowest-set-bit pick
-  localparam int LOW_IDX_W = $clog2(LOW_W);
 
   // STATUS CODES
   // Higher code wins when a job collects several.
@@ -676,22 +674,6 @@ package ilc_pkg;
       seen = seen || hot[i];
     end
     return after;
-  endfunction
-
-  // Lowest set bit as an index, zero without a set bit. A narrower vector is
-  // zero-extended and the result cast to its index width.
-  function automatic logic [LOW_IDX_W-1:0] low_index(logic [LOW_W-1:0] bits);
-    logic [LOW_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = LOW_W - 1; i >= 0; i--) begin
-      if (bits[i]) idx = LOW_IDX_W'(i);
-    end
-    return idx;
-  endfunction
-
-  // Lowest set bit as a one-hot vector, zero without a set bit
-  function automatic logic [LOW_W-1:0] low_onehot(logic [LOW_W-1:0] bits);
-    return bits & (~bits + LOW_W'(1));
   endfunction
 
   // GF(2^14) multiply, polynomial basis.
