@@ -57,7 +57,6 @@ package ilc_wr_pkg;
     logic [SECT_W-1:0] rel;
     logic              meta_dbl;
     logic              recovered;
-    logic              rebuilt;
     logic [7:0]        bits;
   } sect_rec_t;
 

@@ -1,0 +1,2 @@
+-F rtl/common/common.f
+-F rtl/xor/xor.f
