@@ -21,9 +21,9 @@ COVER_MISSES ?= dv/top/cover_misses.txt
 # coverage data.
 COV_OPT   = $(if $(COVERAGE),--coverage $(COV_DIR)/dat)
 
-# A test's further seeds run only where 8 or more cores may be used (taskset
-# counts), and each run left out is printed. make test-full runs them anywhere.
-SEEDS    ?= auto
+# make test runs the first seed of every test on every machine, and make
+# test-full adds the further seeds.
+SEEDS    ?= first
 SEED_OPT  = --seeds $(SEEDS)
 
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH SIM_LINT

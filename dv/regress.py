@@ -10,9 +10,9 @@ of the same name. With --full (make test-full) they are ignored, and every
 run takes the plusargs as listed.
 With --init-offset N, Verilator seeds its random start state with the
 run's seed plus N, so a second start state runs with the same stimulus.
-A test's first seed always runs. Its further seeds run with --seeds all, or
-by default (--seeds auto) only when this process may use FULL_SEED_CORES
-cores or more, and every run left out is printed with the reason.
+A test's first seed always runs, and its further seeds run only with
+--seeds all (make test-full). --list prints every run left out. With
+--seed N only seed N of each test that lists it runs.
 With --coverage DIR the Verilator builds count line, branch and covergroup
 coverage, and the first-seed run of each test writes DIR/NAME.SEED.dat. The
 further seeds write none, so the figures do not depend on the machine.
@@ -42,7 +42,6 @@ LOG_TAIL = 1 << 20
 LOG_KEEP = 64 << 20
 TIMES = os.path.join(ROOT, "dv", "run_times.txt")
 BUILD_THREADS = 4
-FULL_SEED_CORES = 8
 # A testbench whose runs take less than this in the simulator is built with
 # the C++ compiler's optimization off, because its build would far outlast
 # its runs.
@@ -106,15 +105,13 @@ def usable_cores():
     return len(os.sched_getaffinity(0))
 
 
-def select_seeds(tests, mode):
+def select_seeds(tests, mode, seed=None):
     """Split the runs into those to start and those left out, with the reason."""
-    cores = usable_cores()
-    if mode == "all" or (mode == "auto" and cores >= FULL_SEED_CORES):
+    if seed is not None:
+        return [t for t in tests if t["seed"] == seed], []
+    if mode == "all":
         return tests, []
-    if mode == "first":
-        why = "further seeds not asked for"
-    else:
-        why = f"not run on {cores} cores (further seeds need {FULL_SEED_CORES})"
+    why = "further seeds run in make test-full only"
     return [t for t in tests if t["first"]], [(t, why) for t in tests if not t["first"]]
 
 
@@ -392,8 +389,10 @@ def main():
                     help="build Verilator with coverage and write one .dat per run to DIR")
     ap.add_argument("--times", metavar="FILE", default="",
                     help="write the measured seconds of each run and build to FILE")
-    ap.add_argument("--seeds", choices=("auto", "first", "all"), default="auto",
-                    help=f"further seeds: all, none, or (auto) all on {FULL_SEED_CORES} cores or more")
+    ap.add_argument("--seeds", choices=("first", "all"), default="first",
+                    help="the first seed of each test, or every seed")
+    ap.add_argument("--seed", type=int, default=None,
+                    help="run only this seed of each test that lists it")
     ap.add_argument("--list", action="store_true", help="print the runs and those left out, run nothing")
     ap.add_argument("--full", action="store_true",
                     help="run every test at its listed length, without the shorter CI values of @ci-p and @ci-v")
@@ -409,11 +408,11 @@ def main():
         words = plusargs(t, opts.full)
         t["short"] = words != [w for w in t["args"] if not w.startswith("@ci-")]
         t["args"] = words
-    tests, left_out = select_seeds(tests, opts.seeds)
+    tests, left_out = select_seeds(tests, opts.seeds, opts.seed)
     if opts.list:
         for t in tests:
             print(f"run {label(t)}" + (" (shorter in CI)" if t["short"] else ""))
-    for t, why in [] if opts.build_only else left_out:
+    for t, why in left_out if opts.list else []:
         print(f"{why}: {label(t)}", flush=True)
     if opts.list:
         print(f"{len(tests)} runs, {len(left_out)} left out, {usable_cores()} cores, {opts.jobs} jobs")
@@ -564,7 +563,8 @@ def main():
     if known_failed:
         print(f"{known_failed} known failures, listed in the README's known issues")
     if left_out:
-        print(f"{len(left_out)} runs left out, listed above")
+        print(f"{len(left_out)} runs of further seeds left out, which make test-full runs "
+              "(make test-list lists them)")
     print(f"{passed} passed, {failed} failed")
     if not_run and not stop.is_set():
         print(f"FAIL {not_run} runs gave no result")
