@@ -7,9 +7,6 @@ include tools/gatesim.mk
 
 TOP      ?= ilc_top
 RTL_F    := rtl/ilc.f
-# The XOR rebuild unit is not instantiated in the top level, so lint and
-# elab check it as a top of its own.
-XOR_F    := rtl/xor/xor_unit.f
 BUILD    ?= build
 FILTER   ?=
 JOBS     ?= $(shell nproc)
@@ -70,7 +67,6 @@ LINT_BLOCKS := $(filter-out default,$(patsubst %.VERILOG_TOP_PARAMS,%,$(filter %
 
 lint-verilator: $(addprefix lint-verilator-,$(LINT_BLOCKS))
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
-	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(XOR_F) --top-module ilc_xor
 
 lint-verilator-%:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt rtl/lint/waivers_block.vlt -f $(RTL_F) \
@@ -82,14 +78,12 @@ SLANG_OPTS := --quiet -Wextra -Wno-useless-cast -Werror
 
 lint-slang: $(addprefix lint-slang-,$(LINT_BLOCKS))
 	slang $(SLANG_OPTS) -f $(RTL_F) --top $(TOP)
-	slang $(SLANG_OPTS) -f $(XOR_F) --top ilc_xor
 
 lint-slang-%:
 	slang $(SLANG_OPTS) -f $(RTL_F) --top $* $(foreach param,$(call pnr_params,$*),-G $(param))
 
 elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
-	$(ELAB_CMD) --top ilc_xor -f $(XOR_F)
 
 test:
 	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT) $(COV_OPT) $(if $(FULL),--full)

@@ -305,3 +305,48 @@ allocator was reviewed from the specification alone before it was merged.
      - The first two offers after a job's last grant hold no slot. A job refused again after two such offers gets a hold with its next offer, so a parked job is refused at most three times between two grants.
      - ``top.dec_grant8`` (every queue saturated, 0.15% in the simulator), ``top.dec_grant8_over`` (2.10% on seed 1 with one queue at 97.3% against the test's 99% rule, listed as a known failure), ``buf_alloc`` proofs (``a_offer``), ``unit.buf.*``
 
+XOR rebuild review
+------------------
+
+The cross-die XOR rebuild was reviewed in the plan before its RTL was
+written. The findings and the top-level tests that cover them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Members are granted the accumulator in the order they ask, but the plain write was tied to the first member issued. A member stuck behind a long job asks last, writes plainly over the XOR of the others, the recompute still finds a codeword, and another die's sector is delivered as good.
+     - serious
+     - The first grant of a rebuild writes plainly, whichever member receives it, and the check runs only after exactly G - 1 grants.
+     - ``top.xor_order`` (one member die busy with a long job, its data-out last, data against the model)
+   * - 2
+     - The metadata entry still holds the target's own words, so XORing every member into it gives zero, and a member's double metadata error enters the XOR without a mark.
+     - serious
+     - The first grant writes the metadata entry plainly as well, and a member's double error sets ``META_DBL`` of the rebuilt sector.
+     - ``top.xor_meta`` (rebuilt metadata against the model and the written words, ``META_DBL`` with good data)
+   * - 3
+     - A member decode fails, a member die times out, a member channel is reset or the target is aborted during a member decode. The slot is freed while other members still wait for it or later XOR into its next owner, and a decoder result dropped for a discarded slot leaves the rebuild waiting.
+     - serious
+     - Every end goes through one drain: no new member reads, ungranted ones cancelled, granted ones run to their end, the pool always reports a member decode's end, and the slot is released only then. Rebuild numbers refuse late messages, and a member read to a channel in reset ends at once.
+     - ``top.xor_end_decode``, ``top.xor_end_timeout``, ``top.xor_end_reset_before``, ``top.xor_end_reset_during``, ``top.xor_end_abort_dout``, ``top.xor_end_abort_decode``, ``top.xor_end_target_reset`` and ``top.xor_end_no_group``, each followed by traffic that reuses the slots. The scoreboard checks that no member data-out ends after the target's completion. Testbench assertions bound to ``ilc_xor``'s ports and the buffer's slot frees check that the result comes only with no member read outstanding and that the target slot is not freed before the result is taken (``dv/top/xor/README.rst``, "Assertions").
+   * - 4
+     - A credit on bus cycles alone ignores the array read a member read also holds its die for. With a rebuild always in flight during the storm, channels 1 to 3 fall to about 72 % of their storm-free rate.
+     - serious
+     - Member reads may take ``XOR_SHARE``/16 of a die's time, from array read to the end of data-out, and of a channel's bus while other work waits, and a member asks for the accumulator only when its debt allows.
+     - ``top.xor_storm`` (rate of channels 1 to 3 against 90 %, member share of die and bus printed), ``top.xor_share_load`` and ``top.xor_share_load4`` (member share of a die's time and of a bus under load against ``XOR_SHARE``/16)
+   * - 5
+     - ``XOR_SHARE`` written to zero while a granted member waits for credit holds its die, the slot and the unit for good, and further sectors join a wait list nobody serves.
+     - serious
+     - Joining needs ``XOR_SHARE`` above zero. Writing zero ends the rebuild in flight through the drain and ends the waiting sectors ``UNCORRECTABLE``. A granted member never waits on a debt.
+     - ``top.xor_share_zero`` (zero written in mid-rebuild with traffic on the member dies)
+   * - 6
+     - At the 4 B/cycle PHY peak, three channels filling shared slots in the accumulator's bank plus the XOR fill's extra read need 1.25 bank accesses a cycle, and the fill FIFOs overflow.
+     - minor
+     - While a rebuild is in flight, no shared slot in the accumulator's bank goes to another channel.
+     - ``top.xor_peak`` (every PHY beat at 4 bytes, a rebuild beside traffic on every channel); the buffer unit test is not part of this work

@@ -1469,7 +1469,7 @@ These are the cases where requests meet on one address or resource.
    * - several channels ask for a buffer slot in one cycle
      - every request is answered in one allocation cycle, the lowest channel first among shared slots; reserved slots are never taken by another channel
    * - channel fill, correction, recompute and writer access to one buffer bank
-     - fills first, then correction, recompute and writer, round-robin within a class; the PHY is never held back
+     - an XOR fill's write-back first, then fills, correction, recompute and writer, round-robin within a class; the PHY is never held back
    * - completions of several queues ready in one cycle
      - served round-robin over queues
    * - descriptor fetches of several queues

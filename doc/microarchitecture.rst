@@ -67,7 +67,8 @@ recovery controller's re-read offers.
 
 Inside ``ilc_pool``, ``ilc_pool_grant`` holds the foreground arbiter and the
 syndrome fetch, ``ilc_pool_share`` the background grant and the share credit,
-``ilc_pool_apply`` the apply stage and ``ilc_pool_res`` the result queues. The
+``ilc_pool_apply`` the apply stage, ``ilc_pool_res`` the result queues and
+``ilc_pool_xor`` the rebuild's check port and member decode end. The
 engine records, the Chien assignment and the four engines stay in
 ``ilc_pool`` itself. ``ilc_pool_share`` registers ``CHASE_SHARE`` at its
 input, which keeps the register's wires off the background grant. The
@@ -83,7 +84,8 @@ Dispatch (``ilc_jobq`` to ``ilc_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``o_die_idle[c][d]``, from flops, is high while die d of channel c holds no
-job, active or parked beneath a re-read, and runs no reset program. The bit falls in the cycle
+job, active or parked beneath a re-read, has no member read of the XOR
+rebuild waiting or running, and runs no reset program. The bit falls in the cycle
 the die's state does. It rises in that cycle too, except at the end of a die
 reset program and after a slot answer, where it rises one cycle later.
 ``ilc_jobq`` raises ``o_disp_valid[c]`` only for a job whose die is idle.
@@ -238,6 +240,10 @@ backpressure. ``sof`` and ``eof`` mark the first and last beat of a sector.
 ``meta_mask`` bit k marks byte k as a metadata byte. Parity and check bytes are
 already inverted back. ``slot`` is valid on every beat and ``o_strm_ctx`` holds
 the sector's context from ``sof`` to ``eof``.
+The stream of a rebuild member also carries ``xor_tag_t`` (``o_strm_xor``),
+held from ``sof`` to ``eof`` with ``valid`` set. Its ``slot`` is the target
+slot, the same as the beats' ``slot``. The tag is clear on every other
+stream.
 
 Syndrome unit results
 ~~~~~~~~~~~~~~~~~~~~~
@@ -251,6 +257,12 @@ normal read (read kind ``RK_NORMAL`` or ``RK_RETRY`` or ``RK_CENTRE``) or any
 sector of a metadata-only read it pulses ``o_pass`` in the same cycle. The ``o_pass`` pulse is the pass
 decision. ``ilc_wr`` keeps a 64-entry pass FIFO per channel, which cannot
 overflow because a channel holds at most 60 slots.
+
+A rebuild member goes through the same steps on the target slot, whatever
+the read kind of the target's context. Its metadata write has ``rebuild``
+set, and ``acc`` as well unless the tag has ``first``. It pulses
+``o_msynd`` (``xor_synd_t``, the tag's number, ``zero`` and the member's
+own double-error flag) in place of ``o_res`` and never pulses ``o_pass``.
 
 Buffer ports
 ~~~~~~~~~~~~
@@ -286,7 +298,7 @@ Recovery lists
 
 ``ilc_rcv`` keeps these lists in one next-pointer array: decode wait per
 queue, the writer list, re-read wait per die, soft-slot wait per queue,
-Chase wait per queue and mailbox wait per queue. A sector that fails hard decode is marked once to the
+Chase wait per queue, mailbox wait per queue and rebuild wait per queue. A sector that fails hard decode is marked once to the
 buffer (``rcvmark``), which counts marked slots per die and queue until the
 slot is freed.
 
@@ -297,6 +309,18 @@ is therefore written as well. That link is never read, because a link is
 read only while another entry stands behind its slot, and the push of that
 entry writes it again. The assertion ``a_link_written`` in ``ilc_rcv_list``
 checks this in every simulation of the unit and top-level testbenches.
+
+A rebuild-wait head is dropped like a discarded head while ``XOR_SHARE`` is
+zero, and that drop ends the sector ``UNCORRECTABLE`` unless it is
+discarded. The controller offers a head to ``ilc_xor`` only when its copy of
+``XOR_SHARE`` was above zero in the cycle before as well, because a drop
+chosen in that cycle may still pop the head. Its group test keeps, for every
+die, whether the die's own group (the bits of ``XOR_GROUP[k]`` that no lower
+group has) holds two or more dies, one cycle after its copy of the masks.
+The result of a rebuild enters the controller's event pick after the
+mailbox answers. The rebuilt flag is kept per slot beside the recovered
+flag and travels in ``rec_t``, through the writer's ``sect_end_t`` and into
+the ``REBUILT`` bitmap of the completion.
 
 Every read of the slot table, the slot contexts and the lists is either
 decoded through a one-hot head or made only for an index inside the array,
@@ -650,6 +674,17 @@ Member reads (``ilc_xor`` to ``ilc_seq``)
   sequencer runs the read as the interface specification gives it, with its
   stream tagged by ``xor_tag_t`` instead of a slot answer.
 
+  In the sequencer, ``ilc_seq_xor`` keeps the waiting member reads, the
+  asks, the cancels, the member ends and the debts. A member read enters its
+  die only while the die is idle with no re-read waiting and no dispatch or
+  re-read taken in that cycle, one die a cycle, and from then on it runs in
+  the die's re-read place as a retry read of row 0 (``RK_RETRY``, one read)
+  into the target slot. A die with a member read waiting or running keeps
+  its ``o_die_idle`` bit low, so no new or parked job of the job table takes
+  it first, while a re-read that waits still goes ahead. A member read is
+  never dropped to ``ilc_rcv``. Its stream carries ``xor_tag_t`` from
+  ``sof`` to ``eof`` beside the context.
+
 Accumulator (``ilc_seq`` to ``ilc_xor``)
   A sequencer raises ``ask_valid[c]`` with the die and rebuild number once
   the member's array read has ended and its bus debt allows, and holds it
@@ -693,6 +728,22 @@ XOR fill (``ilc_seq`` to ``ilc_buf`` and ``ilc_synd``)
   error flag, plain when ``first``). It pulses ``msynd`` with the number
   instead of ``o_res`` and never ``o_pass``.
 
+  An XOR word leaves the fill queue when the read of its bank word is
+  taken, as a plain word does when its write is taken. The sum is written
+  back three cycles later, in the cycle after the read word is registered. The write-back
+  goes ahead of every other access to the bank, so it never waits. Only one
+  member fills at a time and its words differ, so a read never meets the
+  write-back of its own word. Each XOR word therefore costs two bank cycles
+  instead of one, and reaches the RAM three cycles later than a plain fill
+  word. A channel's stream gives at most one word in four cycles, so the
+  XOR fill takes at most half of its bank, and with the bank rule the bank
+  sees at most one other fill.
+
+  The metadata store keeps a copy of the entry last written by a member,
+  with its slot. An accumulate write (``acc``) XORs the words into that copy
+  and ORs the flag, and writes the result, so it needs no read of the
+  store. A write with ``rebuild`` set and ``acc`` clear loads the copy.
+
 Member decode (``ilc_xor`` to ``ilc_pool``)
   ``o_mdec_req`` joins the foreground request flag of ``o_mdec.queue`` and
   falls in the cycle after ``i_mdec_grant``, as ``loc_req`` does. The pool
@@ -700,11 +751,29 @@ Member decode (``ilc_xor`` to ``ilc_pool``)
   skips the recompute pass, and always answers on ``mdec_res``, also for a
   discarded slot, where it writes nothing. The pool never frees the slot.
 
+  In the pool the member decode takes turns with the decode list and the
+  locator run of its queue, as those two do with each other. Its engine
+  starts the Chien engine with ``CH_FLIP``, which searches and flips as
+  ``CH_CORRECT`` does and then answers without reading the slot again. A
+  BM failure or a discard of the slot ends the decode in the BM stage with
+  ``ok`` low, before any write. A discard that comes after the Chien start
+  does not stop the flips, which is harmless because the slot is held
+  until the rebuild has ended. One member decode runs at a time, so
+  ``ilc_pool_xor`` keeps its number and end in one register.
+
 Check (``ilc_xor`` to ``ilc_pool``)
   ``o_chk_valid`` rises only after exactly the member count of grants, with
   no member outstanding and no drain. The pool serves it as an apply with no
   positions through its apply stage, as foreground work of ``o_chk.queue``,
   and answers ``ok`` when the recomputed syndromes are all zero.
+
+  The check uses the mailbox's apply port. ``ilc_pool_xor`` gives it the
+  port only in a cycle in which no mailbox apply is shown or running, so a
+  mailbox apply keeps its timing, and a check waits while the mailbox
+  applies back to back. Its one position lies past every code length, so
+  the Chien engine flips nothing and recomputes. The result is told from a
+  mailbox result by its slot, which the mailbox never holds during a
+  rebuild.
 
 Result (``ilc_xor`` to ``ilc_rcv``)
   ``o_xres`` holds the slot and ``ok``. ``ilc_rcv`` sends an ``ok`` slot to
@@ -719,6 +788,13 @@ Sharing (``ilc_seq``)
   maximum. That covers a member read that holds its die for 2^20 cycles at
   S = 1, far beyond an array read. A longer hold, which only a die timeout
   can cause, makes the debt stop short.
+
+  Work waits for a die while the die has a re-read waiting or ``ilc_jobq``
+  holds a job in one of the die's lists (``o_die_wait[c][d]``, from the
+  lists' non-empty flops). A member read holds its die from the cycle it
+  enters to the cycle after its last beat has left the stream. A die waits
+  for a program while it is a candidate of the program scheduler (a resume,
+  a die reset, an array read or a data-out) and holds no member read.
 
 Bank rule (``ilc_buf``)
   While ``o_acc_active`` is high, the allocator gives no shared slot in the

@@ -10,4 +10,5 @@
 -F rtl/chase/chase.f
 -F rtl/mbx/mbx.f
 -F rtl/wr/wr.f
+-F rtl/xor/xor.f
 rtl/top/ilc_top.sv

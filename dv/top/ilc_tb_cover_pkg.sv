@@ -219,6 +219,27 @@ package ilc_tb_cover_pkg;
       }
     endgroup
 
+    covergroup cg_xor_end with function sample(int last);
+      cp_last: coverpoint last {
+        bins rebuilt = {1};
+        bins check_failed = {2};
+        bins member_decode = {3};
+        bins member_timeout = {4};
+        bins member_reset = {5};
+        bins target_discarded = {6};
+        bins share_zero = {7};
+        bins no_group = {8};
+      }
+    endgroup
+
+    covergroup cg_xor_group with function sample(int size);
+      cp_size: coverpoint size {
+        bins two = {2};
+        bins four = {4};
+        bins eight = {8};
+      }
+    endgroup
+
     // OCCUPANCY INTERVALS
     // Each interval is a stretch in which the testbench knows the slot or the recovery count
     // is held, so the counts below are lower bounds of the block's own.
@@ -248,6 +269,8 @@ package ilc_tb_cover_pkg;
       cg_slots = new;
       cg_rcv_cap = new;
       cg_wdrr = new;
+      cg_xor_end = new;
+      cg_xor_group = new;
       rcv_cap_cycle.push_back(0);
       rcv_cap_value.push_back(8);
     endfunction
@@ -266,6 +289,17 @@ package ilc_tb_cover_pkg;
     function void sector_end(int step);
       cg_end.sample(step);
       note($sformatf("cg_end step %0d", step));
+    endfunction
+
+    // XOR_STATUS LAST as read after a rebuild's end, and the group size of a rebuilt target
+    function void xor_end(int last);
+      cg_xor_end.sample(last);
+      note($sformatf("cg_xor_end last %0d", last));
+    endfunction
+
+    function void xor_group(int size);
+      cg_xor_group.sample(size);
+      note($sformatf("cg_xor_group size %0d", size));
     endfunction
 
     function void note(string key);

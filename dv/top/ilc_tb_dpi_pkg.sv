@@ -21,6 +21,10 @@ package ilc_tb_dpi_pkg;
   import "DPI-C" function void ilc_m_completion(input int tag, input int status, input int phase,
       input int sq_index, input int count, input int fail, input int meta_dbl, input int bits,
       input int max_bits, input int recovered, output int entry[]);
+  import "DPI-C" function void ilc_m_completion_rebuilt(input int tag, input int status,
+      input int phase, input int sq_index, input int count, input int fail, input int meta_dbl,
+      input int bits, input int max_bits, input int recovered, input int rebuilt,
+      output int entry[]);
 
   // NAND ARRAY
   import "DPI-C" function void ilc_m_nand_init(input int seed);
@@ -52,6 +56,17 @@ package ilc_tb_dpi_pkg;
   import "DPI-C" function int ilc_m_nand_xor_parity(input int chan, input int die);
   import "DPI-C" function void ilc_m_xor_stripe(input int t, input int s_bytes, input int count,
       input byte unsigned images[], output byte unsigned parity[]);
+  import "DPI-C" function int ilc_m_xor_rebuild(input int t, input int s_bytes, input int row,
+      input int sector, input int members, input byte unsigned reads[], output byte unsigned image[],
+      output byte unsigned host[], output longint unsigned meta0, output longint unsigned meta1,
+      output int bits, output int meta_status, output int failed);
+  import "DPI-C" function int ilc_m_rcv_sector_xor(input int mode, input int chase_share,
+      input int mbx_cap, input int answer, input int count, input int apply[], input int xor_share,
+      input int discard, input int group_size, input int row, input int sector, input int nreads,
+      input byte unsigned reads[], input int nmembers, input byte unsigned member_reads[],
+      output int rows[], output int needed, output int stage, output int source,
+      output byte unsigned host[], output longint unsigned meta0, output longint unsigned meta1,
+      output int bits, output int meta_status, output int positions[], output int lrb[]);
 
   // RECOVERY
   import "DPI-C" function void ilc_m_soft_reliability(input int t, input int s_bytes,

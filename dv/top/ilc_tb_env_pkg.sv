@@ -15,6 +15,9 @@ package ilc_tb_env_pkg;
   localparam int unsigned R_CHAN_RESET  = 'h0020;
   localparam int unsigned R_UCODE_ENTRY = 'h0024;
   localparam int unsigned R_CHAN_STATUS = 'h0028;
+  localparam int unsigned R_XOR_SHARE   = 'h002C;
+  localparam int unsigned R_XOR_GROUP   = 'h0030;
+  localparam int unsigned R_XOR_STATUS  = 'h0040;
 
   localparam int unsigned Q_SQ_BASE    = 'h00;
   localparam int unsigned Q_SQ_SIZE    = 'h04;
@@ -31,6 +34,9 @@ package ilc_tb_env_pkg;
   localparam int unsigned Q_SHARED_CAP = 'h30;
   localparam int unsigned Q_SOFT_CAP   = 'h34;
   localparam int unsigned Q_MBX_CAP    = 'h38;
+  localparam int unsigned Q_XOR_COUNT  = 'h3C;
+
+  localparam int MODE_XOR_EN = 1 << 19;
 
   localparam int unsigned ID_VALUE = 32'h494C_4301;
 

@@ -92,6 +92,7 @@ package ilc_tb_nand_pkg;
     sector_read current;
     int commands;
     int array_reads;
+    longint unsigned row_reads[int][$];  // cycle of every array read, by row
     int resets;
     int offset_sets;
     int same_offset_sets;        // set-offset programs that sent the offsets already in force
@@ -121,6 +122,7 @@ package ilc_tb_nand_pkg;
       column = addr[0] | (int'(addr[1]) << 8);
       preg_row = addr[2] | (int'(addr[3]) << 8) | (int'(addr[4]) << 16);
       preg_page = store.find(chan, die, preg_row);
+      row_reads[preg_row].push_back(now);
       if (preg_page != null && ilc_m_nand_xor_parity(chan, die)) xor_stripe(chan, die, preg_row);
       preg_valid = 1;
       preg_ofs = ofs;

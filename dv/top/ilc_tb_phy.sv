@@ -32,6 +32,7 @@ module ilc_tb_phy #(
   logic [15:0] cur_arg;
   phy_stats st;
   bit trace = $test$plusargs("phy_trace");
+  bit peak = $test$plusargs("phy_peak");        // every beat 4 bytes, the port's peak
   longint unsigned now;
 
   function automatic int dout_beats(int nbytes);
@@ -40,7 +41,7 @@ module ilc_tb_phy #(
     n = 0;
     k = 0;
     while (nbytes > 0) begin
-      nbytes -= (k % 3 == 2) ? 2 : 3;
+      nbytes -= peak ? 4 : ((k % 3 == 2) ? 2 : 3);
       k++;
       n++;
     end
@@ -107,7 +108,7 @@ module ilc_tb_phy #(
           logic [31:0] word;
           bit done;
           bit over;
-          n = (beat % 3 == 2) ? 2 : 3;
+          n = peak ? 4 : ((beat % 3 == 2) ? 2 : 3);
           if (n > bytes_left) n = bytes_left;
           word = $urandom;
           for (int k = 0; k < n; k++) begin

@@ -26,6 +26,30 @@ package ilc_tb_sb_pkg;
   localparam int MBX_POS_MAX = 128;
   localparam int RCV_MAX_READS = 26;
   localparam int STAGE_MBX = 4;
+  localparam int STAGE_XOR = 5;
+
+  // XOR_STATUS LAST codes
+  localparam int XOR_LAST_REBUILT = 1;
+  localparam int XOR_LAST_CHECK = 2;
+  localparam int XOR_LAST_MEMBER_DECODE = 3;
+  localparam int XOR_LAST_MEMBER_TIMEOUT = 4;
+  localparam int XOR_LAST_MEMBER_RESET = 5;
+  localparam int XOR_LAST_DISCARD = 6;
+  localparam int XOR_LAST_SHARE_OFF = 7;
+  localparam int XOR_LAST_NO_GROUP = 8;
+
+  // One sector that reached the rebuild, kept for the member read check at the end.
+  class xor_note;
+    int job_id;
+    int tag;
+    int chan;
+    int die;
+    int row;
+    int sector;
+    int members[$];              // 8c + d, rising
+    longint unsigned since;
+    longint unsigned ended;      // the target job's completion
+  endclass
 
   // Firmware's last answer for one sector that held a mailbox slot.
   class mbx_note;
@@ -66,6 +90,8 @@ package ilc_tb_sb_pkg;
     bit cpl_error;               // the completion write itself gets an error response
     bit timeout_ok;              // unread sectors may end NAND_TIMEOUT
     bit uncorrectable_ok;        // a sector may fail without the model agreeing (no decoder yet)
+    bit xor_cut_ok;              // the test ends the rebuild before its check
+    int unsigned xor_groups[4];  // XOR_GROUP as written when the job was submitted
     int alt_status[$];           // other statuses accepted, checked loosely
 
     longint unsigned submit_cycle;
@@ -216,6 +242,7 @@ package ilc_tb_sb_pkg;
 
     function void submitted(tb_job j);
       j.submit_cycle = cycle;
+      j.xor_groups = xor_groups;
       jobs[j.id] = j;
       open_q[j.queue].push_back(j);
       if (j.desc_error || j.fetch_error || j.seglist_error) return;
@@ -272,6 +299,8 @@ package ilc_tb_sb_pkg;
       foreach (all[i]) release_job(all[i]);
       owner.delete();
       outstanding.delete();
+      xor_share = 1;
+      xor_groups = '{default: 0};
       for (int q = 0; q < 8; q++) begin
         q_live[q] = 0;
         cpl_mask[q].delete();
@@ -463,6 +492,7 @@ package ilc_tb_sb_pkg;
         irq_set(8 + q);
       end
       completions++;
+      foreach (xor_notes[i]) if (xor_notes[i].job_id == j.id) xor_notes[i].ended = cycle;
       entries_by_status[status]++;
       cover_completion(j, status);
       j.done = 1;
@@ -512,13 +542,95 @@ package ilc_tb_sb_pkg;
     int rcv_positions[78];
     int rcv_lrb[6];
     int rcv_apply[MBX_POS_MAX];
-    int rcv_stage_count[5];
+    int rcv_stage_count[6];
     int rcv_failed;
     int rcv_max_flips;
     int rcv_max_decoder_flips;
     int rcv_max_chase_flips;     // flips at the least reliable positions
     int rcv_max_mbx_flips;
     int rcv_mbx_timeouts;
+
+    // XOR REBUILD
+    // Copies of XOR_SHARE and XOR_GROUP as firmware last wrote them, and the rebuilds the model
+    // expects per queue. A rebuild cut short by an end the test caused counts as failed, with
+    // its LAST code left to the test (xor_last of -1).
+    int xor_share = 1;
+    int unsigned xor_groups[4];
+    int xor_ok[8];
+    int xor_failed[8];
+    int xor_last;
+    int xor_rebuilt_sectors;
+    int xor_failed_sectors;
+    int xor_short_sectors;
+    int xor_sizes[int];
+    bit rcv_rebuilt;             // set by rcv_outcome for a sector delivered by a rebuild
+    xor_note xor_notes[$];
+    byte unsigned xor_member_reads[31 * MAX_L];
+
+    // Members of a die's group in rising 8c + d, the die left out. Returns the group size, or 0.
+    function int xor_members_of(int unsigned groups[4], int chan, int die, ref int members[$]);
+      int unsigned taken;
+      int id;
+      members.delete();
+      id = 8 * chan + die;
+      taken = 0;
+      for (int k = 0; k < 4; k++) begin
+        int unsigned mask;
+        mask = groups[k] & ~taken;
+        taken |= groups[k];
+        if (!mask[id]) continue;
+        for (int b = 0; b < 32; b++) if (mask[b] && b != id) members.push_back(b);
+        return members.size() + 1;
+      end
+      return 0;
+    endfunction
+
+    function void xor_register_write(int unsigned addr, int unsigned data);
+      if (addr == R_XOR_SHARE) xor_share = data[4:0] > 16 ? 16 : data[4:0];
+      if (addr >= R_XOR_GROUP && addr < R_XOR_GROUP + 16) xor_groups[(addr - R_XOR_GROUP) / 4] = data;
+    endfunction
+
+    // First whole read of every member at the target's row and sector since the job began,
+    // in group order, members without one left out.
+    function int xor_gather(tb_job j, int sector, int members[$], xor_note note);
+      int len;
+      int n;
+      len = sector_len(j.t(), j.s_bytes());
+      n = 0;
+      foreach (members[m]) begin
+        sector_read found[$];
+        sector_read first;
+        first = null;
+        store.reads_of(members[m] / 8, members[m] % 8, j.row, sector, j.submit_cycle, found);
+        foreach (found[f])
+          if (first == null && found[f].first == 0 && found[f].last == len - 1) first = found[f];
+        if (first == null) continue;
+        check_offsets(j, sector, first, 0, 0);
+        for (int b = 0; b < len; b++) xor_member_reads[n * len + b] = first.raw[b];
+        n++;
+      end
+      return n;
+    endfunction
+
+    // No member data-out of a rebuild may end after its target's completion, since the target's
+    // slot is the accumulator and is freed only once no member read is outstanding. The slot
+    // itself cannot be seen at the ports.
+    function void xor_final();
+      foreach (xor_notes[i]) begin
+        xor_note n;
+        n = xor_notes[i];
+        if (n.ended == 0) continue;
+        foreach (n.members[m]) begin
+          sector_read found[$];
+          store.reads_of(n.members[m] / 8, n.members[m] % 8, n.row, n.sector, n.since, found);
+          foreach (found[f])
+            if (found[f].last_cycle >= n.ended)
+              fail($sformatf("tag %0h sector %0d: member %0d.%0d data-out ends at %0d, after the target's completion at %0d",
+                             n.tag, n.sector, n.members[m] / 8, n.members[m] % 8,
+                             found[f].last_cycle, n.ended));
+        end
+      end
+    endfunction
 
     // SECTOR AGE
     sector_age ages[$];
@@ -585,6 +697,10 @@ package ilc_tb_sb_pkg;
       int source;
       int meta_status;
       int result;
+      int members[$];
+      int group_size;
+      int nmembers;
+      xor_note xnote;
       bit loose;
       len = sector_len(j.t(), j.s_bytes());
       loose = j.timeout_ok || j.alt_status.size() != 0;
@@ -600,10 +716,81 @@ package ilc_tb_sb_pkg;
         foreach (note.positions[k]) if (k < MBX_POS_MAX) rcv_apply[k] = note.positions[k];
         apply_count = note.positions.size();
       end
-      result = ilc_m_rcv_sector_mbx(j.mode, chase_share, note != null || mbx_cap[j.queue] != 0,
-                                    answer, apply_count, rcv_apply, j.row, sector, nreads,
-                                    rcv_reads, rcv_rows, needed, stage, source, host, w0, w1,
-                                    nbits, meta_status, rcv_positions, rcv_lrb);
+      group_size = xor_members_of(j.xor_groups, j.chan, j.die, members);
+      xnote = new;
+      nmembers = (j.mode & MODE_XOR_EN) != 0 && group_size >= 2 ? xor_gather(j, sector, members, xnote) : 0;
+      result = ilc_m_rcv_sector_xor(j.mode, chase_share, note != null || mbx_cap[j.queue] != 0,
+                                    answer, apply_count, rcv_apply, xor_share, 0, group_size, j.row,
+                                    sector, nreads, rcv_reads, nmembers, xor_member_reads,
+                                    rcv_rows, needed, stage, source, host, w0, w1, nbits,
+                                    meta_status, rcv_positions, rcv_lrb);
+      rcv_rebuilt = 0;
+      if (stage == STAGE_XOR) begin
+        int first_failed;
+        // The sector age bound of recovery does not hold for a rebuild
+        age_start = 0;
+        xnote.job_id = j.id;
+        xnote.tag = j.tag;
+        xnote.chan = j.chan;
+        xnote.die = j.die;
+        xnote.row = j.row;
+        xnote.sector = sector;
+        xnote.members = members;
+        xnote.since = j.submit_cycle;
+        xor_notes.push_back(xnote);
+        cov.xor_group(group_size);
+        if (xor_sizes.exists(group_size)) xor_sizes[group_size]++;
+        else xor_sizes[group_size] = 1;
+        if (j.xor_cut_ok) begin
+          // Ended by the test: UNCORRECTABLE, or a discard the job's own status shows
+          xor_short_sectors++;
+          if (!loose) xor_failed[j.queue]++;
+          xor_last = -1;
+          result = 1;
+        end else if (loose) begin
+          if (result == 2) return 2;
+          rcv_rebuilt = result == 0;
+        end else if (result == 1) begin
+          byte unsigned image[MAX_L];
+          byte unsigned xhost[1024];
+          longint unsigned x0;
+          longint unsigned x1;
+          int xbits;
+          int xmeta;
+          void'(ilc_m_xor_rebuild(j.t(), j.s_bytes(), j.row, sector, group_size - 1,
+                                  xor_member_reads, image, xhost, x0, x1, xbits, xmeta,
+                                  first_failed));
+          xor_failed[j.queue]++;
+          xor_failed_sectors++;
+          xor_last = first_failed >= 0 ? XOR_LAST_MEMBER_DECODE : XOR_LAST_CHECK;
+        end else if (result == 0) begin
+          xor_ok[j.queue]++;
+          xor_rebuilt_sectors++;
+          xor_last = XOR_LAST_REBUILT;
+          rcv_rebuilt = 1;
+        end else if (!loose) begin
+          // Members not yet granted are cancelled once a granted member fails its decode, so
+          // the members read must hold a failing one
+          byte unsigned image[MAX_L];
+          byte unsigned xhost[1024];
+          longint unsigned x0;
+          longint unsigned x1;
+          int xbits;
+          int xmeta;
+          first_failed = -1;
+          if (nmembers > 0)
+            void'(ilc_m_xor_rebuild(j.t(), j.s_bytes(), j.row, sector, nmembers,
+                                    xor_member_reads, image, xhost, x0, x1, xbits, xmeta,
+                                    first_failed));
+          if (first_failed < 0)
+            fail($sformatf("tag %0h chan %0d die %0d sector %0d: rebuild with %0d of %0d member reads and none failing its decode",
+                           j.tag, j.chan, j.die, sector, nmembers, group_size - 1));
+          else xor_failed_sectors++;
+          xor_failed[j.queue]++;
+          xor_last = first_failed >= 0 ? XOR_LAST_MEMBER_DECODE : -1;
+          result = 1;
+        end
+      end
       if (result == 3 && note == null && !loose)
         fail($sformatf("tag %0h chan %0d die %0d sector %0d: mailbox sector with no firmware answer",
                        j.tag, j.chan, j.die, sector));
@@ -635,6 +822,7 @@ package ilc_tb_sb_pkg;
         rcv_failed++;
         return 1;
       end
+      if (stage == STAGE_XOR) return 0;
       for (int b = 0; b < len; b++) raw[b] = whole[source].raw[b];
       check_flips(j, sector, stage, source, raw, host, note);
       return 0;
@@ -704,6 +892,7 @@ package ilc_tb_sb_pkg;
       bit [31:0] dbl_free;
       bit [31:0] delivered;
       bit [31:0] recovered;
+      bit [31:0] rebuilt;
       bit [31:0] no_meta;          // failed sectors of a recovering job: no metadata write
       int bits;
       int max_bits;
@@ -722,6 +911,7 @@ package ilc_tb_sb_pkg;
       dbl_free = 0;
       delivered = 0;
       recovered = 0;
+      rebuilt = 0;
       no_meta = 0;
       bits = 0;
       max_bits = 0;
@@ -784,6 +974,7 @@ package ilc_tb_sb_pkg;
             if (result == 0) begin
               delivered[i] = 1;
               recovered[i] = rcv;
+              rebuilt[i] = rcv_rebuilt;
               meta_known[i] = 1;
               dbl_bits[i] = dbl;
               bits += n;
@@ -897,8 +1088,9 @@ package ilc_tb_sb_pkg;
       if (((got[2] ^ fail_bits) & ~fail_free) == 0) fail_bits = got[2];
       if (((got[3] ^ dbl_bits) & ~dbl_free) == 0) dbl_bits = got[3];
       if (j.kind() == 1) delivered = 0;
-      ilc_m_completion(j.fetch_error ? 0 : j.tag, status, phase, j.sq_index,
-                       count_field, fail_bits, dbl_bits, bits, max_bits, recovered, exp_entry);
+      ilc_m_completion_rebuilt(j.fetch_error ? 0 : j.tag, status, phase, j.sq_index,
+                               count_field, fail_bits, dbl_bits, bits, max_bits, recovered,
+                               rebuilt, exp_entry);
       for (int w = 0; w < 8; w++) begin
         if (got[w] != exp_entry[w]) begin
           fail($sformatf("queue %0d tag %0h index %0d: entry dword %0d is %08h, expected %08h (status %0d, expected %0d)",
@@ -1253,6 +1445,7 @@ package ilc_tb_sb_pkg;
         2: step = result != 0 ? ilc_tb_cover_pkg::END_UNCORRECTABLE : ilc_tb_cover_pkg::END_SOFT;
         3: step = result != 0 ? ilc_tb_cover_pkg::END_UNCORRECTABLE :
                   ilc_tb_cover_pkg::END_CHASE + mode_chase_l(j.mode) - 1;
+        STAGE_XOR: return;
         default: begin
           if (result == 3) step = ilc_tb_cover_pkg::END_MBX_TIMEOUT;
           else if (result == 0) step = nbits == 0 ? ilc_tb_cover_pkg::END_MBX_CLEAN :

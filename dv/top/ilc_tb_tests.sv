@@ -40,6 +40,7 @@ package ilc_tb_test_pkg;
     task automatic reg_write(int unsigned addr, int unsigned data, bit [3:0] strb = 4'hF);
       int unsigned q;
       if (addr == R_IRQ_MASK) sb.irq_mask = data[15:0];
+      sb.xor_register_write(addr, data);
       if (addr >= 'h100 && addr < 'h300 && (addr & 'h3F) == Q_CQ_HEAD)
         sb.cq_head_written((addr - 'h100) / 'h40, data);
       csr.write(16'(addr), data, strb);

@@ -2,6 +2,7 @@
 +define+ILC_TB_PASS_PROBE
 +define+ILC_TB_GRANT_PROBE
 +define+ILC_TB_PARK_PROBE
++define+ILC_TB_XOR_SVA
 dv/top/ilc_tb_dpi_pkg.sv
 dv/top/ilc_tb_env_pkg.sv
 dv/top/ilc_tb_cover_pkg.sv
@@ -13,6 +14,7 @@ dv/top/ilc_tb_if.sv
 dv/top/ilc_tb_axil.sv
 dv/top/ilc_tb_grant.sv
 dv/top/ilc_tb_park.sv
+dv/top/ilc_tb_xor_sva.sv
 dv/top/ilc_tb_fw.sv
 dv/top/ilc_tb_tests.sv
 dv/top/ilc_tb_tests_dec.sv
@@ -23,6 +25,7 @@ dv/top/ilc_tb_tests_mbx_iso.sv
 dv/top/ilc_tb_tests_mbx_rand.sv
 dv/top/ilc_tb_tests_fill.sv
 dv/top/ilc_tb_tests_park.sv
+dv/top/ilc_tb_tests_xor.sv
 dv/top/ilc_tb_cover.sv
 dv/top/tb_top.sv
 dv/model/ilc_model.c

@@ -310,6 +310,10 @@ module tb;
       ilc_tb_park_test_pkg::tb_tests_park park_env;
       park_env = new(u_ctl);
       env = park_env;
+    end else if (test_name.substr(0, 3) == "xor_") begin
+      ilc_tb_xor_pkg::tb_tests_xor xor_env;
+      xor_env = new(u_ctl);
+      env = xor_env;
     end else if (test_name.substr(0, 3) == "rcv_") begin
       ilc_tb_rcv_pkg::tb_tests_rcv rcv_env;
       rcv_env = new(u_ctl);

@@ -26,6 +26,9 @@ module ilc_buf
   input  logic                              i_park_end,
   input  logic [GDIE_W+QUEUE_W-1:0]         i_park_end_dq,
   input  stream_t                           i_strm [NUM_CHAN],
+  input  xor_tag_t                          i_strm_xor [NUM_CHAN],
+  input  logic                              i_acc_active,
+  input  logic [SLOT_W-1:0]                 i_acc_slot,
   input  logic [NUM_CHAN-1:0]               i_snap_valid,
   output logic [NUM_CHAN-1:0]               o_snap_ready,
   input  logic [SLOT_W-1:0]                 i_snap_slot [NUM_CHAN],
@@ -94,6 +97,8 @@ module ilc_buf
     .i_free_slot     (i_free_slot),
     .i_rcvmark_valid (i_rcvmark_valid),
     .i_rcvmark_slot  (i_rcvmark_slot),
+    .i_acc_active    (i_acc_active),
+    .i_acc_slot      (i_acc_slot),
     .o_slot_ctx      (o_slot_ctx),
     .o_slot_busy     (o_slot_busy),
     .o_park_wait     (o_park_wait),
@@ -108,6 +113,7 @@ module ilc_buf
   logic [BANK_W-1:0]      fill_bank [NUM_CHAN];
   logic [BANK_ADDR_W-1:0] fill_addr [NUM_CHAN];
   logic [AXI_DW-1:0]      fill_data [NUM_CHAN];
+  logic [NUM_CHAN-1:0]    fill_xor;
 
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_fill
     logic fill_rst_n;
@@ -119,12 +125,14 @@ module ilc_buf
     ) u_fill (
       .i_clk   (i_clk),
       .i_rst_n (fill_rst_n),
-      .i_strm  (i_strm[c]),
+      .i_strm     (i_strm[c]),
+      .i_strm_xor (i_strm_xor[c]),
       .o_valid (fill_valid[c]),
       .i_ready (fill_ready[c]),
       .o_bank  (fill_bank[c]),
       .o_addr  (fill_addr[c]),
-      .o_data  (fill_data[c])
+      .o_data  (fill_data[c]),
+      .o_xor   (fill_xor[c])
     );
   end
 
@@ -139,6 +147,7 @@ module ilc_buf
     .i_fill_bank  (fill_bank),
     .i_fill_addr  (fill_addr),
     .i_fill_data  (fill_data),
+    .i_fill_xor   (fill_xor),
     .i_wp_valid   (i_wp_valid),
     .o_wp_ready   (o_wp_ready),
     .i_wp_req     (i_wp_req),

@@ -12,6 +12,7 @@ module ilc_buf_banks
   input  logic [BANK_W-1:0]      i_fill_bank [NUM_CHAN],
   input  logic [BANK_ADDR_W-1:0] i_fill_addr [NUM_CHAN],
   input  logic [AXI_DW-1:0]      i_fill_data [NUM_CHAN],
+  input  logic [NUM_CHAN-1:0]    i_fill_xor,
   input  logic [NUM_WP-1:0]      i_wp_valid,
   output logic [NUM_WP-1:0]      o_wp_ready,
   input  word_req_t              i_wp_req [NUM_WP],
@@ -59,12 +60,35 @@ module ilc_buf_banks
     end
   end
 
+  // XOR FILL
+  // An XOR fill word is taken as a read of its bank word. The read word comes
+  // back two cycles later, is XORed with the fill word and registered, and the
+  // sum is written back in the next cycle ahead of every other request of the
+  // bank. Only one rebuild member fills at a time, so two write-backs never
+  // meet at one bank and none waits. The words of one stream differ, so a
+  // read never overtakes the write-back of its own word.
+  logic [NUM_CHAN-1:0]                xrd_take;
+  logic [NUM_CHAN-1:0]                xa_r;
+  logic [NUM_CHAN-1:0]                xb_r;
+  logic [NUM_CHAN-1:0]                wb_r;
+  logic [NUM_CHAN-1:0][BANK_W-1:0]      xa_bank_r;
+  logic [NUM_CHAN-1:0][BANK_W-1:0]      xb_bank_r;
+  logic [NUM_CHAN-1:0][BANK_W-1:0]      wb_bank_r;
+  logic [NUM_CHAN-1:0][BANK_ADDR_W-1:0] xa_addr_r;
+  logic [NUM_CHAN-1:0][BANK_ADDR_W-1:0] xb_addr_r;
+  logic [NUM_CHAN-1:0][BANK_ADDR_W-1:0] wb_addr_r;
+  logic [NUM_CHAN-1:0][AXI_DW-1:0]      xa_data_r;
+  logic [NUM_CHAN-1:0][AXI_DW-1:0]      xb_data_r;
+  logic [NUM_CHAN-1:0][AXI_DW-1:0]      wb_data_r;
+
   // BANKS
+  logic [NUM_BANKS-1:0][NUM_CHAN-1:0] wb_grant;
   logic [NUM_BANKS-1:0][NUM_CHAN-1:0] fill_grant;
   logic [NUM_BANKS-1:0][NUM_WP-1:0]   wp_grant;
   logic [AXI_DW-1:0]                  bank_rdata [NUM_BANKS];
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic [NUM_CHAN-1:0]    wb_req;
     logic [NUM_CHAN-1:0]    fill_req;
     logic [NUM_WP-1:0]      wp_req;
     logic [CHAN_W-1:0]      fill_ptr_r;
@@ -84,6 +108,7 @@ module ilc_buf_banks
 
     always_comb begin
       for (int c = 0; c < NUM_CHAN; c++) begin
+        wb_req[c] = wb_r[c] && wb_bank_r[c] == BANK_W'(b);
         fill_req[c] = i_fill_valid[c] && i_fill_bank[c] == BANK_W'(b);
       end
       for (int p = 0; p < NUM_WP; p++) begin
@@ -91,14 +116,17 @@ module ilc_buf_banks
       end
     end
 
-    // Fills first, then correction, recompute and writer.
+    // XOR write-backs first, then fills, correction, recompute and writer.
     assign fix_pick = wp_req[WP_FIX1] && (fix_ptr_r || !wp_req[WP_FIX0]);
     assign recomp_pick = wp_req[WP_RECOMP1] && (recomp_ptr_r || !wp_req[WP_RECOMP0]);
 
     always_comb begin
+      wb_grant[b] = '0;
       fill_grant[b] = '0;
       wp_grant[b] = '0;
-      if (fill_req != '0) begin
+      if (wb_req != '0) begin
+        wb_grant[b] = wb_req & (~wb_req + 1'b1);
+      end else if (fill_req != '0) begin
         fill_grant[b] = rr_pick(fill_req, fill_ptr_r);
       end else if (wp_req[WP_FIX0] || wp_req[WP_FIX1]) begin
         wp_grant[b][fix_pick ? WP_FIX1 : WP_FIX0] = 1'b1;
@@ -109,7 +137,7 @@ module ilc_buf_banks
       end
     end
 
-    assign grant_any = (fill_grant[b] != '0) || (wp_grant[b] != '0);
+    assign grant_any = (wb_grant[b] != '0) || (fill_grant[b] != '0) || (wp_grant[b] != '0);
 
     always_comb begin
       en_nxt = grant_any;
@@ -117,7 +145,12 @@ module ilc_buf_banks
       addr_nxt = '0;
       wdata_nxt = '0;
       for (int c = 0; c < NUM_CHAN; c++) begin
+        if (wb_grant[b][c]) begin
+          addr_nxt = addr_nxt | wb_addr_r[c];
+          wdata_nxt = wdata_nxt | wb_data_r[c];
+        end
         if (fill_grant[b][c]) begin
+          we_nxt = !i_fill_xor[c];
           addr_nxt = addr_nxt | i_fill_addr[c];
           wdata_nxt = wdata_nxt | i_fill_data[c];
         end
@@ -181,6 +214,37 @@ module ilc_buf_banks
     end
   end
 
+  // XOR PIPELINE
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) xrd_take[c] = o_fill_ready[c] && i_fill_xor[c];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xa_r <= '0;
+      xb_r <= '0;
+      wb_r <= '0;
+    end else begin
+      xa_r <= xrd_take;
+      xb_r <= xa_r;
+      wb_r <= xb_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      xa_bank_r[c] <= i_fill_bank[c];
+      xa_addr_r[c] <= i_fill_addr[c];
+      xa_data_r[c] <= i_fill_data[c];
+      xb_bank_r[c] <= xa_bank_r[c];
+      xb_addr_r[c] <= xa_addr_r[c];
+      xb_data_r[c] <= xa_data_r[c];
+      wb_bank_r[c] <= xb_bank_r[c];
+      wb_addr_r[c] <= xb_addr_r[c];
+      wb_data_r[c] <= xb_data_r[c] ^ bank_rdata[xb_bank_r[c]];
+    end
+  end
+
   // READ RETURN
   // A request taken in cycle t reaches its bank in t + 1, and the bank's
   // output holds the word in t + 2.
@@ -238,8 +302,22 @@ module ilc_buf_banks
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_checks
     a_one_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({fill_grant[b], wp_grant[b]}))
+      $onehot0({wb_grant[b], fill_grant[b], wp_grant[b]}))
       else $error("ilc_buf_banks: two grants at one bank");
+  end
+
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_xor_checks
+    a_wb_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wb_r[c] |-> wb_grant[wb_bank_r[c]][c])
+      else $error("ilc_buf_banks: XOR write-back not taken at once");
+    a_xor_one_chan: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (xa_r[c] || xb_r[c] || wb_r[c]) |-> ((xa_r | xb_r | wb_r) & ~(NUM_CHAN'(1) << c)) == '0)
+      else $error("ilc_buf_banks: XOR fills of two channels at once");
+    a_xor_own_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      xrd_take[c] |-> !((xa_r[c] && xa_addr_r[c] == i_fill_addr[c] && xa_bank_r[c] == i_fill_bank[c])
+                        || (xb_r[c] && xb_addr_r[c] == i_fill_addr[c] && xb_bank_r[c] == i_fill_bank[c])
+                        || (wb_r[c] && wb_addr_r[c] == i_fill_addr[c] && wb_bank_r[c] == i_fill_bank[c])))
+      else $error("ilc_buf_banks: XOR read of a word still being written back");
   end
 `endif
 

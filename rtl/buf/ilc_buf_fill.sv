@@ -8,11 +8,13 @@ module ilc_buf_fill
   input  logic                   i_clk,
   input  logic                   i_rst_n,
   input  stream_t                i_strm,
+  input  xor_tag_t               i_strm_xor,
   output logic                   o_valid,
   input  logic                   i_ready,
   output logic [BANK_W-1:0]      o_bank,
   output logic [BANK_ADDR_W-1:0] o_addr,
-  output logic [AXI_DW-1:0]      o_data
+  output logic [AXI_DW-1:0]      o_data,
+  output logic                   o_xor
 );
 
   localparam int LANES = 4;
@@ -25,6 +27,7 @@ module ilc_buf_fill
     logic [BANK_W-1:0]      bank;
     logic [BANK_ADDR_W-1:0] addr;
     logic [AXI_DW-1:0]      data;
+    logic                   xor_in;   // XOR into the slot word, a rebuild member after the first
   } fill_word_t;
 
   // BEAT DECODE
@@ -127,6 +130,7 @@ module ilc_buf_fill
     push_word.bank = bank;
     push_word.addr = BANK_ADDR_W'(index) * BANK_ADDR_W'(SLOT_WORDS) + BANK_ADDR_W'(emit_word);
     push_word.data = merged;
+    push_word.xor_in = i_strm_xor.valid && !i_strm_xor.first;
   end
 
   // QUEUE
@@ -180,10 +184,11 @@ module ilc_buf_fill
   assign o_bank = head_r.bank;
   assign o_addr = head_r.addr;
   assign o_data = head_r.data;
+  assign o_xor = head_r.xor_in;
 
   logic unused;
 
-  assign unused = ^{queue_count, i_strm.sof, i_strm.eof};
+  assign unused = ^{queue_count, i_strm.sof, i_strm.eof, i_strm_xor.slot, i_strm_xor.num};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -150,6 +150,12 @@ module ilc_buf_stores
   logic                 mread_a_r;
   logic                 mread_b_r;
   logic [SLOT_W-1:0]    mread_slot_r;
+  logic                 meta_rebuild;
+  logic                 meta_acc;
+  meta_t                meta_in;
+  logic                 acc_valid_r;
+  logic [SLOT_W-1:0]    acc_slot_r;
+  meta_t                acc_r;  // last entry written by a rebuild member
 
   assign meta_grant = rr_pick(i_meta_valid, meta_ptr_r);
   assign o_meta_ready = meta_grant;
@@ -157,12 +163,43 @@ module ilc_buf_stores
   always_comb begin
     meta_we = meta_grant != '0;
     meta_waddr = '0;
-    meta_wdata = '0;
+    meta_in = '0;
+    meta_rebuild = 1'b0;
+    meta_acc = 1'b0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (meta_grant[c]) begin
         meta_waddr = meta_waddr | i_meta[c].slot;
-        meta_wdata = meta_wdata | i_meta[c].meta;
+        meta_in = meta_in | i_meta[c].meta;
+        meta_rebuild = meta_rebuild | i_meta[c].rebuild;
+        meta_acc = meta_acc | i_meta[c].acc;
       end
+    end
+  end
+
+  // ACCUMULATE
+  // One rebuild runs at a time and its members write in turn, so a copy of
+  // the entry last written by a member stands in for a read of the RAM.
+  always_comb begin
+    meta_wdata = meta_in;
+    if (meta_acc) begin
+      meta_wdata.word0 = acc_r.word0 ^ meta_in.word0;
+      meta_wdata.word1 = acc_r.word1 ^ meta_in.word1;
+      meta_wdata.dbl = acc_r.dbl || meta_in.dbl;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_valid_r <= 1'b0;
+    end else if (meta_we && meta_rebuild) begin
+      acc_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (meta_we && meta_rebuild) begin
+      acc_slot_r <= meta_waddr;
+      acc_r <= meta_wdata;
     end
   end
 
@@ -199,6 +236,9 @@ module ilc_buf_stores
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_acc_entry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (meta_we && meta_acc) |-> (meta_rebuild && acc_valid_r && meta_waddr == acc_slot_r))
+    else $error("ilc_buf_stores: accumulate write without the rebuild's first entry");
   initial begin
     if (SLICE_BITS * SYND_SLICES != SYND_BITS) $fatal(1, "ilc_buf_stores: slices do not cover the syndromes");
   end

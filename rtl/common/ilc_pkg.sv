@@ -132,6 +132,7 @@ package ilc_pkg;
 
   // Matches the mode-table register layout, bit 0 first.
   typedef struct packed {
+    logic                xor_en;
     logic                mbx_en;
     logic [ROWSEL_W-1:0] soft_base;
     logic [ROWSEL_W-1:0] retries;
@@ -309,6 +310,8 @@ package ilc_pkg;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic              rebuild;                 // member of a rebuild, into its accumulator
+    logic              acc;                     // XOR into the entry, OR the double-error flag
     meta_t             meta;
   } meta_wr_t;
 
@@ -319,6 +322,7 @@ package ilc_pkg;
     status_e           status;
     logic              meta_dbl;
     logic              recovered;
+    logic              rebuilt;
     logic [7:0]        bits;
   } sect_end_t;
 
@@ -367,15 +371,17 @@ package ilc_pkg;
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic              recovered;
+    logic              rebuilt;
     logic [7:0]        bits;
   } rec_t;
 
   // Chien engine operations.
-  typedef enum logic [1:0] {
-    CH_CORRECT = 2'd0,  // search, correct in place, recompute
-    CH_COUNT   = 2'd1,  // search only, root count
-    CH_LIST    = 2'd2,  // search only, root list out
-    CH_APPLY   = 2'd3   // apply a given position list, recompute
+  typedef enum logic [2:0] {
+    CH_CORRECT = 3'd0,  // search, correct in place, recompute
+    CH_COUNT   = 3'd1,  // search only, root count
+    CH_LIST    = 3'd2,  // search only, root list out
+    CH_APPLY   = 3'd3,  // apply a given position list, recompute
+    CH_FLIP    = 3'd4   // search, correct in place, no recompute (rebuild member)
   } chien_op_e;
 
   localparam int LAMBDA_BITS = (T_MAX + 1) * GF_M;
@@ -518,6 +524,7 @@ package ilc_pkg;
   typedef struct packed {
     logic              valid;
     logic              first;
+    logic [SLOT_W-1:0] slot;                     // target slot, the accumulator
     logic [XNUM_W-1:0] num;
   } xor_tag_t;
 

@@ -49,6 +49,14 @@ module ilc_csr
   input  logic [NUM_CHAN-1:0]   i_chan_busy,
   input  logic [NUM_CHAN-1:0]   i_chan_rst_busy,
 
+  // XOR REBUILD
+  output logic [XSHARE_W-1:0]   o_xor_share,
+  output logic [NUM_DIES-1:0]   o_xor_group [NUM_XOR_GROUPS],
+  input  xor_status_t           i_xor_status,
+  input  logic                  i_xor_count_valid,
+  input  logic [QUEUE_W-1:0]    i_xor_count_queue,
+  input  logic                  i_xor_count_ok,
+
   // MAILBOX WINDOW
   output logic                  o_mbx_reg_valid,
   output mbx_reg_t              o_mbx_reg,
@@ -63,8 +71,8 @@ module ilc_csr
   localparam int IRQ_W = 2 * NUM_QUEUES + NUM_MBX;
   localparam int ERR_W = 2 * NUM_QUEUES + 1;
   localparam int ERR_MBX = 2 * NUM_QUEUES;
-  localparam int NUM_GLOB = 11;
-  localparam int NUM_QREG = 15;
+  localparam int NUM_GLOB = 16;
+  localparam int NUM_QREG = 16;
   localparam int B_DEPTH = 2;                         // write responses owed at most
   localparam int B_CNT_W = $clog2(B_DEPTH + 1);
 
@@ -80,13 +88,21 @@ module ilc_csr
   localparam int G_CHAN_RESET = 8;
   localparam int G_UCODE_ENTRY = 9;
   localparam int G_CHAN_STATUS = 10;
+  localparam int G_XOR_SHARE = 11;
+  localparam int G_XOR_GROUP = 12;                    // four registers
+
+  // XOR_STATUS is the one register at 0x0040. XOR_COUNT is the last queue
+  // register and is kept here, beside the status it counts.
+  localparam int Q_XOR_COUNT = 15;
+  localparam logic [XSHARE_W-1:0] XOR_SHARE_RESET = 5'd1;
 
   typedef enum logic [2:0] {
     REG_NONE,
     REG_GLOB,
     REG_QUEUE,
     REG_TABLE,
-    REG_MBX
+    REG_MBX,
+    REG_XSTAT
   } region_e;
 
   typedef struct packed {
@@ -146,6 +162,18 @@ module ilc_csr
   ucode_entry_t          entry_r;
   ucode_entry_t          entry_nxt;
   logic                  irq_r;
+  logic [XSHARE_W-1:0]   xor_share_r;
+  logic [XSHARE_W-1:0]   xor_share_nxt;
+  logic [NUM_DIES-1:0]   xor_group_r [NUM_XOR_GROUPS];
+  logic [NUM_DIES-1:0]   xor_group_nxt [NUM_XOR_GROUPS];
+
+  // XOR STATUS AND COUNTS
+  xor_status_t           xor_status_r;
+  logic                  xor_count_valid_r;
+  logic [QUEUE_W-1:0]    xor_count_queue_r;
+  logic                  xor_count_ok_r;
+  logic [15:0]           xor_pass_r [NUM_QUEUES];
+  logic [15:0]           xor_fail_r [NUM_QUEUES];
 
   // QUEUE REGISTERS
   logic                  queue_wr;
@@ -197,6 +225,8 @@ module ilc_csr
       d.region = REG_MBX;
     end else if (addr[15:6] == '0) begin
       if (int'(addr[5:2]) < NUM_GLOB) d.region = REG_GLOB;
+    end else if (addr[15:2] == 14'h0010) begin
+      d.region = REG_XSTAT;
     end else if (addr[15:10] == '0 && (addr[9:8] == 2'b01 || addr[9:8] == 2'b10)) begin
       if (int'(addr[5:2]) < NUM_QREG) d.region = REG_QUEUE;
     end else if (addr[15:7] == 9'h008) begin
@@ -214,6 +244,17 @@ module ilc_csr
       d.ucode = 1'b1;
     end
     return d;
+  endfunction
+
+  function automatic logic [31:0] xor_status_word(xor_status_t status);
+    logic [31:0] word;
+    word = '0;
+    word[0] = status.busy;
+    word[3:1] = status.queue;
+    word[8:4] = status.gdie;
+    word[15:12] = status.num;
+    word[19:16] = status.last;
+    return word;
   endfunction
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
@@ -391,10 +432,19 @@ module ilc_csr
           G_UCODE_ENTRY: rd_value = {1'b0, entry_r.reset, 1'b0, entry_r.set_offset,
                                      1'b0, entry_r.dout, 1'b0, entry_r.read};
           G_CHAN_STATUS: rd_value = {20'd0, i_chan_rst_busy, 4'd0, i_chan_busy};
-          default:       rd_value = '0;
+          G_XOR_SHARE:   rd_value = 32'(xor_share_r);
+          default: begin
+            if (int'(rdec_r.index) >= G_XOR_GROUP) begin
+              rd_value = 32'(xor_group_r[rdec_r.index[1:0]]);
+            end
+          end
         endcase
       end
-      REG_QUEUE: rd_value = queue_rd_value;
+      REG_XSTAT: rd_value = xor_status_word(xor_status_r);
+      REG_QUEUE: begin
+        if (int'(rdec_r.index) == Q_XOR_COUNT) rd_value = {xor_fail_r[rdec_r.qidx], xor_pass_r[rdec_r.qidx]};
+        else rd_value = queue_rd_value;
+      end
       REG_TABLE: begin
         if (rdec_r.mode) rd_value = 32'(mode_r[rdec_r.qidx][rdec_r.ptype]);
         else if (rdec_r.retry) rd_value = retry_r[rdec_r.ptype][rdec_r.row];
@@ -424,6 +474,8 @@ module ilc_csr
     mbx_timeout_nxt = mbx_timeout_r;
     chan_reset_nxt = chan_reset_r;
     entry_nxt = entry_r;
+    xor_share_nxt = xor_share_r;
+    xor_group_nxt = xor_group_r;
 
     if (glob_wr) begin
       case (int'(wdec_r.index))
@@ -455,7 +507,15 @@ module ilc_csr
           entry_nxt.set_offset = value[22:16];
           entry_nxt.reset = value[30:24];
         end
-        default: ;
+        G_XOR_SHARE: begin
+          value = merge(32'(xor_share_r), w_data_r, w_strb_r);
+          xor_share_nxt = value[XSHARE_W-1:0];
+        end
+        default: begin
+          if (int'(wdec_r.index) >= G_XOR_GROUP) begin
+            xor_group_nxt[wdec_r.index[1:0]] = merge(xor_group_r[wdec_r.index[1:0]], w_data_r, w_strb_r);
+          end
+        end
       endcase
     end
 
@@ -503,6 +563,8 @@ module ilc_csr
       entry_r <= '0;
       irq_r <= 1'b0;
       ucode_we_r <= 1'b0;
+      xor_share_r <= XOR_SHARE_RESET;
+      for (int k = 0; k < NUM_XOR_GROUPS; k++) xor_group_r[k] <= '0;
     end else begin
       irq_status_r <= irq_status_nxt;
       irq_mask_r <= irq_mask_nxt;
@@ -515,7 +577,34 @@ module ilc_csr
       entry_r <= entry_nxt;
       irq_r <= |(irq_status_nxt & irq_mask_nxt);
       ucode_we_r <= wr_do && wr_ucode;
+      xor_share_r <= xor_share_nxt;
+      xor_group_r <= xor_group_nxt;
     end
+  end
+
+  // XOR STATUS AND COUNTS
+  // The rebuild's status and count pulses are registered where they enter.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xor_status_r <= '0;
+      xor_count_valid_r <= 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        xor_pass_r[q] <= '0;
+        xor_fail_r[q] <= '0;
+      end
+    end else begin
+      xor_status_r <= i_xor_status;
+      xor_count_valid_r <= i_xor_count_valid;
+      if (xor_count_valid_r) begin
+        if (xor_count_ok_r) xor_pass_r[xor_count_queue_r] <= xor_pass_r[xor_count_queue_r] + 16'd1;
+        else xor_fail_r[xor_count_queue_r] <= xor_fail_r[xor_count_queue_r] + 16'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    xor_count_queue_r <= i_xor_count_queue;
+    xor_count_ok_r <= i_xor_count_ok;
   end
 
   always_ff @(posedge i_clk) begin
@@ -559,6 +648,8 @@ module ilc_csr
     o_gcfg.chan_reset = chan_reset_r;
   end
 
+  assign o_xor_share = xor_share_r;
+  assign o_xor_group = xor_group_r;
   assign o_ucode_entry = entry_r;
   assign o_ucode_we = ucode_we_r;
   assign o_ucode_addr = ucode_addr_r;

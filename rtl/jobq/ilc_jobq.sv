@@ -35,6 +35,7 @@ module ilc_jobq
   input  logic [NUM_CHAN-1:0]                    i_disp_ready,
   output disp_t                                  o_disp [NUM_CHAN],
   input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] i_die_idle,
+  output logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] o_die_wait,
   input  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    i_park_wait,
   output logic                                   o_park_end,
   output logic [GDIE_W+QUEUE_W-1:0]              o_park_end_dq,
@@ -497,7 +498,8 @@ module ilc_jobq
     .o_disp_valid   (o_disp_valid),
     .i_disp_ready   (i_disp_ready),
     .o_disp         (o_disp),
-    .i_die_idle     (i_die_idle)
+    .i_die_idle     (i_die_idle),
+    .o_die_wait     (o_die_wait)
   );
 
   // JOB STATUS

@@ -203,6 +203,7 @@ module ilc_jobq_cpl
       entry.bits = i_acc.bits;
       entry.max_bits = i_acc.max_bits;
       entry.recovered = i_acc.recovered;
+      entry.rebuilt = i_acc.rebuilt;
     end else begin
       entry.tag = b_spec_r.tag;
       entry.sq_index = b_spec_r.sq_index;

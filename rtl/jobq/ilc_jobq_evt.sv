@@ -138,6 +138,7 @@ module ilc_jobq_evt
     e.rel = se.rel;
     e.meta_dbl = se.meta_dbl;
     e.recovered = se.recovered;
+    e.rebuilt = se.rebuilt;
     e.bits = se.bits;
     return e;
   endfunction
@@ -245,6 +246,7 @@ module ilc_jobq_evt
         if (ev_status != ST_OK) acc_out.fail[s1_ev_r.rel] = 1'b1;
         if (s1_ev_r.meta_dbl) acc_out.meta_dbl[s1_ev_r.rel] = 1'b1;
         if (s1_ev_r.recovered) acc_out.recovered[s1_ev_r.rel] = 1'b1;
+        if (s1_ev_r.rebuilt) acc_out.rebuilt[s1_ev_r.rel] = 1'b1;
         acc_out.bits = ({1'b0, acc_in.bits} + 17'(s1_ev_r.bits) > 17'hFFFF) ? 16'hFFFF :
                        acc_in.bits + 16'(s1_ev_r.bits);
         if (s1_ev_r.bits > acc_in.max_bits) acc_out.max_bits = s1_ev_r.bits;

@@ -111,6 +111,7 @@ package ilc_jobq_pkg;
     logic [SECT_W-1:0]      rel;
     logic                   meta_dbl;
     logic                   recovered;
+    logic                   rebuilt;
     logic [7:0]             bits;
     logic [MAX_SECTORS-1:0] unread;
     logic [COUNT_W-1:0]     unread_cnt;
@@ -126,6 +127,7 @@ package ilc_jobq_pkg;
     logic [MAX_SECTORS-1:0] fail;
     logic [MAX_SECTORS-1:0] meta_dbl;
     logic [MAX_SECTORS-1:0] recovered;
+    logic [MAX_SECTORS-1:0] rebuilt;
     logic [15:0]            bits;
     logic [7:0]             max_bits;
   } acc_t;
@@ -139,7 +141,8 @@ package ilc_jobq_pkg;
 
   // Completion entry, dword 0 in the low bits.
   typedef struct packed {
-    logic [63:0]            zero;
+    logic [31:0]            zero;
+    logic [MAX_SECTORS-1:0] rebuilt;
     logic [MAX_SECTORS-1:0] recovered;
     logic [7:0]             rsv4;
     logic [7:0]             max_bits;

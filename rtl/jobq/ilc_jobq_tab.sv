@@ -54,7 +54,8 @@ module ilc_jobq_tab
   output logic [NUM_CHAN-1:0]                     o_disp_valid,
   input  logic [NUM_CHAN-1:0]                     i_disp_ready,
   output disp_t                                   o_disp [NUM_CHAN],
-  input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0]  i_die_idle
+  input  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0]  i_die_idle,
+  output logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0]  o_die_wait
 );
 
   localparam int CHAN_LISTS = DIES_PER_CHAN * NUM_QUEUES;
@@ -442,6 +443,13 @@ module ilc_jobq_tab
       for (int d = 0; d < DIES_PER_CHAN; d++) begin
         cand[c][d] = (|queue_cand[c*DIES_PER_CHAN+d]) && die_idle_r[c][d] && !park_die_onehot_r[c*DIES_PER_CHAN+d];
       end
+    end
+  end
+
+  // A die with a job listed, for the member reads' die debt
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int d = 0; d < DIES_PER_CHAN; d++) o_die_wait[c][d] = |ne_r[c*DIES_PER_CHAN+d];
     end
   end
 

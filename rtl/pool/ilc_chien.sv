@@ -109,7 +109,7 @@ module ilc_chien
   assign over = (block_count > left_r);
   assign search_end = search_valid && (hit || over || search_last);
   assign search_ok = hit && !over_t_r;
-  assign keeps_roots = (op_r == CH_CORRECT) || (op_r == CH_LIST);
+  assign keeps_roots = (op_r == CH_CORRECT) || (op_r == CH_LIST) || (op_r == CH_FLIP);
   assign store_we = search_valid && keeps_roots && !over_t_r && !over && (block_count != '0);
 
   // Positions of an apply job

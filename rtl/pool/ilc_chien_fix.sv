@@ -484,7 +484,7 @@ module ilc_chien_fix
   end
 
   a_flip_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_done_valid && (job_r.op == CH_CORRECT)) |->
+      (o_done_valid && (job_r.op == CH_CORRECT || job_r.op == CH_FLIP)) |->
       ((flips == int'(job_r.count)) && (job_r.count <= RCOUNT_W'(t_value(job_r.mode.tsel)))))
     else $error("ilc_chien_fix: flipped %0d bits for %0d roots", flips, job_r.count);
   a_fix_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)

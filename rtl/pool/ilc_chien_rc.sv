@@ -56,7 +56,7 @@ module ilc_chien_rc
       state_r <= RC_IDLE;
     end else begin
       case (state_r)
-        RC_IDLE: if (job_take) state_r <= (i_job.op == CH_LIST) ? RC_RES : RC_RUN;
+        RC_IDLE: if (job_take) state_r <= (i_job.op == CH_LIST || i_job.op == CH_FLIP) ? RC_RES : RC_RUN;
         RC_RUN:  if (synd_done_r) state_r <= RC_RES;
         RC_RES:  if (i_res_ready) state_r <= RC_IDLE;
         default: state_r <= RC_IDLE;
@@ -93,7 +93,7 @@ module ilc_chien_rc
       rq_more_r <= 1'b0;
       rq_word_r <= '0;
     end else if (job_take) begin
-      rq_valid_r <= (i_job.op != CH_LIST);
+      rq_valid_r <= (i_job.op != CH_LIST) && (i_job.op != CH_FLIP);
       rq_more_r <= 1'b0;
       rq_word_r <= '0;
     end else if (rq_take) begin

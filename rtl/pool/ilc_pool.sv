@@ -70,6 +70,20 @@ module ilc_pool
   input  logic                          i_apply2_res_ready,
   output dec_res_t                      o_apply2_res,
 
+  // REBUILD MEMBER DECODE AND CHECK
+  input  logic                          i_mdec_req,
+  input  xor_dec_t                      i_mdec,
+  output logic                          o_mdec_grant,
+  output logic                          o_mdec_res_valid,
+  input  logic                          i_mdec_res_ready,
+  output xor_dec_res_t                  o_mdec_res,
+  input  logic                          i_chk_valid,
+  output logic                          o_chk_ready,
+  input  xor_dec_t                      i_chk,
+  output logic                          o_chk_res_valid,
+  input  logic                          i_chk_res_ready,
+  output xor_dec_res_t                  o_chk_res,
+
   // SYNDROME STORE
   output logic                          o_sread_valid,
   input  logic                          i_sread_ready,
@@ -95,6 +109,7 @@ module ilc_pool
   logic [NUM_BM-1:0]       eng_bg_r;
   logic [NUM_BM-1:0]       eng_pass_r;  // background granted while no foreground waited
   logic [NUM_BM-1:0]       eng_loc_r;   // locator run for the mailbox
+  logic [NUM_BM-1:0]       eng_mdec_r;  // rebuild member decode, flip-only
   logic [SLOT_W-1:0]       eng_slot_r [NUM_BM];
   logic [TAG_W-1:0]        eng_tag_r [NUM_BM];
   mode_t                   eng_mode_r [NUM_BM];
@@ -120,6 +135,7 @@ module ilc_pool
   logic                    fg_eng;
   logic                    bm_take;
   logic                    pick_loc;
+  logic                    pick_mdec;
   logic [SLOT_W-1:0]       bm_slot;
   logic                    fetch_start;
   logic                    fetch_eng;
@@ -202,6 +218,26 @@ module ilc_pool
   // Results
   logic [NUM_BM-1:0]       eng_res;
   logic [NUM_BM-1:0]       eng_res_take;
+  logic [NUM_BM-1:0]       eng_res_dec;
+  logic [NUM_BM-1:0]       eng_dec_take;
+  logic [NUM_BM-1:0]       eng_mdec_end;
+  logic [NUM_BM-1:0]       eng_mdec_take;
+  logic [NUM_CH-1:0]       ch_flip;
+  logic [NUM_CH-1:0]       ch_flip_take;
+  logic [NUM_CH-1:0]       ch_dec_valid;
+  logic [NUM_CH-1:0]       ch_dec_ready;
+
+  // Second apply port behind the check's turn
+  logic                    a2_valid;
+  logic                    a2_take;
+  logic [SLOT_W-1:0]       a2_slot;
+  logic                    a2_pos_valid;
+  logic                    a2_pos_ready;
+  logic [POS_W-1:0]        a2_pos;
+  logic                    a2_pos_last;
+  logic                    a2_res_valid;
+  logic                    a2_res_ready;
+  dec_res_t                a2_res;
 
   // ENGINE STATUS
   always_comb begin
@@ -272,8 +308,11 @@ module ilc_pool
     .i_loc_req      (i_loc_req),
     .i_loc_q        (i_loc_q),
     .i_loc_slot     (i_loc_slot),
-    .i_apply2_valid (i_apply2_valid),
-    .i_apply2_slot  (i_apply2_slot),
+    .i_mdec_req     (i_mdec_req),
+    .i_mdec_q       (i_mdec.queue),
+    .i_mdec_slot    (i_mdec.slot),
+    .i_apply2_valid (a2_valid),
+    .i_apply2_slot  (a2_slot),
     .i_apply2_ask   (apl2_ask),
     .i_apply2_open  (apl2_open),
     .i_eng_free     (eng_free),
@@ -283,12 +322,14 @@ module ilc_pool
     .o_fg_eng       (fg_eng),
     .o_bm_take      (bm_take),
     .o_pick_loc     (pick_loc),
+    .o_pick_mdec    (pick_mdec),
     .o_bm_slot      (bm_slot),
-    .o_apply2_take  (o_apply2_ready),
+    .o_apply2_take  (a2_take),
     .o_apply2_seen  (apl2_seen),
     .o_dec_grant    (o_dec_grant),
     .o_dec_grant_q  (o_dec_grant_q),
     .o_loc_grant    (o_loc_grant),
+    .o_mdec_grant   (o_mdec_grant),
     .o_sread_valid  (o_sread_valid),
     .i_sread_ready  (i_sread_ready),
     .o_sread_slot   (o_sread_slot),
@@ -335,6 +376,7 @@ module ilc_pool
         eng_bg_r[e] <= 1'b0;
         eng_pass_r[e] <= 1'b0;
         eng_loc_r[e] <= 1'b0;
+        eng_mdec_r[e] <= 1'b0;
       end else begin
         case (eng_state_r[e])
           EN_FREE: begin
@@ -343,11 +385,13 @@ module ilc_pool
               eng_bg_r[e] <= 1'b1;
               eng_pass_r[e] <= !fg_waiting;
               eng_loc_r[e] <= 1'b0;
+              eng_mdec_r[e] <= 1'b0;
             end else if (bm_take && fg_eng == 1'(e)) begin
               eng_state_r[e] <= EN_FETCH;
               eng_bg_r[e] <= 1'b0;
               eng_pass_r[e] <= 1'b0;
               eng_loc_r[e] <= pick_loc;
+              eng_mdec_r[e] <= pick_mdec;
             end
           end
           EN_FETCH: begin
@@ -439,14 +483,14 @@ module ilc_pool
     .o_apply_pos_ready  (o_apply_pos_ready),
     .i_apply_pos        (i_apply_pos),
     .i_apply_pos_last   (i_apply_pos_last),
-    .i_apply2_valid     (i_apply2_valid),
-    .i_apply2_take      (o_apply2_ready),
+    .i_apply2_valid     (a2_valid),
+    .i_apply2_take      (a2_take),
     .i_apply2_seen      (apl2_seen),
-    .i_apply2_slot      (i_apply2_slot),
-    .i_apply2_pos_valid (i_apply2_pos_valid),
-    .o_apply2_pos_ready (o_apply2_pos_ready),
-    .i_apply2_pos       (i_apply2_pos),
-    .i_apply2_pos_last  (i_apply2_pos_last),
+    .i_apply2_slot      (a2_slot),
+    .i_apply2_pos_valid (a2_pos_valid),
+    .o_apply2_pos_ready (a2_pos_ready),
+    .i_apply2_pos       (a2_pos),
+    .i_apply2_pos_last  (a2_pos_last),
     .o_apply2_ask       (apl2_ask),
     .o_apply2_open      (apl2_open),
     .i_fg_waiting       (fg_waiting),
@@ -557,6 +601,7 @@ module ilc_pool
     assign tag = ch_apply[c] ? '0 : eng_tag_r[ch_src[c]];
     assign ch_op[c] = ch_apply[c] ? CH_APPLY :
                       eng_bg_r[ch_src[c]] ? CH_LIST :
+                      eng_mdec_r[ch_src[c]] ? CH_FLIP :
                       (mode.kind == KIND_SCRUB) ? CH_COUNT : CH_CORRECT;
 
     ilc_chien #(
@@ -627,6 +672,11 @@ module ilc_pool
     assign ch_res_apply[c] = (ch_res_op[c] == CH_APPLY);
     assign ch_res_take[c] = ch_res_valid[c] && ch_res_ready[c];
 
+    // A flip-only result ends a member decode and skips the result arbiter.
+    assign ch_flip[c] = ch_res_valid[c] && (ch_res_op[c] == CH_FLIP);
+    assign ch_dec_valid[c] = ch_res_valid[c] && !ch_flip[c];
+    assign ch_res_ready[c] = ch_flip[c] ? ch_flip_take[c] : ch_dec_ready[c];
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         fl_valid_r[c] <= '0;
@@ -664,19 +714,25 @@ module ilc_pool
 
   // RESULTS
   always_comb begin
-    for (int e = 0; e < NUM_BM; e++) eng_res[e] = (eng_state_r[e] == EN_RES);
+    for (int e = 0; e < NUM_BM; e++) begin
+      eng_res[e] = (eng_state_r[e] == EN_RES);
+      eng_res_dec[e] = eng_res[e] && !eng_mdec_r[e];
+      eng_mdec_end[e] = eng_res[e] && eng_mdec_r[e];
+    end
   end
+
+  assign eng_res_take = eng_dec_take | eng_mdec_take;
 
   ilc_pool_res u_res (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
-    .i_eng_res          (eng_res),
+    .i_eng_res          (eng_res_dec),
     .i_eng_bg           (eng_bg_r),
     .i_eng_slot         (eng_slot_r),
     .i_eng_tag          (eng_tag_r),
-    .o_eng_take         (eng_res_take),
-    .i_ch_valid         (ch_res_valid),
-    .o_ch_ready         (ch_res_ready),
+    .o_eng_take         (eng_dec_take),
+    .i_ch_valid         (ch_dec_valid),
+    .o_ch_ready         (ch_dec_ready),
     .i_ch_bg            (ch_res_bg),
     .i_ch_apply         (ch_res_apply),
     .i_ch_port          (ch_res_port),
@@ -693,9 +749,51 @@ module ilc_pool
     .o_apply_res_valid  (o_apply_res_valid),
     .i_apply_res_ready  (i_apply_res_ready),
     .o_apply_res        (o_apply_res),
-    .o_apply2_res_valid (o_apply2_res_valid),
-    .i_apply2_res_ready (i_apply2_res_ready),
-    .o_apply2_res       (o_apply2_res)
+    .o_apply2_res_valid (a2_res_valid),
+    .i_apply2_res_ready (a2_res_ready),
+    .o_apply2_res       (a2_res)
+  );
+
+  // REBUILD WORK
+  ilc_pool_xor u_xor (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_chk_valid      (i_chk_valid),
+    .o_chk_ready      (o_chk_ready),
+    .i_chk            (i_chk),
+    .o_chk_res_valid  (o_chk_res_valid),
+    .i_chk_res_ready  (i_chk_res_ready),
+    .o_chk_res        (o_chk_res),
+    .i_mbx_valid      (i_apply2_valid),
+    .o_mbx_ready      (o_apply2_ready),
+    .i_mbx_slot       (i_apply2_slot),
+    .i_mbx_pos_valid  (i_apply2_pos_valid),
+    .o_mbx_pos_ready  (o_apply2_pos_ready),
+    .i_mbx_pos        (i_apply2_pos),
+    .i_mbx_pos_last   (i_apply2_pos_last),
+    .o_mbx_res_valid  (o_apply2_res_valid),
+    .i_mbx_res_ready  (i_apply2_res_ready),
+    .o_mbx_res        (o_apply2_res),
+    .o_apl_valid      (a2_valid),
+    .i_apl_take       (a2_take),
+    .o_apl_slot       (a2_slot),
+    .o_apl_pos_valid  (a2_pos_valid),
+    .i_apl_pos_ready  (a2_pos_ready),
+    .o_apl_pos        (a2_pos),
+    .o_apl_pos_last   (a2_pos_last),
+    .i_apl_res_valid  (a2_res_valid),
+    .o_apl_res_ready  (a2_res_ready),
+    .i_apl_res        (a2_res),
+    .i_mdec_grant     (o_mdec_grant),
+    .i_mdec_num       (i_mdec.num),
+    .i_eng_end        (eng_mdec_end),
+    .o_eng_take       (eng_mdec_take),
+    .i_ch_end         (ch_flip),
+    .i_ch_ok          (ch_res_ok),
+    .o_ch_take        (ch_flip_take),
+    .o_mdec_res_valid (o_mdec_res_valid),
+    .i_mdec_res_ready (i_mdec_res_ready),
+    .o_mdec_res       (o_mdec_res)
   );
 
   // ASSERTIONS

@@ -14,6 +14,9 @@ module ilc_pool_grant
   input  logic                          i_loc_req,
   input  logic [QUEUE_W-1:0]            i_loc_q,
   input  logic [SLOT_W-1:0]             i_loc_slot,
+  input  logic                          i_mdec_req,
+  input  logic [QUEUE_W-1:0]            i_mdec_q,
+  input  logic [SLOT_W-1:0]             i_mdec_slot,
   input  logic                          i_apply2_valid,
   input  logic [SLOT_W-1:0]             i_apply2_slot,
   input  logic                          i_apply2_ask,      // joins its queue's request flag
@@ -27,6 +30,7 @@ module ilc_pool_grant
   output logic                          o_fg_eng,
   output logic                          o_bm_take,
   output logic                          o_pick_loc,
+  output logic                          o_pick_mdec,
   output logic [SLOT_W-1:0]             o_bm_slot,
   output logic                          o_apply2_take,
   output logic                          o_apply2_seen,
@@ -35,6 +39,7 @@ module ilc_pool_grant
   output logic                          o_dec_grant,
   output logic [QUEUE_W-1:0]            o_dec_grant_q,
   output logic                          o_loc_grant,
+  output logic                          o_mdec_grant,
 
   // SYNDROME FETCH
   output logic                          o_sread_valid,
@@ -52,9 +57,14 @@ module ilc_pool_grant
   logic                    loc_req_r;
   logic [QUEUE_W-1:0]      loc_q_r;
   logic [NUM_QUEUES-1:0]   loc_turn_r;      // locator goes next when both ask in one queue
+  logic                    mdec_req_r;
+  logic [QUEUE_W-1:0]      mdec_q_r;
+  logic [NUM_QUEUES-1:0]   mdec_turn_r;     // member decode goes next when others ask in its queue
   logic                    dec_live;
   logic                    loc_live;
+  logic                    mdec_live;
   logic                    pick_loc;
+  logic                    pick_mdec;
   logic                    pick_apl;        // grant goes to the mailbox apply
   logic                    bm_live;
   logic                    bm_take;
@@ -97,18 +107,23 @@ module ilc_pool_grant
       arb_req_r <= '0;
       loc_req_r <= 1'b0;
       loc_q_r <= '0;
+      mdec_req_r <= 1'b0;
+      mdec_q_r <= '0;
     end else begin
       dec_req_r <= i_dec_req;
       loc_req_r <= i_loc_req;
       loc_q_r <= i_loc_q;
+      mdec_req_r <= i_mdec_req;
+      mdec_q_r <= i_mdec_q;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         arb_req_r[q] <= i_dec_req[q] || (i_loc_req && i_loc_q == QUEUE_W'(q)) ||
+                        (i_mdec_req && i_mdec_q == QUEUE_W'(q)) ||
                         (i_apply2_ask && apl2_q == QUEUE_W'(q));
       end
     end
   end
 
-  assign o_fg_seen = (|dec_req_r) || loc_req_r;
+  assign o_fg_seen = (|dec_req_r) || loc_req_r || mdec_req_r;
 
   ilc_wdrr #(
     .N         (NUM_QUEUES),
@@ -129,19 +144,27 @@ module ilc_pool_grant
   // A queue that has both takes them in turn. The locator's queue is compared
   // from its registered copy, which is current whenever a grant can happen,
   // because a grant holds the next one off for the whole syndrome fetch.
+  // A rebuild member decode takes turns with the other two in the same way.
   assign dec_live = i_dec_req[arb_idx];
   assign loc_live = loc_req_r && i_loc_req && (loc_q_r == arb_idx);
-  assign pick_loc = loc_live && (!dec_live || loc_turn_r[arb_idx]);
+  assign mdec_live = mdec_req_r && i_mdec_req && (mdec_q_r == arb_idx);
+  assign pick_mdec = mdec_live && (!(dec_live || loc_live) || mdec_turn_r[arb_idx]);
+  assign pick_loc = !pick_mdec && loc_live && (!dec_live || loc_turn_r[arb_idx]);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) loc_turn_r <= '0;
-    else if (bm_take) loc_turn_r[arb_idx] <= !pick_loc;
+    if (!i_rst_n) begin
+      loc_turn_r <= '0;
+      mdec_turn_r <= '0;
+    end else if (bm_take) begin
+      if (!pick_mdec) loc_turn_r[arb_idx] <= !pick_loc;
+      mdec_turn_r[arb_idx] <= !pick_mdec;
+    end
   end
 
   always_comb begin
     fg_eng = 1'b0;
     bm_live = 1'b0;
-    if ((dec_live || loc_live) && !fetch_req_r && !fetch_wait_r) begin
+    if ((dec_live || loc_live || mdec_live) && !fetch_req_r && !fetch_wait_r) begin
       for (int e = NUM_BM - 1; e >= 0; e--) begin
         if (i_eng_free[e] && !(i_bg_take && i_bg_eng == 1'(e))) begin
           fg_eng = 1'(e);
@@ -173,15 +196,17 @@ module ilc_pool_grant
   assign fg_take = arb_valid && (bm_live || apl2_live) && i_rst_n;
   assign bm_take = fg_take && !pick_apl;
 
-  assign o_dec_grant = bm_take && !pick_loc;
+  assign o_dec_grant = bm_take && !pick_loc && !pick_mdec;
   assign o_dec_grant_q = arb_idx;
   assign o_loc_grant = bm_take && pick_loc;
+  assign o_mdec_grant = bm_take && pick_mdec;
   assign o_apply2_take = fg_take && pick_apl;
   assign o_apply2_seen = apl2_seen_r;
   assign o_fg_eng = fg_eng;
   assign o_bm_take = bm_take;
   assign o_pick_loc = pick_loc;
-  assign o_bm_slot = pick_loc ? i_loc_slot : i_dec_slot[arb_idx];
+  assign o_pick_mdec = pick_mdec;
+  assign o_bm_slot = pick_mdec ? i_mdec_slot : (pick_loc ? i_loc_slot : i_dec_slot[arb_idx]);
 
   // SYNDROME FETCH
   always_ff @(posedge i_clk) begin
@@ -228,8 +253,14 @@ module ilc_pool_grant
   a_loc_grant_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_loc_grant |-> (i_loc_req && i_loc_q == o_dec_grant_q))
     else $error("ilc_pool: locator grant without a request of that queue");
+  a_mdec_req_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_mdec_req && !o_mdec_grant) |=> (i_mdec_req && $stable(i_mdec_q) && $stable(i_mdec_slot)))
+    else $error("ilc_pool: member decode request dropped or changed before its grant");
+  a_mdec_grant_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mdec_grant |-> (i_mdec_req && i_mdec_q == o_dec_grant_q))
+    else $error("ilc_pool: member decode grant without a request of that queue");
   a_apply2_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_apply2_take |-> (fg_take && o_dec_grant_q == apl2_q && !o_dec_grant && !o_loc_grant))
+      o_apply2_take |-> (fg_take && o_dec_grant_q == apl2_q && !o_dec_grant && !o_loc_grant && !o_mdec_grant))
     else $error("ilc_pool: mailbox apply taken outside a grant of its queue");
 `endif
 

@@ -9,4 +9,5 @@ ilc_pool_share.sv
 ilc_pool_grant.sv
 ilc_pool_apply.sv
 ilc_pool_res.sv
+ilc_pool_xor.sv
 ilc_pool.sv

@@ -11,6 +11,8 @@ module ilc_rcv
   input  logic [NUM_CHAN-1:0]                     i_chan_rst,
   input  sect_ctx_t                               i_slot_ctx [NUM_SLOTS],
   input  logic [4:0]                              i_chase_share,
+  input  logic [XSHARE_W-1:0]                     i_xor_share,
+  input  logic [NUM_DIES-1:0]                     i_xor_group [NUM_XOR_GROUPS],
 
   // SYNDROME RESULTS AND WRITER FREES
   input  logic [NUM_CHAN-1:0]                     i_res_valid,
@@ -70,6 +72,15 @@ module ilc_rcv
   output logic                                    o_mdone_ready,
   input  mbx_done_t                               i_mdone,
 
+  // XOR REBUILD
+  output logic [NUM_QUEUES-1:0]                   o_xw_req,
+  output logic [SLOT_W-1:0]                       o_xw_slot [NUM_QUEUES],
+  input  logic                                    i_xw_grant,
+  input  logic [QUEUE_W-1:0]                      i_xw_grant_q,
+  input  logic                                    i_xres_valid,
+  output logic                                    o_xres_ready,
+  input  xor_res_t                                i_xres,
+
   // WRITER LIST
   output logic                                    o_rec_valid,
   input  logic                                    i_rec_ready,
@@ -99,6 +110,7 @@ module ilc_rcv
   logic [NUM_SLOTS-1:0] dbl_r;
   logic [7:0]           rec_bits_r [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] rec_rcv_r;
+  logic [NUM_SLOTS-1:0] rec_xor_r;
   step_e                step_r [NUM_SLOTS];
   logic [ROWSEL_W-1:0]  row_r [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] soft_r;
@@ -127,12 +139,14 @@ module ilc_rcv
   logic [NUM_SLOTS-1:0] take_onehot;
   logic [NUM_SLOTS-1:0] drop_onehot;
   logic [NUM_SLOTS-1:0] mw_onehot;
+  logic [NUM_SLOTS-1:0] xor_onehot;
 
   logic [NUM_SLOTS-1:0] wait_onehot;
   logic [NUM_SLOTS-1:0] rec_onehot;
 
   // WRITER LIST HEAD
   logic                 rec_recovered;
+  logic                 rec_rebuilt;
   logic [7:0]           rec_bits;
 
   // SOFT REQUEST CHANNELS
@@ -153,6 +167,15 @@ module ilc_rcv
   logic [SOFT_W-1:0]    ss_grant_slot_r;
   logic                 chase_grant_r;
   logic [QUEUE_W-1:0]   chase_grant_q_r;
+  logic                 xw_grant_r;
+  logic [QUEUE_W-1:0]   xw_grant_q_r;
+
+  // REBUILD JOIN
+  logic                 xor_on_r;               // XOR_SHARE above zero
+  logic                 xor_on_prev_r;
+  logic [NUM_DIES-1:0]  group_r [NUM_XOR_GROUPS];
+  logic [NUM_DIES-1:0]  grouped_r;              // die of a group of two or more
+  logic                 p2_join;
 
   // PICK STAGE
   logic                 pick_mgr;
@@ -200,6 +223,7 @@ module ilc_rcv
   logic                 p3_soft_set_r;
   logic [SOFT_W-1:0]    p3_soft_slot_r;
   logic                 p3_rec_rcv_r;
+  logic                 p3_rec_xor_r;
   logic [7:0]           p3_bits_r;
   logic [CHAN_W-1:0]    p3_chan_r;
   logic                 p3_mev_r;
@@ -219,6 +243,7 @@ module ilc_rcv
   logic [ROWSEL_W-1:0]  p3_row_nxt;
   logic                 p3_soft_set_nxt;
   logic                 p3_rec_rcv_nxt;
+  logic                 p3_rec_xor_nxt;
   logic [7:0]           p3_bits_nxt;
   logic                 p3_mev_nxt;
   mev_e                 p3_mev_kind_nxt;
@@ -231,9 +256,15 @@ module ilc_rcv
 
 
   // HEAD FLAGS
+  // Rebuild-wait heads are also dropped while XOR_SHARE is zero, and end
+  // UNCORRECTABLE there.
   always_comb begin
     for (int l = 0; l < NUM_LISTS; l++) begin
       head_disc[l] = list_nonempty[l] && ((discard_r & list_head_onehot[l]) != '0);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      head_disc[LIST_XW+q] = list_nonempty[LIST_XW+q]
+                             && (((discard_r & list_head_onehot[LIST_XW+q]) != '0) || !xor_on_r);
     end
   end
 
@@ -246,9 +277,11 @@ module ilc_rcv
     if (!i_rst_n) begin
       ss_grant_r <= 1'b0;
       chase_grant_r <= 1'b0;
+      xw_grant_r <= 1'b0;
     end else begin
       ss_grant_r <= i_ss_grant;
       chase_grant_r <= i_chase_grant;
+      xw_grant_r <= i_xw_grant;
     end
   end
 
@@ -256,6 +289,7 @@ module ilc_rcv
     ss_grant_q_r <= i_ss_grant_q;
     ss_grant_slot_r <= i_ss_grant_slot;
     chase_grant_q_r <= i_chase_grant_q;
+    xw_grant_q_r <= i_xw_grant_q;
   end
 
   // Lists popped by a grant this cycle. Re-read takes never meet a drop,
@@ -266,6 +300,7 @@ module ilc_rcv
     if (ss_grant_r) grant_pop[LIST_W'(LIST_SS) + LIST_W'(ss_grant_q_r)] = 1'b1;
     if (chase_grant_r) grant_pop[LIST_W'(LIST_CH) + LIST_W'(chase_grant_q_r)] = 1'b1;
     if (i_mw_grant) grant_pop[LIST_W'(LIST_MB) + LIST_W'(i_mw_grant_q)] = 1'b1;
+    if (xw_grant_r) grant_pop[LIST_W'(LIST_XW) + LIST_W'(xw_grant_q_r)] = 1'b1;
   end
 
   // PICK
@@ -299,6 +334,9 @@ module ilc_rcv
     .o_rr_drop_ready    (o_rr_drop_ready),
     .i_rr_drop_slot     (i_rr_drop_slot),
     .i_rr_drop_status   (i_rr_drop_status),
+    .i_xres_valid       (i_xres_valid),
+    .o_xres_ready       (o_xres_ready),
+    .i_xres             (i_xres),
     .i_send_count       (send_count),
     .i_p3_valid         (p3_valid_r),
     .i_p3_slot          (p3_slot_r),
@@ -328,6 +366,27 @@ module ilc_rcv
     if (!i_rst_n) chase_on_r <= 1'b0;
     else chase_on_r <= i_chase_share != '0;
   end
+
+  // REBUILD JOIN
+  // XOR_SHARE is registered as ilc_xor registers it, so both see a zero in
+  // the same cycles. The group test takes a copy of XOR_GROUP and then keeps
+  // for every die whether its own group, without the dies of lower groups,
+  // has two or more dies.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xor_on_r <= 1'b0;
+      xor_on_prev_r <= 1'b0;
+      grouped_r <= '0;
+      for (int k = 0; k < NUM_XOR_GROUPS; k++) group_r[k] <= '0;
+    end else begin
+      xor_on_r <= i_xor_share != '0;
+      xor_on_prev_r <= xor_on_r;
+      group_r <= i_xor_group;
+      grouped_r <= grouped_dies(group_r);
+    end
+  end
+
+  assign p2_join = p2_ctx.mode.xor_en && grouped_r[{p2_ctx.chan, p2_ctx.die}] && xor_on_r;
 
   // A slot number past the slot table reads zeros.
   always_comb begin
@@ -362,6 +421,7 @@ module ilc_rcv
     .i_bits        (p2_bits_r),
     .i_status      (p2_status_r),
     .i_chase_on    (chase_on_r),
+    .i_join        (p2_join),
     .i_mdn         (p2_mdn_r),
     .i_ctx         (p2_ctx),
     .i_disc        (p2_disc),
@@ -383,6 +443,7 @@ module ilc_rcv
     .o_row         (p3_row_nxt),
     .o_soft_set    (p3_soft_set_nxt),
     .o_rec_rcv     (p3_rec_rcv_nxt),
+    .o_rec_xor     (p3_rec_xor_nxt),
     .o_bits        (p3_bits_nxt),
     .o_mev         (p3_mev_nxt),
     .o_mev_kind    (p3_mev_kind_nxt),
@@ -427,6 +488,7 @@ module ilc_rcv
       p3_row_r <= p3_row_nxt;
       p3_soft_slot_r <= p2_soft_r;
       p3_rec_rcv_r <= p3_rec_rcv_nxt;
+      p3_rec_xor_r <= p3_rec_xor_nxt;
       p3_bits_r <= p3_bits_nxt;
       p3_chan_r <= p2_ctx.chan;
       p3_mev_kind_r <= p3_mev_kind_nxt;
@@ -487,6 +549,17 @@ module ilc_rcv
       end
       o_mw_req[q] = list_nonempty[LIST_MB+q] && !head_disc[LIST_MB+q] && !mwq_full && i_rst_n;
       o_mw_slot[q] = list_head[LIST_MB+q];
+    end
+  end
+
+  // REBUILD REQUESTS
+  // A head is offered only when XOR_SHARE was on in the cycle before as well,
+  // because a flush chosen in that cycle may still pop it.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      o_xw_req[q] = list_nonempty[LIST_XW+q] && !head_disc[LIST_XW+q] && xor_on_prev_r
+                    && !(xw_grant_r && xw_grant_q_r == QUEUE_W'(q)) && i_rst_n;
+      o_xw_slot[q] = list_head[LIST_XW+q];
     end
   end
 
@@ -593,10 +666,12 @@ module ilc_rcv
   assign o_rec_valid = list_nonempty[LIST_WR] && i_rst_n;
   always_comb begin
     rec_recovered = 1'b0;
+    rec_rebuilt = 1'b0;
     rec_bits = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (list_head_onehot[LIST_WR][s]) begin
         rec_recovered = rec_recovered | rec_rcv_r[s];
+        rec_rebuilt = rec_rebuilt | rec_xor_r[s];
         rec_bits = rec_bits | rec_bits_r[s];
       end
     end
@@ -604,6 +679,7 @@ module ilc_rcv
 
   assign o_rec.slot = list_head[LIST_WR];
   assign o_rec.recovered = rec_recovered;
+  assign o_rec.rebuilt = rec_rebuilt;
   assign o_rec.bits = rec_bits;
 
   // SECTOR ENDS
@@ -640,6 +716,7 @@ module ilc_rcv
     take_onehot = '0;
     drop_onehot = '0;
     mw_onehot = '0;
+    xor_onehot = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (i_dec_grant && i_dec_grant_q == QUEUE_W'(q)) begin
         dec_onehot = dec_onehot | list_head_onehot[LIST_DEC+q];
@@ -652,6 +729,9 @@ module ilc_rcv
       end
       if (i_mw_grant && i_mw_grant_q == QUEUE_W'(q)) begin
         mw_onehot = mw_onehot | list_head_onehot[LIST_MB+q];
+      end
+      if (xw_grant_r && xw_grant_q_r == QUEUE_W'(q)) begin
+        xor_onehot = xor_onehot | list_head_onehot[LIST_XW+q];
       end
     end
     for (int c = 0; c < NUM_CHAN; c++) begin
@@ -678,6 +758,7 @@ module ilc_rcv
     .i_to_wait      (wait_onehot),
     .i_to_decode    (dec_onehot),
     .i_to_chase     (chase_onehot),
+    .i_to_xor       (xor_onehot),
     .i_to_seq       (take_onehot),
     .i_to_writer    (rec_onehot),
     .i_p3_valid     (p3_valid_r),
@@ -694,6 +775,7 @@ module ilc_rcv
     .i_p3_rec_we    (p3_push_r && p3_list_r == LIST_W'(LIST_WR)),
     .i_p3_bits      (p3_bits_r),
     .i_p3_rec_rcv   (p3_rec_rcv_r),
+    .i_p3_rec_xor   (p3_rec_xor_r),
     .i_p3_mbx_we    (p3_mbx_we_r),
     .i_p3_mbx       (p3_mbx_r),
     .o_state        (state_r),
@@ -705,7 +787,8 @@ module ilc_rcv
     .o_soft_slot    (soft_slot_r),
     .o_mbx          (mbx_r),
     .o_rec_bits     (rec_bits_r),
-    .o_rec_rcv      (rec_rcv_r)
+    .o_rec_rcv      (rec_rcv_r),
+    .o_rec_xor      (rec_xor_r)
   );
 
 
@@ -725,7 +808,8 @@ module ilc_rcv
   int                   chk_listed_cnt;
 
   always_comb begin
-    chk_popped = dec_onehot | ss_onehot | chase_onehot | take_onehot | drop_onehot | mw_onehot;
+    chk_popped = dec_onehot | ss_onehot | chase_onehot | take_onehot | drop_onehot | mw_onehot
+                 | xor_onehot;
     if (rec_pop) chk_popped = chk_popped | list_head_onehot[LIST_WR];
     chk_len_sum = 0;
     for (int l = 0; l < NUM_LISTS; l++) chk_len_sum += chk_len_r[l];
@@ -790,6 +874,7 @@ module ilc_rcv
       else $error("ilc_rcv: slot %0d is in state %0d and listed %0b", s, state_r[s], chk_listed_r[s]);
     a_one_move: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0({dec_onehot[s], ss_onehot[s], chase_onehot[s], take_onehot[s], mw_onehot[s],
+                xor_onehot[s],
                 drop_onehot[s] && !drop_cancel,
                 rec_pop && list_head_onehot[LIST_WR][s], p3_valid_r && p3_slot_r == SLOT_W'(s),
                 i_wr_free_valid && i_wr_free_slot == SLOT_W'(s)}))
@@ -803,7 +888,7 @@ module ilc_rcv
     chk_len_sum == chk_listed_cnt)
     else $error("ilc_rcv: %0d listed slots but lists hold %0d", chk_listed_cnt, chk_len_sum);
   a_push_unlisted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p3_push_r |-> ((state_r[p3_slot_r] inside {RS_WAIT, RS_DECODE, RS_CHASE, RS_MBX})
+    p3_push_r |-> ((state_r[p3_slot_r] inside {RS_WAIT, RS_DECODE, RS_CHASE, RS_MBX, RS_XOR})
                    && !chk_listed_r[p3_slot_r]))
     else $error("ilc_rcv: slot %0d pushed while already owned", p3_slot_r);
   a_dec_grant_req: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -832,7 +917,7 @@ module ilc_rcv
     else $error("ilc_rcv: mailbox answer for slot %0d that the mailbox does not hold", i_mdone.slot);
   a_mev_release: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mev_valid && o_mev.kind == MEV_RELEASE)
-    |-> (p3_end_r || (p3_push_r && p3_list_r == LIST_W'(LIST_WR))))
+    |-> (p3_end_r || (p3_push_r && (p3_list_r == LIST_W'(LIST_WR) || p3_list_r >= LIST_W'(LIST_XW)))))
     else $error("ilc_rcv: mailbox slot of slot %0d released while the sector goes on", o_mev.slot);
   a_ss_grant_unheld: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ss_grant |-> !chk_ss_held_r[i_ss_grant_slot])
@@ -857,6 +942,15 @@ module ilc_rcv
   a_chase_done_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_chase_done_valid && o_chase_done_ready) |-> (state_r[i_chase_done.slot] == RS_CHASE))
     else $error("ilc_rcv: Chase result for slot %0d that Chase does not hold", i_chase_done.slot);
+  a_xw_grant_asked: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_xw_grant |-> o_xw_req[i_xw_grant_q])
+    else $error("ilc_rcv: rebuild grant of queue %0d without a request", i_xw_grant_q);
+  a_xw_pop_listed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    xw_grant_r |-> list_nonempty[LIST_XW+int'(xw_grant_q_r)])
+    else $error("ilc_rcv: rebuild grant of queue %0d pops an empty list", xw_grant_q_r);
+  a_xres_granted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_xres_valid && o_xres_ready) |-> (state_r[i_xres.slot] == RS_XOR))
+    else $error("ilc_rcv: rebuild result for slot %0d that the rebuild does not hold", i_xres.slot);
   a_send_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p3_end_r |-> !send_full)
     else $error("ilc_rcv: sector-end FIFO overflows");

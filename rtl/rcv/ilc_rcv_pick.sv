@@ -38,6 +38,9 @@ module ilc_rcv_pick
   output logic [NUM_CHAN-1:0]       o_rr_drop_ready,
   input  logic [SLOT_W-1:0]         i_rr_drop_slot [NUM_CHAN],
   input  status_e                   i_rr_drop_status [NUM_CHAN],
+  input  logic                      i_xres_valid,
+  output logic                      o_xres_ready,
+  input  xor_res_t                  i_xres,
 
   // LATER STAGES
   input  logic [SEND_CNT_W-1:0]     i_send_count,
@@ -82,6 +85,7 @@ module ilc_rcv_pick
   logic                 pick_chase;
   logic                 pick_mgr;
   logic                 pick_mdn;
+  logic                 pick_xres;
   logic [NUM_CHAN-1:0]  rrd_ok;
   logic                 pick_rrd;
   logic [CHAN_W-1:0]    rrd_c;
@@ -209,6 +213,9 @@ module ilc_rcv_pick
     pick_mdn = avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && i_mdone_valid
                && !hazard(i_mdone.slot, p2_valid_r, p2_slot_r, i_p3_valid, i_p3_slot);
 
+    pick_xres = avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && !pick_mdn
+                && i_xres_valid && !hazard(i_xres.slot, p2_valid_r, p2_slot_r, i_p3_valid, i_p3_slot);
+
     for (int c = 0; c < NUM_CHAN; c++) begin
       rrd_ok[c] = i_rr_drop_valid[c]
                   && !hazard(i_rr_drop_slot[c], p2_valid_r, p2_slot_r, i_p3_valid, i_p3_slot);
@@ -221,7 +228,8 @@ module ilc_rcv_pick
         rrd_c = CHAN_W'(c);
       end
     end
-    pick_rrd = pick_rrd && avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && !pick_mdn;
+    pick_rrd = pick_rrd && avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && !pick_mdn
+               && !pick_xres;
 
     for (int c = 0; c < NUM_CHAN; c++) begin
       res_ok[c] = !res_empty[c]
@@ -236,10 +244,10 @@ module ilc_rcv_pick
       end
     end
     pick_res = pick_res && avail && !drop_any && !pick_dec && !pick_chase && !pick_mgr && !pick_mdn
-               && !pick_rrd;
+               && !pick_xres && !pick_rrd;
 
     pick = i_rst_n && (pick_soft || pick_drop || pick_dec || pick_chase || pick_mgr || pick_mdn
-                       || pick_rrd || pick_res);
+                       || pick_xres || pick_rrd || pick_res);
     ss_head = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (i_ss_grant_q == QUEUE_W'(q)) ss_head = i_list_head[LIST_SS+q];
@@ -270,6 +278,11 @@ module ilc_rcv_pick
       pick_kind = EV_MDONE;
       pick_slot = i_mdone.slot;
       pick_bits = i_mdone.bits;
+    end else if (pick_xres) begin
+      pick_kind = EV_XRES;
+      pick_slot = i_xres.slot;
+      pick_ok = i_xres.ok;
+      pick_bits = '0;
     end else if (pick_rrd) begin
       pick_kind = EV_RRDROP;
       pick_slot = i_rr_drop_slot[rrd_c];
@@ -285,6 +298,7 @@ module ilc_rcv_pick
   assign o_dec_res_ready = pick_dec && i_rst_n;
   assign o_chase_done_ready = pick_chase && i_rst_n;
   assign o_mdone_ready = pick_mdn && i_rst_n;
+  assign o_xres_ready = pick_xres && i_rst_n;
   assign o_mwq_pop = pick_mgr;
 
   always_comb begin

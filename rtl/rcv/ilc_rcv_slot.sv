@@ -21,6 +21,7 @@ module ilc_rcv_slot
   input  logic [NUM_SLOTS-1:0]      i_to_wait,
   input  logic [NUM_SLOTS-1:0]      i_to_decode,
   input  logic [NUM_SLOTS-1:0]      i_to_chase,
+  input  logic [NUM_SLOTS-1:0]      i_to_xor,
   input  logic [NUM_SLOTS-1:0]      i_to_seq,
   input  logic [NUM_SLOTS-1:0]      i_to_writer,
 
@@ -39,6 +40,7 @@ module ilc_rcv_slot
   input  logic                      i_p3_rec_we,
   input  logic [7:0]                i_p3_bits,
   input  logic                      i_p3_rec_rcv,
+  input  logic                      i_p3_rec_xor,
   input  logic                      i_p3_mbx_we,
   input  logic                      i_p3_mbx,
 
@@ -52,7 +54,8 @@ module ilc_rcv_slot
   output logic [SOFT_W-1:0]         o_soft_slot [NUM_SLOTS],
   output logic [NUM_SLOTS-1:0]      o_mbx,
   output logic [7:0]                o_rec_bits [NUM_SLOTS],
-  output logic [NUM_SLOTS-1:0]      o_rec_rcv
+  output logic [NUM_SLOTS-1:0]      o_rec_rcv,
+  output logic [NUM_SLOTS-1:0]      o_rec_xor
 );
 
   rstate_e              state_r [NUM_SLOTS];
@@ -62,6 +65,7 @@ module ilc_rcv_slot
   logic [NUM_SLOTS-1:0] dbl_r;
   logic [7:0]           rec_bits_r [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] rec_rcv_r;                      // delivered after more than hard decode
+  logic [NUM_SLOTS-1:0] rec_xor_r;                      // delivered by a rebuild
   step_e                step_r [NUM_SLOTS];
   logic [ROWSEL_W-1:0]  row_r [NUM_SLOTS];               // retry row of the last read
   logic [NUM_SLOTS-1:0] soft_r;                         // holds a soft slot
@@ -76,6 +80,7 @@ module ilc_rcv_slot
     if (i_p3_rec_we) begin
       rec_bits_r[i_p3_slot] <= i_p3_bits;
       rec_rcv_r[i_p3_slot] <= i_p3_rec_rcv;
+      rec_xor_r[i_p3_slot] <= i_p3_rec_xor;
     end
   end
 
@@ -119,6 +124,7 @@ module ilc_rcv_slot
       if (i_to_wait[s]) state_nxt[s] = RS_WAIT;
       if (i_to_decode[s]) state_nxt[s] = RS_DECODE;
       if (i_to_chase[s]) state_nxt[s] = RS_CHASE;
+      if (i_to_xor[s]) state_nxt[s] = RS_XOR;
       if (i_to_seq[s]) state_nxt[s] = RS_SEQ;
       if (i_to_writer[s]) state_nxt[s] = RS_WRITER;
       if (i_p3_valid && i_p3_slot == SLOT_W'(s)) state_nxt[s] = i_p3_state;
@@ -157,6 +163,7 @@ module ilc_rcv_slot
   assign o_mbx = mbx_r;
   assign o_rec_bits = rec_bits_r;
   assign o_rec_rcv = rec_rcv_r;
+  assign o_rec_xor = rec_xor_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -15,6 +15,7 @@ module ilc_rcv_step
     input logic    [7:0] i_bits,
     input status_e       i_status,
     input logic          i_chase_on,
+    input logic          i_join,        // XOR_EN, grouped die and XOR_SHARE on
     input mdn_e          i_mdn,
 
     // SECTOR
@@ -42,6 +43,7 @@ module ilc_rcv_step
     output logic      [ROWSEL_W-1:0] o_row,
     output logic                     o_soft_set,
     output logic                     o_rec_rcv,
+    output logic                     o_rec_xor,
     output logic      [         7:0] o_bits,
     output logic                     o_mev,
     output mev_e                     o_mev_kind,
@@ -70,6 +72,7 @@ module ilc_rcv_step
     logic to_mbx;
     logic fill;
     logic mbx_keep;
+    logic to_xor;
 
     to_writer = 1'b0;
     ending = 1'b0;
@@ -77,6 +80,7 @@ module ilc_rcv_step
     to_mbx = 1'b0;
     fill = 1'b0;
     mbx_keep = 1'b0;
+    to_xor = 1'b0;
     o_mev = 1'b0;
     o_mev_kind = MEV_RELEASE;
     o_mbx_we = 1'b0;
@@ -90,12 +94,14 @@ module ilc_rcv_step
     o_row = '0;
     o_soft_set = 1'b0;
     o_rec_rcv = 1'b0;
+    o_rec_xor = 1'b0;
     o_bits = '0;
     o_send.job = i_ctx.job;
     o_send.rel = i_ctx.rel;
     o_send.status = ST_OK;
     o_send.meta_dbl = i_dbl;
     o_send.recovered = 1'b0;
+    o_send.rebuilt = 1'b0;
     o_send.bits = '0;
 
     case (i_kind)
@@ -200,9 +206,25 @@ module ilc_rcv_step
         end
       end
 
+      // A rebuilt sector is delivered with no bit count.
+      EV_XRES: begin
+        if (i_disc) begin
+          ending = 1'b1;
+          o_send.status = ST_ABORTED;
+        end else if (i_ok) begin
+          to_writer = 1'b1;
+          o_rec_rcv = 1'b1;
+          o_rec_xor = 1'b1;
+        end else begin
+          ending = 1'b1;
+          o_send.status = ST_UNCORRECTABLE;
+        end
+      end
+
+      // Discarded list heads, and rebuild-wait heads while XOR_SHARE is zero
       default: begin
         ending = 1'b1;
-        o_send.status = ST_ABORTED;
+        o_send.status = i_disc ? ST_ABORTED : ST_UNCORRECTABLE;
       end
     endcase
 
@@ -230,6 +252,17 @@ module ilc_rcv_step
       end
     end
 
+    // REBUILD JOIN
+    // A normal read that would end UNCORRECTABLE here waits for a rebuild
+    // instead. A rebuild's own failure and a flushed head end as they are.
+    if (ending && o_send.status == ST_UNCORRECTABLE && i_join && !i_disc && !scrub
+        && i_ctx.mode.kind != KIND_META && !(i_kind inside {EV_XRES, EV_DROP})) begin
+      ending = 1'b0;
+      to_xor = 1'b1;
+      o_push = 1'b1;
+      o_list = LIST_W'(LIST_XW) + LIST_W'(i_ctx.queue);
+    end
+
     if (to_writer) begin
       o_push = 1'b1;
       o_list = LIST_W'(LIST_WR);
@@ -251,14 +284,14 @@ module ilc_rcv_step
       o_mev = 1'b1;
       o_mev_kind = MEV_FILL;
       o_mbx_we = 1'b1;
-    end else if (i_mbx && (ending || to_writer)) begin
+    end else if (i_mbx && (ending || to_writer || to_xor)) begin
       o_mev = 1'b1;
       o_mbx_we = 1'b1;
     end
 
     // A soft slot goes back once its sector ends or is delivered, before a
     // mailbox wait, and once the mailbox has copied its map.
-    o_release = i_holds && (ending || to_writer || to_mbx || mbx_keep);
+    o_release = i_holds && (ending || to_writer || to_mbx || mbx_keep || to_xor);
   end
 
   // ASSERTIONS

@@ -17,12 +17,14 @@ module ilc_seq
     input retry_row_t                    i_retry      [NUM_PTYPES][RETRY_ROWS],
     input logic         [          31:0] i_die_timeout,
     input logic         [NUM_QUEUES-1:0] i_q_aborting,
+    input logic         [  XSHARE_W-1:0] i_xor_share,
 
     // DISPATCH AND JOB END
     input  logic                        i_disp_valid,
     output logic                        o_disp_ready,
     input  disp_t                       i_disp,
     output logic    [DIES_PER_CHAN-1:0] o_die_idle,
+    input  logic    [DIES_PER_CHAN-1:0] i_die_wait,
     output logic                        o_jobend_valid,
     input  logic                        i_jobend_ready,
     output jobend_t                     o_jobend,
@@ -37,6 +39,19 @@ module ilc_seq
     input  logic                        i_rr_drop_ready,
     output logic    [       SLOT_W-1:0] o_rr_drop_slot,
     output status_e                     o_rr_drop_status,
+
+    // MEMBER READS
+    input  logic                    i_mr_valid,
+    input  xor_read_t               i_mr,
+    input  logic                    i_cancel,
+    input  logic       [XNUM_W-1:0] i_cancel_num,
+    output logic                    o_ask_valid,
+    input  logic                    i_ask_ready,
+    output xor_ask_t                o_ask,
+    input  logic                    i_grant_valid,
+    input  xor_grant_t              i_grant,
+    output logic                    o_mend_valid,
+    output xor_mend_t               o_mend,
 
     // SLOTS
     output logic                   o_alloc_req,
@@ -60,6 +75,7 @@ module ilc_seq
     output stream_t   o_strm,
     output sect_ctx_t o_strm_ctx,
     output soft_tag_t o_strm_soft,
+    output xor_tag_t  o_strm_xor,
 
     output logic o_busy,
     output logic o_rst_busy
@@ -101,11 +117,29 @@ module ilc_seq
   status_e                   drop_status   [NDIE];
   logic       [    NDIE-1:0] pass;
 
+  // MEMBER READS
+  logic       [    NDIE-1:0] mr_act;
+  logic       [    NDIE-1:0] mr_fail;
+  logic       [    NDIE-1:0] mr_timeout;
+  logic       [    NDIE-1:0] mr_hot;
+  reread_t                   mr_enter;
+  logic       [    NDIE-1:0] mr_wait;
+  logic       [    NDIE-1:0] mr_cancel;
+  logic       [    NDIE-1:0] mr_refuse;
+  logic       [    NDIE-1:0] mr_granted;
+  xor_tag_t                  mr_tag        [NDIE];
+  logic                      mdout;
+  logic                      col_take;
+  logic       [   DIE_W-1:0] col_die;
+  logic       [  SECT_W-1:0] col_sector;
+  mode_t                     col_mode;
+
   // NEW WORK
   logic                      disp_take;
   logic       [    NDIE-1:0] disp_hot;
   logic                      rr_take;
   logic       [    NDIE-1:0] rr_hot;
+  logic       [    NDIE-1:0] cand_any;
   logic       [  SECT_W-1:0] jfirst;
   logic                      jcol_valid;
   logic       [   DIE_W-1:0] jcol_die;
@@ -159,6 +193,7 @@ module ilc_seq
   logic       [  SLOT_W-1:0] pend_slot_r;
   sect_ctx_t                 pend_ctx_r;
   soft_tag_t                 pend_soft_r;
+  xor_tag_t                  pend_xor_r;
   logic                      pend_reread;
   logic                      dout_take;
 
@@ -207,6 +242,11 @@ module ilc_seq
       .i_rcol_valid   (rcol_valid),
       .i_rcol_die     (rcol_die),
       .i_rcol         (rcol),
+      .i_mr_hot       (mr_hot),
+      .i_mr           (mr_enter),
+      .i_mr_wait      (mr_wait),
+      .i_mr_cancel    (mr_cancel),
+      .i_mr_refuse    (mr_refuse),
       .i_start        (start),
       .i_start_die    (start_die),
       .i_start_hot    (start_hot),
@@ -247,6 +287,9 @@ module ilc_seq
       .o_next         (next),
       .o_col          (col),
       .o_rr_act       (rr_act),
+      .o_mr_act       (mr_act),
+      .o_mr_fail      (mr_fail),
+      .o_mr_timeout   (mr_timeout),
       .o_rr           (rr),
       .o_rr_idx       (rr_idx),
       .o_rr_col       (rr_col),
@@ -305,13 +348,20 @@ module ilc_seq
       .o_col   (jcol)
   );
 
+  // A member read takes the re-read's column unit, and never in the cycle
+  // of a re-read take.
+  assign col_take = rr_take || |mr_hot;
+  assign col_die = rr_take ? i_rr.ctx.die : mr_enter.ctx.die;
+  assign col_sector = rr_take ? i_rr.ctx.sector : mr_enter.ctx.sector;
+  assign col_mode = rr_take ? i_rr.ctx.mode : mr_enter.ctx.mode;
+
   ilc_seq_col u_rcol (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (rr_take),
-      .i_die   (i_rr.ctx.die),
-      .i_sector(i_rr.ctx.sector),
-      .i_mode  (i_rr.ctx.mode),
+      .i_valid (col_take),
+      .i_die   (col_die),
+      .i_sector(col_sector),
+      .i_mode  (col_mode),
       .o_valid (rcol_valid),
       .o_die   (rcol_die),
       .o_col   (rcol)
@@ -355,9 +405,11 @@ module ilc_seq
       cand_resume[d] = phase[d] == PH_SUSP && ready[d];
       cand_reset[d] = phase[d] == PH_RST;
       cand_read[d] = phase[d] == PH_READ
-                     && (rr_act[d] ? !rr_abort[d] : !aborting[d] && !rr_pend[d]);
+                     && (rr_act[d] ? !rr_abort[d] && !mr_cancel[d] : !aborting[d] && !rr_pend[d]);
       cand_dout[d] = phase[d] == PH_DOUT
-                     && (rr_act[d] || (!aborting[d] && !rr_pend[d] && (!meta_job[d] || hold_valid[d])));
+                     && (rr_act[d] ? !mr_act[d] || mr_granted[d]
+                                   : !aborting[d] && !rr_pend[d] && (!meta_job[d] || hold_valid[d]));
+      cand_any[d] = cand_resume[d] || cand_reset[d] || cand_read[d] || cand_dout[d];
 
       // A cycle ahead: R/B# before its input register, and the start column
       // that moves a die from PH_LOAD to PH_READ
@@ -395,6 +447,7 @@ module ilc_seq
       .i_cand_dout    (cand_dout),
       .i_early_resume (early_resume),
       .i_early_read   (early_read),
+      .i_member       (mr_act),
       .i_eng_run      (eng_run),
       .i_eng_dout_at  (eng_dout_at),
       .i_eng_dout_free(eng_dout_free),
@@ -425,6 +478,51 @@ module ilc_seq
   );
 
   assign dout_take = eng_take && o_step.op == STEP_DOUT;
+
+  // MEMBER READS
+  assign mdout = eng_run && run_prog == PG_DOUT && |(run_hot & mr_act);
+
+  ilc_seq_xor #(
+      .CHAN(CHAN)
+  ) u_xor (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_chan_rst   (i_chan_rst),
+      .i_xor_share  (i_xor_share),
+      .i_mr_valid   (i_mr_valid),
+      .i_mr         (i_mr),
+      .i_cancel     (i_cancel),
+      .i_cancel_num (i_cancel_num),
+      .o_ask_valid  (o_ask_valid),
+      .i_ask_ready  (i_ask_ready),
+      .o_ask        (o_ask),
+      .i_grant_valid(i_grant_valid),
+      .i_grant      (i_grant),
+      .o_mend_valid (o_mend_valid),
+      .o_mend       (o_mend),
+      .i_phase      (phase),
+      .i_rr_act     (rr_act),
+      .i_rr_pend    (rr_pend),
+      .i_hold_valid (hold_valid),
+      .i_pass       (pass),
+      .i_end_pend   (end_pend | park_out),
+      .i_die_wait   (i_die_wait),
+      .i_disp_hot   (disp_hot),
+      .i_rr_hot     (rr_hot),
+      .i_alloc_hot  (alloc_hot),
+      .i_cand       (cand_any),
+      .i_mr_act     (mr_act),
+      .i_mr_fail    (mr_fail),
+      .i_mr_timeout (mr_timeout),
+      .i_mdout      (mdout),
+      .o_enter_hot  (mr_hot),
+      .o_enter      (mr_enter),
+      .o_wait       (mr_wait),
+      .o_cancel     (mr_cancel),
+      .o_refuse     (mr_refuse),
+      .o_granted    (mr_granted),
+      .o_tag        (mr_tag)
+  );
 
   // SLOT RESERVATION
   ilc_seq_alloc #(
@@ -472,10 +570,12 @@ module ilc_seq
         pend_slot_r <= rr[run_die].slot;
         pend_ctx_r  <= reread_ctx(rr[run_die], rr_idx[run_die]);
         pend_soft_r <= reread_tag(rr[run_die], rr_idx[run_die]);
+        pend_xor_r  <= mr_act[run_die] ? mr_tag[run_die] : '0;
       end else begin
         pend_slot_r <= hold_slot[run_die];
         pend_ctx_r  <= make_ctx(job[run_die], CHAN_W'(CHAN), run_die, next[run_die]);
         pend_soft_r <= '0;
+        pend_xor_r  <= '0;
       end
     end
   end
@@ -492,12 +592,14 @@ module ilc_seq
       .i_slot       (pend_slot_r),
       .i_ctx        (pend_ctx_r),
       .i_soft       (pend_soft_r),
+      .i_xor        (pend_xor_r),
       .i_rd_valid   (i_rd_valid),
       .i_rd_nbytes  (i_rd_nbytes),
       .i_rd_data    (i_rd_data),
       .o_strm       (o_strm),
       .o_strm_ctx   (o_strm_ctx),
       .o_strm_soft  (o_strm_soft),
+      .o_strm_xor   (o_strm_xor),
       .o_active     (act),
       .o_die        (act_die),
       .o_reread     (act_reread),
@@ -593,11 +695,13 @@ module ilc_seq
   logic [NUM_JOBS-1:0][SECT_W-1:0] resume_r;
 
   assign jobend_take = o_jobend_valid && i_jobend_ready;
-  assign rr_last_eof = o_strm.valid && o_strm.eof && o_strm_ctx.rkind inside {RK_RETRY, RK_CENTRE};
+  assign rr_last_eof = o_strm.valid && o_strm.eof && o_strm_ctx.rkind inside {RK_RETRY, RK_CENTRE}
+                       && !o_strm_xor.valid;
   assign pend_len = flash_bytes(pend_ctx_r.mode);
   assign dout_len_want = (pend_ctx_r.mode.kind == KIND_META) ? 16'(META_BYTES) : 16'(pend_len);
   assign sof_offset_want = (o_strm_ctx.mode.kind == KIND_META) ? code_bytes(o_strm_ctx.mode) : '0;
-  assign strm_held = (o_strm_ctx.rkind == RK_NORMAL) ? job_slot_r[o_strm.slot] : rr_slot_r[o_strm.slot];
+  assign strm_held = o_strm_xor.valid || ((o_strm_ctx.rkind == RK_NORMAL) ? job_slot_r[o_strm.slot]
+                                                                          : rr_slot_r[o_strm.slot]);
   assign strm_soft_kind = o_strm_ctx.rkind inside {RK_SOFT, RK_CENTRE};
 
   always_ff @(posedge i_clk) begin
@@ -685,6 +789,17 @@ module ilc_seq
   a_free_job_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> !rr_slot_r[o_free_slot])
   else $error("ilc_seq: re-read slot freed by the sequencer");
+  a_xor_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
+      o_strm.valid && o_strm_xor.valid |-> o_strm_ctx.rkind == RK_RETRY && o_strm.slot == o_strm_xor.slot)
+  else $error("ilc_seq: member stream without its read kind or into another slot");
+  a_mr_granted_dout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
+      dout_issue && mr_act[run_die] |-> mr_granted[run_die])
+  else $error("ilc_seq: member data-out issued without the accumulator");
+  a_col_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rr_take && |mr_hot))
+  else $error("ilc_seq: re-read and member read take the column unit in one cycle");
   a_soft_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
       o_strm.valid |-> o_strm_soft.valid == strm_soft_kind)

@@ -24,6 +24,13 @@ module ilc_seq_die
     input logic    [        DIE_W-1:0] i_rcol_die,
     input logic    [        COL_W-1:0] i_rcol,
 
+    // MEMBER READS
+    input logic    [DIES_PER_CHAN-1:0] i_mr_hot,     // die taking a member read
+    input reread_t                     i_mr,
+    input logic    [DIES_PER_CHAN-1:0] i_mr_wait,    // member read waiting for the die
+    input logic    [DIES_PER_CHAN-1:0] i_mr_cancel,
+    input logic    [DIES_PER_CHAN-1:0] i_mr_refuse,
+
     // PROGRAMS
     input logic                      i_start,
     input logic  [        DIE_W-1:0] i_start_die,
@@ -73,6 +80,9 @@ module ilc_seq_die
     output logic       [      COUNT_W-1:0] o_next       [DIES_PER_CHAN],
     output logic       [        COL_W-1:0] o_col        [DIES_PER_CHAN],
     output logic       [DIES_PER_CHAN-1:0] o_rr_act,
+    output logic       [DIES_PER_CHAN-1:0] o_mr_act,
+    output logic       [DIES_PER_CHAN-1:0] o_mr_fail,
+    output logic       [DIES_PER_CHAN-1:0] o_mr_timeout,
     output reread_t                        o_rr         [DIES_PER_CHAN],
     output logic       [              2:0] o_rr_idx     [DIES_PER_CHAN],
     output logic       [        COL_W-1:0] o_rr_col     [DIES_PER_CHAN],
@@ -152,6 +162,14 @@ module ilc_seq_die
   logic [NDIE-1:0] drop_pend_r;
   logic [NDIE-1:0] drop_pend_nxt;
 
+  // MEMBER READ STATE
+  // A member read runs as a re-read of one sector with row 0 offsets. It
+  // never drops to the recovery controller. A refused one ends quietly.
+  logic [NDIE-1:0] mr_r;
+  logic [NDIE-1:0] mr_nxt;
+  logic [NDIE-1:0] quiet_r;
+  logic [NDIE-1:0] quiet_nxt;
+
   // OFFSETS AND TIMERS
   retry_row_t ofs_r[NDIE];
   retry_row_t ofs_nxt[NDIE];
@@ -200,7 +218,7 @@ module ilc_seq_die
       rb_r <= i_rb_n;
       rr_pend_r <= i_rr_pend;
       aborting_r <= aborting_nxt;
-      for (int d = 0; d < NDIE; d++) rr_abort_r[d] <= i_q_aborting[rr_r[d].ctx.queue];
+      for (int d = 0; d < NDIE; d++) rr_abort_r[d] <= i_q_aborting[rr_r[d].ctx.queue] && !mr_r[d];
     end
   end
 
@@ -249,10 +267,10 @@ module ilc_seq_die
       aborting_nxt[d] = i_q_aborting[job_r[d].queue];
       park_ask[d] = phase_r[d] == PH_PARK && !aborting[d] && !hold_valid_r[d] && !refused_r[d]
                     && !rr_pend_r[d];
-      steady[d] = !i_chan_rst && !i_disp_hot[d] && !i_rr_hot[d] && !alloc_here[d];
+      steady[d] = !i_chan_rst && !i_disp_hot[d] && !i_rr_hot[d] && !i_mr_hot[d] && !alloc_here[d];
       end_gone[d] = (!end_pend_r[d] || (i_jobend_hot[d] && !end_park_r[d]))
                     && (!i_park_out[d] || i_jobend_ready);
-      idle_nxt[d] = steady[d] && !i_rr_pend[d] && !under_r[d] && end_gone[d]
+      idle_nxt[d] = steady[d] && !i_rr_pend[d] && !i_mr_wait[d] && !under_r[d] && end_gone[d]
                     && (!hold_valid_r[d] || i_free_hot[d])
                     && ((phase_r[d] == PH_IDLE && !rr_act_r[d]) || (rr_done[d] && !rst_after_r[d]));
       open_nxt[d] = steady[d] && i_rr_pend[d] && !drop_pend_r[d] && !i_drop_busy_hot[d]
@@ -309,6 +327,8 @@ module ilc_seq_die
     under_nxt = under_r;
     unread_nxt = unread_r;
     drop_pend_nxt = drop_pend_r;
+    mr_nxt = mr_r;
+    quiet_nxt = quiet_r;
 
     // Start columns; a die that timed out in its reset and is still busy
     // fails the work without a read
@@ -448,6 +468,11 @@ module ilc_seq_die
         phase_nxt[d] = PH_FIN;
         rr_fail_nxt[d] = 1'b1;
         rr_status_nxt[d] = ST_ABORTED;
+      end else if (mr_r[d] && (i_mr_cancel[d] || i_mr_refuse[d])) begin
+        phase_nxt[d] = PH_FIN;
+        rr_fail_nxt[d] = 1'b1;
+        rr_status_nxt[d] = ST_ABORTED;
+        quiet_nxt[d] = i_mr_refuse[d];
       end
 
       if (phase_r[d] == PH_SUSP && expired_r[d] && !ready[d]) begin
@@ -481,7 +506,9 @@ module ilc_seq_die
       // reset can still count that sector as unread.
       if (rr_done[d]) begin
         rr_act_nxt[d] = 1'b0;
-        if (rr_fail_r[d]) drop_pend_nxt[d] = 1'b1;
+        mr_nxt[d] = 1'b0;
+        quiet_nxt[d] = 1'b0;
+        if (rr_fail_r[d] && !mr_r[d]) drop_pend_nxt[d] = 1'b1;
         phase_nxt[d] = rst_after_r[d] ? PH_RST : under_stay[d] ? resume_phase[d] : PH_IDLE;
         if (!rst_after_r[d]) under_nxt[d] = 1'b0;
         rst_after_nxt[d] = 1'b0;
@@ -520,6 +547,14 @@ module ilc_seq_die
         rr_fail_nxt[d] = 1'b0;
         under_nxt[d]   = phase_r[d] == PH_PARK;
       end
+      if (i_mr_hot[d]) begin
+        phase_nxt[d]   = PH_LOAD;
+        rr_act_nxt[d]  = 1'b1;
+        rr_idx_nxt[d]  = '0;
+        rr_fail_nxt[d] = 1'b0;
+        mr_nxt[d]      = 1'b1;
+        quiet_nxt[d]   = 1'b0;
+      end
     end
 
     // Program start and stop; the offset record follows a cycle later. A
@@ -556,11 +591,13 @@ module ilc_seq_die
           end_status_nxt[d] = (!rr_act_r[d] && phase_r[d] == PH_FIN && !end_park_r[d]
                                && end_status_r[d] == ST_ABORTED) ? ST_ABORTED : ST_CHANNEL_RESET;
         end
-        if (rr_act_r[d] && !rr_done[d]) begin
+        if (rr_act_r[d] && !rr_done[d] && !mr_r[d]) begin
           drop_pend_nxt[d] = 1'b1;
           if (!rr_fail_r[d]) rr_status_nxt[d] = ST_CHANNEL_RESET;
         end
         rr_act_nxt[d] = 1'b0;
+        mr_nxt[d] = 1'b0;
+        quiet_nxt[d] = 1'b0;
         under_nxt[d] = 1'b0;
         unread_nxt[d] = 1'b0;
         phase_nxt[d] = PH_RST;
@@ -596,6 +633,8 @@ module ilc_seq_die
       under_r <= '0;
       unread_r <= '0;
       drop_pend_r <= '0;
+      mr_r <= '0;
+      quiet_r <= '0;
     end else begin
       for (int d = 0; d < NDIE; d++) begin
         phase_r[d] <= phase_nxt[d];
@@ -619,6 +658,8 @@ module ilc_seq_die
       under_r <= under_nxt;
       unread_r <= unread_nxt;
       drop_pend_r <= drop_pend_nxt;
+      mr_r <= mr_nxt;
+      quiet_r <= quiet_nxt;
     end
   end
 
@@ -634,6 +675,7 @@ module ilc_seq_die
         len_r[d] <= flash_bytes(i_disp.mode);
       end
       if (i_rr_hot[d]) rr_r[d] <= i_rr;
+      if (i_mr_hot[d]) rr_r[d] <= i_mr;
     end
     if (i_rcol_valid) rr_col_r[i_rcol_die] <= i_rcol;
     for (int d = 0; d < NDIE; d++) begin
@@ -687,6 +729,16 @@ module ilc_seq_die
   end
 
   assign o_rr_act = rr_act_r;
+  assign o_mr_act = mr_r;
+
+  // A member read that failed in its die sends a member end, unless it was
+  // refused the accumulator; a channel reset sends none.
+  always_comb begin
+    for (int d = 0; d < NDIE; d++) begin
+      o_mr_fail[d] = rr_done[d] && mr_r[d] && rr_fail_r[d] && !quiet_r[d] && !i_chan_rst;
+      o_mr_timeout[d] = rr_status_r[d] == ST_NAND_TIMEOUT;
+    end
+  end
   assign o_aborting = aborting;
   assign o_rr_abort = rr_abort;
   assign o_rr_pend = rr_pend_r;
@@ -745,6 +797,19 @@ module ilc_seq_die
     a_unread_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_here[d] |-> !unread_r[d])
     else $error("ilc_seq_die: die %0d asks for a slot before its array read", d);
+  end
+
+  a_mr_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_mr_hot & ~{NDIE{!i_chan_rst}}) == '0 && (i_mr_hot & (rr_act_r | i_rr_hot | i_disp_hot)) == '0)
+  else $error("ilc_seq_die: member read into a die that is not free");
+  for (genvar d = 0; d < NDIE; d++) begin : g_mr_phase
+    a_mr_phase :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mr_hot[d] |-> phase_r[d] == PH_IDLE)
+    else $error("ilc_seq_die: member read into die %0d with a job", d);
+    a_mr_sub :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) mr_r[d] |-> rr_act_r[d] && !under_r[d])
+    else $error("ilc_seq_die: member read state outside a re-read slot of die %0d", d);
   end
 
   retry_row_t tgt_want;

@@ -33,6 +33,7 @@ module ilc_seq_sched
     input logic [DIES_PER_CHAN-1:0] i_cand_dout,
     input logic [DIES_PER_CHAN-1:0] i_early_resume,  // R/B# high now, ready next cycle
     input logic [DIES_PER_CHAN-1:0] i_early_read,    // array read next cycle
+    input logic [DIES_PER_CHAN-1:0] i_member,        // die holds a member read of the XOR rebuild
 
     // ENGINE
     input logic i_eng_run,
@@ -131,7 +132,9 @@ module ilc_seq_sched
 
   // PRIORITY
   // Resumes and resets first, then array reads, which are short, ahead of
-  // data-outs, so more dies have their tR running while the bus streams.
+  // data-outs, so more dies have their tR running while the bus streams. A
+  // member read that holds the accumulator streams its one sector ahead of
+  // job data-outs, because the whole rebuild waits on it.
   always_comb begin
     if (|i_early_resume) begin
       cand = i_early_resume;
@@ -142,6 +145,9 @@ module ilc_seq_sched
     end else if (|early_read) begin
       cand = early_read;
       cand_kind = PK_READ;
+    end else if (|(early_dout & i_member)) begin
+      cand = early_dout & i_member;
+      cand_kind = PK_DOUT;
     end else begin
       cand = early_dout;
       cand_kind = PK_DOUT;

@@ -12,6 +12,7 @@ module ilc_seq_strm
   input  logic [SLOT_W-1:0] i_slot,
   input  sect_ctx_t         i_ctx,
   input  soft_tag_t         i_soft,
+  input  xor_tag_t          i_xor,
 
   // PHY READ DATA
   input  logic              i_rd_valid,
@@ -22,6 +23,7 @@ module ilc_seq_strm
   output stream_t           o_strm,
   output sect_ctx_t         o_strm_ctx,
   output soft_tag_t         o_strm_soft,
+  output xor_tag_t          o_strm_xor,
 
   // SECTOR IN FLIGHT AND SECTOR WHOSE EOF IS IN THE OUTPUT REGISTER
   output logic              o_active,
@@ -47,6 +49,7 @@ module ilc_seq_strm
   logic [SLOT_W-1:0]   slot_r;
   sect_ctx_t           ctx_r;
   soft_tag_t           soft_r;
+  xor_tag_t            xor_r;
   logic [SECLEN_W-1:0] off_r;
   logic [SECLEN_W-1:0] par_start_r;  // S
   logic [SECLEN_W-1:0] meta_start_r; // S + P
@@ -66,6 +69,7 @@ module ilc_seq_strm
   stream_t             strm_r;
   sect_ctx_t           strm_ctx_r;
   soft_tag_t           strm_soft_r;
+  xor_tag_t            strm_xor_r;
   logic [DIE_W-1:0]    tail_die_r;
   logic                tail_reread_r;
   logic [SECT_W-1:0]   tail_rel_r;
@@ -115,6 +119,7 @@ module ilc_seq_strm
       slot_r <= i_slot;
       ctx_r <= i_ctx;
       soft_r <= i_soft;
+      xor_r <= i_xor;
       off_r <= (i_ctx.mode.kind == KIND_META) ? meta_start : '0;
       par_start_r <= data_bytes(i_ctx.mode.sect_1k);
       meta_start_r <= meta_start;
@@ -167,6 +172,17 @@ module ilc_seq_strm
     end
   end
 
+  // The member tag spans its read in the same way.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      strm_xor_r <= '0;
+    end else if (beat && first_r) begin
+      strm_xor_r <= xor_r;
+    end else if (strm_r.valid && strm_r.eof) begin
+      strm_xor_r <= '0;
+    end
+  end
+
   // A beat still in the output register is lost if the channel reset
   // arrives now, so a sector counts as in flight until its eof leaves. The
   // next sector can already be active while that eof waits.
@@ -177,6 +193,7 @@ module ilc_seq_strm
 
   assign o_strm_ctx = strm_ctx_r;
   assign o_strm_soft = strm_soft_r;
+  assign o_strm_xor = strm_xor_r;
   assign o_reread = ctx_r.rkind != RK_NORMAL;
   assign o_active = act_r;
   assign o_die = ctx_r.die;
@@ -202,6 +219,9 @@ module ilc_seq_strm
   a_soft_span: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
                                 o_strm.valid && !o_strm.sof |-> $stable(o_strm_soft))
     else $error("ilc_seq_strm: soft tag changed inside a read");
+  a_xor_span: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                               o_strm.valid && !o_strm.sof |-> $stable(o_strm_xor))
+    else $error("ilc_seq_strm: member tag changed inside a read");
 `endif
 
 endmodule

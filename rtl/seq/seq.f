@@ -6,4 +6,5 @@ ilc_seq_die.sv
 ilc_seq_out.sv
 ilc_seq_alloc.sv
 ilc_seq_sched.sv
+ilc_seq_xor.sv
 ilc_seq.sv

@@ -6,6 +6,7 @@ module ilc_synd
   input  logic                 i_rst_n,
   input  stream_t              i_strm,
   input  sect_ctx_t            i_strm_ctx,
+  input  xor_tag_t             i_strm_xor,
   output logic                 o_snap_valid,
   input  logic                 i_snap_ready,
   output logic [SLOT_W-1:0]    o_snap_slot,
@@ -16,7 +17,9 @@ module ilc_synd
   output logic                 o_pass_valid,
   output logic [SLOT_W-1:0]    o_pass_slot,
   output logic                 o_res_valid,
-  output synd_res_t            o_res
+  output synd_res_t            o_res,
+  output logic                 o_msynd_valid,
+  output xor_synd_t            o_msynd
 );
 
   localparam int LANES = 4;
@@ -37,6 +40,7 @@ module ilc_synd
     tsel_e             tsel;
     logic              coded;  // at least one code word went to the core
     logic              pass_ok;
+    xor_tag_t          xtag;
   } end_info_t;
 
   // One finished sector waiting for its outputs to be taken.
@@ -47,6 +51,7 @@ module ilc_synd
     logic              zero;
     logic              pass;
     logic              snap;
+    xor_tag_t          xtag;
   } tail_t;
 
   typedef logic [6:0][63:0] check_mat_t;
@@ -111,6 +116,7 @@ module ilc_synd
   // decode out of the packer's cycle. The word position of every code byte
   // is decoded here as well, so the packer only selects.
   stream_t                         strm_r;
+  xor_tag_t                        xtag_r;
   logic [META_IDX_W-1:0]           meta_base_r;
   tsel_e                           tsel_r;
   rkind_e                          rkind_r;
@@ -143,6 +149,7 @@ module ilc_synd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       strm_r <= '0;
+      xtag_r <= '0;
       meta_base_r <= '0;
       tsel_r <= TSEL_8;
       rkind_r <= RK_NORMAL;
@@ -151,6 +158,7 @@ module ilc_synd
       take_r <= '0;
     end else begin
       strm_r <= i_strm;
+      xtag_r <= i_strm_xor;
       meta_base_r <= i_strm.offset[META_IDX_W-1:0] - code_end[META_IDX_W-1:0];
       tsel_r <= i_strm_ctx.mode.tsel;
       rkind_r <= i_strm_ctx.rkind;
@@ -300,7 +308,8 @@ module ilc_synd
 
   always_ff @(posedge i_clk) begin
     if (beat && strm_r.eof) begin
-      info_a_r.slot <= strm_r.slot;
+      info_a_r.slot <= xtag_r.valid ? xtag_r.slot : strm_r.slot;
+      info_a_r.xtag <= xtag_r;
       info_a_r.rkind <= rkind_r;
       info_a_r.tsel <= tsel_r;
       info_a_r.coded <= emit || !first_word;
@@ -334,15 +343,17 @@ module ilc_synd
     tail_in.rkind = info_b_r.rkind;
     tail_in.meta = meta_b_r;
     tail_in.zero = synd_zero;
-    tail_in.pass = synd_zero && info_b_r.pass_ok;
+    tail_in.pass = synd_zero && info_b_r.pass_ok && !info_b_r.xtag.valid;
     tail_in.snap = !synd_zero;
+    tail_in.xtag = info_b_r.xtag;
   end
 
   // Reads of a soft set before its centre read only feed the soft lane, so
-  // they leave no result, snapshot or metadata.
+  // they leave no result, snapshot or metadata. A rebuild member carries the
+  // target's context, whose read kind says nothing about the member.
   logic end_keep;
 
-  assign end_keep = end_b_r && (info_b_r.rkind != RK_SOFT);
+  assign end_keep = end_b_r && (info_b_r.xtag.valid || (info_b_r.rkind != RK_SOFT));
 
   // SNAPSHOT
   // Syndromes above the sector's t are zeroed.
@@ -406,6 +417,8 @@ module ilc_synd
   // needs it is done once the register has drained.
   assign o_meta_valid = !tail_empty && !meta_done_r;
   assign o_meta.slot = tail_head.slot;
+  assign o_meta.rebuild = tail_head.xtag.valid;
+  assign o_meta.acc = tail_head.xtag.valid && !tail_head.xtag.first;
   assign o_meta.meta = tail_head.meta;
   assign meta_ok = meta_done_r || (o_meta_valid && i_meta_ready);
   assign snap_ok = !tail_head.snap || !snap_full_r || i_snap_ready;
@@ -426,7 +439,10 @@ module ilc_synd
   end
 
   // RESULT PULSES
+  // A rebuild member answers on msynd alone and never passes to the writer.
   logic              res_valid_r;
+  logic              msynd_valid_r;
+  logic [XNUM_W-1:0] res_num_r;
   logic              pass_valid_r;
   logic [SLOT_W-1:0] res_slot_r;
   rkind_e            res_rkind_r;
@@ -436,9 +452,11 @@ module ilc_synd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       res_valid_r <= 1'b0;
+      msynd_valid_r <= 1'b0;
       pass_valid_r <= 1'b0;
     end else begin
-      res_valid_r <= tail_pop;
+      res_valid_r <= tail_pop && !tail_head.xtag.valid;
+      msynd_valid_r <= tail_pop && tail_head.xtag.valid;
       pass_valid_r <= tail_pop && tail_head.pass;
     end
   end
@@ -449,6 +467,7 @@ module ilc_synd
       res_rkind_r <= tail_head.rkind;
       res_zero_r <= tail_head.zero;
       res_dbl_r <= tail_head.meta.dbl;
+      res_num_r <= tail_head.xtag.num;
     end
   end
 
@@ -459,6 +478,10 @@ module ilc_synd
   assign o_res.meta_dbl = res_dbl_r;
   assign o_pass_valid = pass_valid_r;
   assign o_pass_slot = res_slot_r;
+  assign o_msynd_valid = msynd_valid_r;
+  assign o_msynd.num = res_num_r;
+  assign o_msynd.zero = res_zero_r;
+  assign o_msynd.meta_dbl = res_dbl_r;
 
   // Only the mode and read kind of the context are read, and the offset is decoded on input.
   logic unused;
@@ -500,6 +523,15 @@ module ilc_synd
   a_pass_is_res: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pass_valid |-> (o_res_valid && o_res.zero))
     else $error("ilc_synd: pass without a clean result");
+  a_msynd_alone: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_msynd_valid |-> (!o_res_valid && !o_pass_valid))
+    else $error("ilc_synd: rebuild member with a result or a pass");
+  a_tag_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat && xtag_r.valid) |-> (xtag_r.slot == strm_r.slot))
+    else $error("ilc_synd: rebuild member stream off its target slot");
+  a_tag_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat && !strm_r.sof) |-> (xtag_r == $past(xtag_r)))
+    else $error("ilc_synd: stream tag changed inside a sector");
 `endif
 
 endmodule

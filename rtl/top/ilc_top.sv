@@ -304,6 +304,21 @@ module ilc_top
   logic                               cpl_done_valid;
   cpl_done_t                          cpl_done;
 
+  // XOR REBUILD
+  logic [XSHARE_W-1:0]                xor_share;
+  logic [NUM_DIES-1:0]                xor_group [NUM_XOR_GROUPS];
+  logic [NUM_QUEUES-1:0]              xw_req;
+  logic [SLOT_W-1:0]                  xw_slot [NUM_QUEUES];
+  logic                               xw_grant;
+  logic [QUEUE_W-1:0]                 xw_grant_q;
+  logic                               xres_valid;
+  logic                               xres_ready;
+  xor_res_t                           xres;
+  xor_status_t                        xor_status;
+  logic                               xor_count_valid;
+  logic [QUEUE_W-1:0]                 xor_count_queue;
+  logic                               xor_count_ok;
+
   // BACKGROUND DECODES
   logic                               bg_req;
   logic                               bg_grant;
@@ -316,6 +331,39 @@ module ilc_top
   logic                               bg_res_valid;
   logic                               bg_res_ok;
   logic [TAG_W-1:0]                   bg_res_tag;
+
+  // XOR REBUILD, MEMBER READS
+  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_wait;
+  logic [NUM_CHAN-1:0]                mr_valid;
+  xor_read_t                          mr;
+  logic                               xor_cancel;
+  logic [XNUM_W-1:0]                  xor_cancel_num;
+  logic [NUM_CHAN-1:0]                ask_valid;
+  logic [NUM_CHAN-1:0]                ask_ready;
+  xor_ask_t                           ask [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                grant_valid;
+  xor_grant_t                         grant;
+  logic [NUM_CHAN-1:0]                mend_valid;
+  xor_mend_t                          mend [NUM_CHAN];
+
+  // XOR REBUILD, DATA SIDE
+  xor_tag_t                           strm_xor [NUM_CHAN];
+  logic [NUM_CHAN-1:0]                msynd_valid;
+  xor_synd_t                          msynd [NUM_CHAN];
+  logic                               acc_active;
+  logic [SLOT_W-1:0]                  acc_slot;
+  logic                               mdec_req;
+  xor_dec_t                           mdec;
+  logic                               mdec_grant;
+  logic                               mdec_res_valid;
+  logic                               mdec_res_ready;
+  xor_dec_res_t                       mdec_res;
+  logic                               chk_valid;
+  logic                               chk_ready;
+  xor_dec_t                           chk;
+  logic                               chk_res_valid;
+  logic                               chk_res_ready;
+  xor_dec_res_t                       chk_res;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -364,6 +412,12 @@ module ilc_top
     .i_cq_halt        (cq_halt),
     .i_chan_busy      (chan_busy),
     .i_chan_rst_busy  (chan_rst_busy),
+    .o_xor_share      (xor_share),
+    .o_xor_group      (xor_group),
+    .i_xor_status     (xor_status),
+    .i_xor_count_valid(xor_count_valid),
+    .i_xor_count_queue(xor_count_queue),
+    .i_xor_count_ok   (xor_count_ok),
     .o_mbx_reg_valid  (mbx_reg_valid),
     .o_mbx_reg        (mbx_reg),
     .i_mbx_reg_rvalid (mbx_reg_rvalid),
@@ -400,6 +454,7 @@ module ilc_top
     .i_disp_ready     (disp_ready),
     .o_disp           (disp),
     .i_die_idle       (die_idle),
+    .o_die_wait       (die_wait),
     .i_park_wait      (park_wait),
     .o_park_end       (park_end),
     .o_park_end_dq    (park_end_dq),
@@ -451,13 +506,26 @@ module ilc_top
       .i_retry        (retry_tab),
       .i_die_timeout  (gcfg.die_timeout),
       .i_q_aborting   (q_aborting),
+      .i_xor_share    (xor_share),
       .i_disp_valid   (disp_valid[c]),
       .o_disp_ready   (disp_ready[c]),
       .i_disp         (disp[c]),
       .o_die_idle     (die_idle[c]),
+      .i_die_wait     (die_wait[c]),
       .o_jobend_valid (jobend_valid[c]),
       .i_jobend_ready (jobend_ready[c]),
       .o_jobend       (jobend[c]),
+      .i_mr_valid     (mr_valid[c]),
+      .i_mr           (mr),
+      .i_cancel       (xor_cancel),
+      .i_cancel_num   (xor_cancel_num),
+      .o_ask_valid    (ask_valid[c]),
+      .i_ask_ready    (ask_ready[c]),
+      .o_ask          (ask[c]),
+      .i_grant_valid  (grant_valid[c]),
+      .i_grant        (grant),
+      .o_mend_valid   (mend_valid[c]),
+      .o_mend         (mend[c]),
       .o_alloc_req    (alloc_req[c]),
       .o_alloc_ctx    (alloc_ctx[c]),
       .i_alloc_ack    (alloc_ack[c]),
@@ -484,6 +552,7 @@ module ilc_top
       .o_strm         (strm[c]),
       .o_strm_ctx     (strm_ctx[c]),
       .o_strm_soft    (strm_soft[c]),
+      .o_strm_xor     (strm_xor[c]),
       .o_busy         (chan_busy[c]),
       .o_rst_busy     (chan_rst_busy[c])
     );
@@ -497,6 +566,7 @@ module ilc_top
       .i_rst_n      (i_rst_n),
       .i_strm       (strm[c]),
       .i_strm_ctx   (strm_ctx[c]),
+      .i_strm_xor   (strm_xor[c]),
       .o_snap_valid (snap_valid[c]),
       .i_snap_ready (snap_ready[c]),
       .o_snap_slot  (snap_slot[c]),
@@ -507,7 +577,9 @@ module ilc_top
       .o_pass_valid (pass_valid[c]),
       .o_pass_slot  (pass_slot[c]),
       .o_res_valid  (res_valid[c]),
-      .o_res        (res[c])
+      .o_res        (res[c]),
+      .o_msynd_valid (msynd_valid[c]),
+      .o_msynd       (msynd[c])
     );
   end
 
@@ -537,6 +609,9 @@ module ilc_top
     .i_park_end     (park_end),
     .i_park_end_dq  (park_end_dq),
     .i_strm         (strm),
+    .i_strm_xor     (strm_xor),
+    .i_acc_active   (acc_active),
+    .i_acc_slot     (acc_slot),
     .i_snap_valid   (snap_valid),
     .o_snap_ready   (snap_ready),
     .i_snap_slot    (snap_slot),
@@ -629,6 +704,15 @@ module ilc_top
     .o_rcvmark_valid (rcvmark_valid),
     .o_rcvmark_slot  (rcvmark_slot),
     .i_chase_share   (gcfg.chase_share),
+    .i_xor_share     (xor_share),
+    .i_xor_group     (xor_group),
+    .o_xw_req        (xw_req),
+    .o_xw_slot       (xw_slot),
+    .i_xw_grant      (xw_grant),
+    .i_xw_grant_q    (xw_grant_q),
+    .i_xres_valid    (xres_valid),
+    .o_xres_ready    (xres_ready),
+    .i_xres          (xres),
     .o_rr_pend       (rr_pend),
     .i_rr_open       (rr_open),
     .o_rr_valid      (rr_valid),
@@ -663,6 +747,55 @@ module ilc_top
     .i_mdone_valid   (mdone_valid),
     .o_mdone_ready   (mdone_ready),
     .i_mdone         (mdone)
+  );
+
+  // XOR REBUILD
+  ilc_xor u_xor (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_xor_share      (xor_share),
+    .i_xor_group      (xor_group),
+    .i_chan_reset     (gcfg.chan_reset),
+    .i_slot_ctx       (slot_ctx),
+    .i_discard        (discard),
+    .i_xw_req         (xw_req),
+    .i_xw_slot        (xw_slot),
+    .o_xw_grant       (xw_grant),
+    .o_xw_grant_q     (xw_grant_q),
+    .o_mr_valid       (mr_valid),
+    .o_mr             (mr),
+    .o_cancel         (xor_cancel),
+    .o_cancel_num     (xor_cancel_num),
+    .i_ask_valid      (ask_valid),
+    .o_ask_ready      (ask_ready),
+    .i_ask            (ask),
+    .o_grant_valid    (grant_valid),
+    .o_grant          (grant),
+    .i_mend_valid     (mend_valid),
+    .i_mend           (mend),
+    .i_msynd_valid    (msynd_valid),
+    .i_msynd          (msynd),
+    .o_mdec_req       (mdec_req),
+    .o_mdec           (mdec),
+    .i_mdec_grant     (mdec_grant),
+    .i_mdec_res_valid (mdec_res_valid),
+    .o_mdec_res_ready (mdec_res_ready),
+    .i_mdec_res       (mdec_res),
+    .o_chk_valid      (chk_valid),
+    .i_chk_ready      (chk_ready),
+    .o_chk            (chk),
+    .i_chk_res_valid  (chk_res_valid),
+    .o_chk_res_ready  (chk_res_ready),
+    .i_chk_res        (chk_res),
+    .o_xres_valid     (xres_valid),
+    .i_xres_ready     (xres_ready),
+    .o_xres           (xres),
+    .o_acc_active     (acc_active),
+    .o_acc_slot       (acc_slot),
+    .o_status         (xor_status),
+    .o_count_valid    (xor_count_valid),
+    .o_count_queue    (xor_count_queue),
+    .o_count_ok       (xor_count_ok)
   );
 
   // CHASE
@@ -842,6 +975,18 @@ module ilc_top
     .o_apply2_res_valid(apply2_res_valid),
     .i_apply2_res_ready(apply2_res_ready),
     .o_apply2_res    (apply2_res),
+    .i_mdec_req      (mdec_req),
+    .i_mdec          (mdec),
+    .o_mdec_grant    (mdec_grant),
+    .o_mdec_res_valid(mdec_res_valid),
+    .i_mdec_res_ready(mdec_res_ready),
+    .o_mdec_res      (mdec_res),
+    .i_chk_valid     (chk_valid),
+    .o_chk_ready     (chk_ready),
+    .i_chk           (chk),
+    .o_chk_res_valid (chk_res_valid),
+    .i_chk_res_ready (chk_res_ready),
+    .o_chk_res       (chk_res),
     .o_sread_valid   (sread_valid),
     .i_sread_ready   (sread_ready),
     .o_sread_slot    (sread_slot),

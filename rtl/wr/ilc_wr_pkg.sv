@@ -57,6 +57,7 @@ package ilc_wr_pkg;
     logic [SECT_W-1:0] rel;
     logic              meta_dbl;
     logic              recovered;
+    logic              rebuilt;
     logic [7:0]        bits;
   } sect_rec_t;
 

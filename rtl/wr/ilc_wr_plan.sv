@@ -109,6 +109,7 @@ module ilc_wr_plan
   sect_ctx_t              slot_ctx;               // queue, chan, die, ptype and rkind unused
   /* verilator lint_on UNUSEDSIGNAL */
   logic                   recovered_r;
+  logic                   rebuilt_r;
   logic [7:0]             bits_r;
   logic [JOB_W-1:0]       job_r;
   logic                   meta_only_r;
@@ -306,10 +307,12 @@ module ilc_wr_plan
       if (src_pick == SRC_W'(SRC_REC)) begin
         slot_r <= rec_r.slot;
         recovered_r <= rec_r.recovered;
+        rebuilt_r <= rec_r.rebuilt;
         bits_r <= rec_r.bits;
       end else begin
         slot_r <= pass_head[src_pick[CHAN_W-1:0]];
         recovered_r <= 1'b0;
+        rebuilt_r <= 1'b0;
         bits_r <= '0;
       end
     end
@@ -401,6 +404,7 @@ module ilc_wr_plan
   assign o_srec_ent.rel = rel_r;
   assign o_srec_ent.meta_dbl = i_mread_data.dbl;
   assign o_srec_ent.recovered = recovered_r;
+  assign o_srec_ent.rebuilt = rebuilt_r;
   assign o_srec_ent.bits = bits_r;
   assign o_meta_push = i_mread_rvalid && meta_en_r;
   assign o_meta_data = {i_mread_data.word1, i_mread_data.word0};
@@ -458,6 +462,7 @@ module ilc_wr_plan
   assign o_disc_ent.send.status = ST_ABORTED;
   assign o_disc_ent.send.meta_dbl = 1'b0;
   assign o_disc_ent.send.recovered = recovered_r;
+  assign o_disc_ent.send.rebuilt = rebuilt_r;
   assign o_disc_ent.send.bits = bits_r;
 
   // ASSERTIONS

@@ -165,6 +165,7 @@ module ilc_wr_resp
       wdone_ent.status = (err_acc_r || b_err) ? ST_AXI_ERROR : ST_OK;
       wdone_ent.meta_dbl = srec_head.meta_dbl;
       wdone_ent.recovered = srec_head.recovered;
+      wdone_ent.rebuilt = srec_head.rebuilt;
       wdone_ent.bits = srec_head.bits;
     end else begin
       wdone_ent = i_disc_ent.send;

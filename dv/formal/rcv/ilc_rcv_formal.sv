@@ -73,6 +73,24 @@ module ilc_rcv_formal
   logic                                    o_rcvmark_valid;
   logic [SLOT_W-1:0]                       o_rcvmark_slot;
 
+  // XOR rebuild ports, tied off: no die is grouped and XOR_SHARE is zero
+  logic [XSHARE_W-1:0]                     i_xor_share;
+  logic [NUM_DIES-1:0]                     i_xor_group [NUM_XOR_GROUPS];
+  logic [NUM_QUEUES-1:0]                   o_xw_req;
+  logic [SLOT_W-1:0]                       o_xw_slot [NUM_QUEUES];
+  logic                                    i_xw_grant;
+  logic [QUEUE_W-1:0]                      i_xw_grant_q;
+  logic                                    i_xres_valid;
+  logic                                    o_xres_ready;
+  xor_res_t                                i_xres;
+
+  assign i_xor_share = '0;
+  assign i_xor_group = '{default: '0};
+  assign i_xw_grant = 1'b0;
+  assign i_xw_grant_q = '0;
+  assign i_xres_valid = 1'b0;
+  assign i_xres = '0;
+
   always_comb begin
     for (int k = 0; k < NUM_SLOTS; k++) i_slot_ctx[k] = i_slot_ctx_free[k];
     for (int k = 0; k < NUM_CHAN; k++) i_res[k] = i_res_free[k];

@@ -88,7 +88,7 @@ module ilc_rcv_inv
   localparam logic [4:0] RANK_HARD = 5'd2;
   localparam logic [4:0] RANK_SOFT = 5'd18;
   localparam logic [4:0] RANK_MBX = 5'd19;
-  localparam logic [4:0] RANK_DONE = 5'd20;
+  localparam logic [4:0] RANK_DONE = 5'd21;
 
   // EVENT AT THE LIST STAGE
   event_e k3_kind_r;

@@ -37,7 +37,8 @@ module ilc_rcv_steps
   localparam logic [RANK_W-1:0] RANK_RETRY0 = 5'd2;
   localparam logic [RANK_W-1:0] RANK_SOFT = 5'd18;
   localparam logic [RANK_W-1:0] RANK_MBX = 5'd19;
-  localparam logic [RANK_W-1:0] RANK_DONE = 5'd20;
+  localparam logic [RANK_W-1:0] RANK_XOR = 5'd20;
+  localparam logic [RANK_W-1:0] RANK_DONE = 5'd21;
   localparam int AGE_W = $clog2(BOUND + 1);
 
   // EVENTS OF THE TRACKED SLOT
@@ -51,6 +52,7 @@ module ilc_rcv_steps
   logic              to_soft_wait;
   logic              to_chase;
   logic              to_mbx;
+  logic              to_xor;
   logic              done;
 
   always_comb begin
@@ -71,7 +73,8 @@ module ilc_rcv_steps
     to_soft_read = p3_push_r && p3_soft_set_r;
     to_soft_wait = p3_push_r && p3_list_r >= LIST_W'(LIST_SS) && p3_list_r < LIST_W'(LIST_CH);
     to_chase = p3_push_r && p3_list_r >= LIST_W'(LIST_CH) && p3_list_r < LIST_W'(LIST_MB);
-    to_mbx = p3_push_r && p3_list_r >= LIST_W'(LIST_MB);
+    to_mbx = p3_push_r && p3_list_r >= LIST_W'(LIST_MB) && p3_list_r < LIST_W'(LIST_XW);
+    to_xor = p3_push_r && p3_list_r >= LIST_W'(LIST_XW);
   end
 
   // RANK
@@ -90,6 +93,8 @@ module ilc_rcv_steps
       target = RANK_DONE;
     end else if (to_retry) begin
       target = RANK_RETRY0 + RANK_W'(p3_row_r);
+    end else if (to_xor) begin
+      target = RANK_XOR;
     end else if (to_mbx) begin
       target = RANK_MBX;
     end else if (to_dec && rank_r == RANK_FAST) begin

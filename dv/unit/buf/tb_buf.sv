@@ -53,6 +53,7 @@ module tb_buf;
   int run_cycles = 20000;
   bit fill_stress = 1'b0;
   bit tight_caps = 1'b0;
+  bit xor_fill = 1'b0;
   int errors = 0;
 
   // DUT
@@ -73,6 +74,9 @@ module tb_buf;
   sect_ctx_t                          slot_ctx [NUM_SLOTS];
   logic [NUM_SLOTS-1:0]               slot_busy;
   stream_t                            strm [NUM_CHAN];
+  xor_tag_t                           strm_xor [NUM_CHAN];
+  logic                               acc_active;
+  logic [SLOT_W-1:0]                  acc_slot;
   logic [NUM_CHAN-1:0]                snap_valid;
   logic [NUM_CHAN-1:0]                snap_ready;
   logic [SLOT_W-1:0]                  snap_slot [NUM_CHAN];
@@ -143,6 +147,9 @@ module tb_buf;
     .i_park_end     (1'b0),
     .i_park_end_dq  ('0),
     .i_strm         (strm),
+    .i_strm_xor     (strm_xor),
+    .i_acc_active   (acc_active),
+    .i_acc_slot     (acc_slot),
     .i_snap_valid   (snap_valid),
     .o_snap_ready   (snap_ready),
     .i_snap_slot    (snap_slot),
@@ -211,6 +218,7 @@ module tb_buf;
   slot_state_e       state [NUM_SLOTS];
   int                users [NUM_SLOTS];
   int                nwords [NUM_SLOTS];
+  mode_t             slot_mode [NUM_SLOTS];
   logic [AXI_DW-1:0] words [NUM_SLOTS][SLOT_WORDS];
   sect_ctx_t         ctx_model [NUM_SLOTS];
   bit                busy_m [NUM_SLOTS];
@@ -239,6 +247,25 @@ module tb_buf;
 
   // Stream jobs handed from the allocation checker to the channel streamers.
   int                fill_q [NUM_CHAN][$];
+
+  // Rebuild members handed from the rebuild driver to the channel streamers.
+  typedef struct {
+    int          slot;
+    bit          first;
+    meta_t       meta;
+  } member_t;
+
+  member_t           member_q [NUM_CHAN][$];
+  meta_wr_t          xmeta_q [NUM_CHAN][$];
+  bit                member_done;
+  int                rebuild_slot = -1;
+  bit                rebuilt [NUM_SLOTS];
+  bit                meta_rebuilt [NUM_SLOTS];
+  int                rebuilds_done = 0;
+  int                members_done = 0;
+  int                xor_reads_checked = 0;
+  int                xor_mreads_checked = 0;
+  int                xor_mwrites = 0;
 
   // Statistics
   int                grants_rsv = 0;
@@ -670,11 +697,114 @@ module tb_buf;
       pos += n;
     end
     nwords[slot] = (code_len + WORD_BYTES - 1) / WORD_BYTES;
+    slot_mode[slot] = mode;
+    rebuilt[slot] = 1'b0;
     for (int w = 0; w < SLOT_WORDS; w++) words[slot][w] = '0;
     for (int k = 0; k < code_len; k++) words[slot][k/WORD_BYTES][8*(k%WORD_BYTES)+:8] = data[k];
     repeat (12) @(posedge clk);
     state[slot] = SL_READY;
     fills_done++;
+  endtask
+
+  // A rebuild member at full rate, four bytes every cycle. The expected slot
+  // words are the first member's code bytes XOR those of every later one.
+  task automatic stream_member(int c, member_t mb);
+    int         code_len;
+    int         len;
+    int         pos;
+    mode_t      mode;
+    xor_tag_t   tag;
+    meta_wr_t   m;
+    byte unsigned data [];
+    mode = slot_mode[mb.slot];
+    code_len = int'(code_bytes(mode));
+    len = int'(flash_bytes(mode));
+    data = new[len];
+    foreach (data[i]) data[i] = 8'($urandom_range(255));
+    tag.valid = 1'b1;
+    tag.first = mb.first;
+    tag.slot = SLOT_W'(mb.slot);
+    tag.num = XNUM_W'($urandom());
+    pos = 0;
+    while (pos < len) begin
+      stream_t beat;
+      int      n;
+      n = (len - pos < 4) ? len - pos : 4;
+      beat = '0;
+      beat.valid = 1'b1;
+      beat.sof = pos == 0;
+      beat.eof = pos + n == len;
+      beat.nbytes = 3'(n);
+      beat.offset = SECLEN_W'(pos);
+      beat.slot = SLOT_W'(mb.slot);
+      for (int k = 0; k < n; k++) begin
+        beat.data[8*k+:8] = data[pos+k];
+        beat.meta_mask[k] = pos + k >= code_len;
+      end
+      strm[c] <= beat;
+      strm_xor[c] <= tag;
+      @(posedge clk);
+      strm[c] <= '0;
+      pos += n;
+    end
+    strm_xor[c] <= '0;
+    for (int k = 0; k < code_len; k++) begin
+      if (mb.first) begin
+        if (k % WORD_BYTES == 0) words[mb.slot][k/WORD_BYTES] = '0;
+        words[mb.slot][k/WORD_BYTES][8*(k%WORD_BYTES)+:8] = data[k];
+      end else begin
+        words[mb.slot][k/WORD_BYTES][8*(k%WORD_BYTES)+:8] ^= data[k];
+      end
+    end
+    m.slot = SLOT_W'(mb.slot);
+    m.rebuild = 1'b1;
+    m.acc = !mb.first;
+    m.meta = mb.meta;
+    xmeta_q[c].push_back(m);
+    wait (xmeta_q[c].size() == 0);
+    // The last word's write-back lands a few cycles after eof.
+    repeat (8) @(posedge clk);
+    members_done++;
+    member_done = 1'b1;
+  endtask
+
+  // One rebuild at a time over a filled slot that no port uses, each member
+  // from a random channel and the next one only once the last has ended.
+  task automatic rebuild_driver();
+    forever begin
+      int slot;
+      int count;
+      repeat ($urandom_range(200, 20)) @(posedge clk);
+      @(negedge clk);
+      slot = pick_ready_slot();
+      if (slot < 0 || users[slot] != 0) continue;
+      begin
+        bit freeing_now;
+        freeing_now = 1'b0;
+        for (int k = 0; k < NUM_FREE; k++) begin
+          if (free_valid[k] && int'(free_slot[k]) == slot) freeing_now = 1'b1;
+        end
+        if (freeing_now) continue;
+      end
+      state[slot] = SL_FILLING;
+      rebuild_slot = slot;
+      count = int'($urandom_range(4, 2));
+      for (int g = 0; g < count; g++) begin
+        member_t mb;
+        mb.slot = slot;
+        mb.first = g == 0;
+        mb.meta = {$urandom(), $urandom(), $urandom(), $urandom(), 1'($urandom_range(3) == 0)};
+        member_done = 1'b0;
+        member_q[$urandom_range(NUM_CHAN - 1)].push_back(mb);
+        wait (member_done);
+      end
+      rebuild_slot = -1;
+      rebuilt[slot] = 1'b1;
+      meta_rebuilt[slot] = 1'b1;
+      rebuilds_done++;
+      @(negedge clk);
+      state[slot] = SL_READY;
+    end
   endtask
 
   function automatic mode_t random_mode();
@@ -687,7 +817,10 @@ module tb_buf;
 
   task automatic streamer(int c);
     forever begin
-      if (fill_stress) begin
+      if (member_q[c].size() != 0) begin
+        stream_member(c, member_q[c][0]);
+        void'(member_q[c].pop_front());
+      end else if (fill_stress) begin
         // Four channels at full rate into slots of one bank.
         int slot;
         slot = SLOTS_PER_BANK * ((int'(cycle) / 3000) % NUM_BANKS) + c + NUM_CHAN * ($urandom_range(1));
@@ -1135,6 +1268,7 @@ module tb_buf;
             ex = rd_q[p].pop_front();
             users[ex.slot]--;
             reads_checked++;
+            if (rebuilt[ex.slot]) xor_reads_checked++;
             if (cycle != ex.cycle + 2) begin
               $error("port %0d: read answered after %0d cycles", p, cycle - ex.cycle);
               errors++;
@@ -1175,15 +1309,30 @@ module tb_buf;
       // Metadata store.
       for (int c = 0; c < NUM_CHAN; c++) begin
         if (meta_valid[c] && meta_ready[c]) begin
-          meta_model[meta_wr[c].slot] = meta_wr[c].meta;
+          if (meta_wr[c].acc) begin
+            meta_model[meta_wr[c].slot].word0 ^= meta_wr[c].meta.word0;
+            meta_model[meta_wr[c].slot].word1 ^= meta_wr[c].meta.word1;
+            meta_model[meta_wr[c].slot].dbl |= meta_wr[c].meta.dbl;
+          end else begin
+            meta_model[meta_wr[c].slot] = meta_wr[c].meta;
+          end
           meta_known[meta_wr[c].slot] = 1'b1;
+          if (meta_wr[c].rebuild) begin
+            xor_mwrites++;
+            void'(xmeta_q[c].pop_front());
+          end else begin
+            meta_rebuilt[meta_wr[c].slot] = 1'b0;
+          end
         end
       end
       if ($countones(meta_ready) > 1) begin
         $error("metadata store took two writes in a cycle");
         errors++;
       end
-      if (mread_valid) mread_q.push_back('{cycle: cycle, data: meta_model[mread_slot]});
+      if (mread_valid) begin
+        mread_q.push_back('{cycle: cycle, data: meta_model[mread_slot]});
+        if (meta_rebuilt[mread_slot]) xor_mreads_checked++;
+      end
       if (mread_rvalid) begin
         mread_exp_t ex;
         ex = mread_q.pop_front();
@@ -1360,9 +1509,15 @@ module tb_buf;
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (!meta_valid[c] || meta_ready[c]) begin
         meta_wr_t m;
-        m.slot = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+        m = '0;
+        do m.slot = SLOT_W'($urandom_range(NUM_SLOTS - 1)); while (int'(m.slot) == rebuild_slot);
         m.meta = {$urandom(), $urandom(), $urandom(), $urandom(), 1'($urandom())};
         meta_valid[c] <= $urandom_range(3) == 0;
+        // A member's metadata goes first, and leaves its queue when accepted.
+        if (xmeta_q[c].size() != 0) begin
+          m = xmeta_q[c][0];
+          meta_valid[c] <= 1'b1;
+        end
         meta_wr[c] <= m;
       end
     end
@@ -1390,6 +1545,7 @@ module tb_buf;
     void'($value$plusargs("cycles=%d", run_cycles));
     fill_stress = $test$plusargs("fill_stress");
     tight_caps = $test$plusargs("tight_caps");
+    xor_fill = $test$plusargs("xor_fill");
     void'($urandom(seed));
 
     chan_rst = '0;
@@ -1429,8 +1585,11 @@ module tb_buf;
     meta_valid = '0;
     mread_valid = 1'b0;
     mread_slot = '0;
+    acc_active = 1'b0;
+    acc_slot = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       strm[c] = '0;
+      strm_xor[c] = '0;
       alloc_ctx[c] = '0;
       snap_slot[c] = '0;
       snap_synd[c] = '0;
@@ -1456,6 +1615,9 @@ module tb_buf;
       synd_known[s] = 1'b0;
       meta_known[s] = 1'b0;
       ctx_model[s] = '0;
+      rebuilt[s] = 1'b0;
+      meta_rebuilt[s] = 1'b0;
+      slot_mode[s] = '0;
     end
     foreach (qcnt_m[q]) qcnt_m[q] = 0;
     foreach (qfree_m[q]) qfree_m[q] = 0;
@@ -1488,6 +1650,11 @@ module tb_buf;
         streamer(ch);
       join_none
     end
+    if (xor_fill) begin
+      fork
+        rebuild_driver();
+      join_none
+    end
 
     wait (cycle >= longint'(run_cycles));
     $display("allocation: %0d reserved, %0d shared, %0d refused (%0d at the recovery cap)",
@@ -1506,6 +1673,14 @@ module tb_buf;
              reads_checked, sreads_checked, mreads_checked);
     $display("word port grants by bank: %p", bank_grants);
     $display("longest word port wait: %p", max_wait);
+    if (xor_fill) begin
+      $display("rebuilds %0d, members %0d, metadata writes %0d, reads of rebuilt words %0d and entries %0d",
+               rebuilds_done, members_done, xor_mwrites, xor_reads_checked, xor_mreads_checked);
+      if (rebuilds_done == 0 || xor_reads_checked == 0 || xor_mreads_checked == 0) begin
+        $error("the XOR fill was not exercised");
+        errors++;
+      end
+    end
     if (fills_done == 0 || reads_checked == 0 || sreads_checked == 0 || mreads_checked == 0) begin
       $error("a part of the buffer was not exercised");
       errors++;

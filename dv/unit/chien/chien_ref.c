@@ -29,7 +29,7 @@ enum {
   K_APPLYMIX = 7  // apply list with a cancelling pair and an out-of-range position
 };
 
-enum { OP_CORRECT = 0, OP_COUNT = 1, OP_LIST = 2, OP_APPLY = 3 };
+enum { OP_CORRECT = 0, OP_COUNT = 1, OP_LIST = 2, OP_APPLY = 3, OP_FLIP = 4 };
 
 typedef struct {
   int t, s_bytes, n, nbytes, op;
@@ -270,6 +270,15 @@ int cr_make(int id, int t, int s_bytes, int op, int kind, int nerr) {
         j->expect_ok = syndromes_zero(j, j->expect);
         j->expect_write = (j->nroots > 0);
       }
+      j->expect_count = j->search_count;
+      break;
+    case OP_FLIP:
+      // Roots are flipped and nothing is recomputed, so the search decides.
+      if (j->search_ok) {
+        for (int k = 0; k < j->nroots; k++) flip(j, j->expect, j->roots[k]);
+        j->expect_write = (j->nroots > 0);
+      }
+      j->expect_ok = j->search_ok;
       j->expect_count = j->search_count;
       break;
     case OP_APPLY:

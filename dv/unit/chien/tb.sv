@@ -115,6 +115,7 @@ module tb;
   int          num_jobs;
   int          ready_pct;
   int          watchdog;
+  int          flip_pct;     // share of mix jobs sent as flip-only
   int          cycle;
   int          errors;
 
@@ -124,6 +125,7 @@ module tb;
     if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 60;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400_000;
+    if (!$value$plusargs("flip=%d", flip_pct)) flip_pct = 0;
     void'($urandom(seed));
     cr_seed(int'(seed));
   end
@@ -173,6 +175,7 @@ module tb;
           errors++;
         end else begin
           rc_pipe_data <= mem[rc_req.slot][rc_req.word];
+          rc_reads[rc_req.slot] <= rc_reads[rc_req.slot] + 1;
         end
       end
     end
@@ -190,7 +193,8 @@ module tb;
   int           roots_seen;
   int           in_flight;
   int           kind_seen [NUM_KINDS];
-  int           op_seen [4];
+  int           op_seen [5];
+  int           rc_reads [NUM_SLOTS];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -237,6 +241,7 @@ module tb;
       start_img[s][w] = word;
     end
     writes[s] = 0;
+    rc_reads[s] = 0;
   endtask
 
   task automatic issue(int id, int t, bit sect_1k, chien_op_e job_op, int kind, int nerr);
@@ -342,6 +347,10 @@ module tb;
           errors++;
         end
         check_slot(s, id);
+        if (slot_op[s] == int'(CH_FLIP) && rc_reads[s] != 0) begin
+          $error("slot %0d: flip-only job made %0d recompute reads", s, rc_reads[s]);
+          errors++;
+        end
         if (slot_op[s] == int'(CH_LIST)) begin
           foreach (list_q[k]) begin
             if (list_q[k] == id) begin
@@ -407,6 +416,7 @@ module tb;
       chien_op_e job_op;
       t = t_list[$urandom_range(5)];
       job_op = chien_op_e'($urandom_range(3));
+      if (flip_pct > 0 && $urandom_range(99) < flip_pct) job_op = CH_FLIP;
       kind = $urandom_range(NUM_KINDS - 1);
       case ($urandom_range(3))
         0:       nerr = $urandom_range(t);

@@ -50,6 +50,12 @@ module tb_csr;
   logic [31:0]           mbx_reg_rdata;
   logic [NUM_MBX-1:0]    mbx_irq;
   logic                  irq;
+  logic [XSHARE_W-1:0]   xor_share;
+  logic [NUM_DIES-1:0]   xor_group [NUM_XOR_GROUPS];
+  xor_status_t           xor_status;
+  logic                  xor_count_valid;
+  logic [QUEUE_W-1:0]    xor_count_queue;
+  logic                  xor_count_ok;
 
   ilc_csr u_dut (
     .i_clk           (clk),
@@ -88,6 +94,12 @@ module tb_csr;
     .i_cq_halt       (cq_halt),
     .i_chan_busy     (chan_busy),
     .i_chan_rst_busy (chan_rst_busy),
+    .o_xor_share     (xor_share),
+    .o_xor_group     (xor_group),
+    .i_xor_status    (xor_status),
+    .i_xor_count_valid(xor_count_valid),
+    .i_xor_count_queue(xor_count_queue),
+    .i_xor_count_ok  (xor_count_ok),
     .o_mbx_reg_valid (mbx_reg_valid),
     .o_mbx_reg       (mbx_reg),
     .i_mbx_reg_rvalid(mbx_reg_rvalid),
@@ -109,6 +121,8 @@ module tb_csr;
   int          m_aborts [NUM_QUEUES];
   logic [31:0] m_mbx [int];        // mailbox words written, by byte offset above 0x8000
   int          m_mbx_writes;
+  logic [15:0] m_xor_pass [NUM_QUEUES];
+  logic [15:0] m_xor_fail [NUM_QUEUES];
 
   // MONITORS
   int          seen_starts [NUM_QUEUES];
@@ -164,6 +178,11 @@ module tb_csr;
     m_glob[5] = 8;
     m_glob[6] = 4;
     m_glob[7] = 32'h0010_0000;
+    m_glob[11] = 1;
+    foreach (m_xor_pass[q]) begin
+      m_xor_pass[q] = 0;
+      m_xor_fail[q] = 0;
+    end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int i = 0; i < 16; i++) m_q[q][i] = 0;
       m_q[q][1] = 2;
@@ -188,10 +207,17 @@ module tb_csr;
     return qstat[q].state == QS_DISABLED && m_q[q][8][0] == 1'b0;
   endfunction
 
+  // XOR_STATUS fields: BUSY [0], queue [3:1], target die [8:4], number [15:12], LAST [19:16]
+  function automatic logic [31:0] xor_status_word();
+    return (32'(xor_status.busy)) | (32'(xor_status.queue) << 1) | (32'(xor_status.gdie) << 4)
+           | (32'(xor_status.num) << 12) | (32'(xor_status.last) << 16);
+  endfunction
+
   // Value software reads at an address, from the model
   function automatic logic [31:0] model_read(logic [15:0] a);
     int q;
     int k;
+    if (a == 16'h0040) return xor_status_word();
     if (a < 16'h0040) begin
       case (a[5:2])
         0: return 32'h494C_4301;
@@ -199,7 +225,7 @@ module tb_csr;
         2: return m_irq_mask;
         3: return m_err_status;
         10: return {20'd0, chan_rst_busy, 4'd0, chan_busy};
-        4, 5, 6, 7, 8, 9: return m_glob[a[5:2]];
+        4, 5, 6, 7, 8, 9, 11, 12, 13, 14, 15: return m_glob[a[5:2]];
         default: return 0;
       endcase
     end
@@ -210,7 +236,7 @@ module tb_csr;
         3: return 32'(qstat[q].sq_head);
         7: return 32'(qstat[q].cq_tail);
         9: return 32'(qstat[q].state);
-        15: return 0;
+        15: return {m_xor_fail[q], m_xor_pass[q]};
         default: return m_q[q][k];
       endcase
     end
@@ -235,7 +261,8 @@ module tb_csr;
         2: m_irq_mask = ((m_irq_mask & ~mask) | (d & mask)) & 32'hF_FFFF;
         3: m_err_status &= ~(d & mask & 32'h1_FFFF);
         4, 7: m_glob[k] = (m_glob[k] & ~mask) | (d & mask);
-        5, 6: m_glob[k] = ((m_glob[k] & ~mask) | (d & mask)) & 32'h1F;
+        5, 6, 11: m_glob[k] = ((m_glob[k] & ~mask) | (d & mask)) & 32'h1F;
+        12, 13, 14, 15: m_glob[k] = (m_glob[k] & ~mask) | (d & mask);
         8: m_glob[k] = ((m_glob[k] & ~mask) | (d & mask)) & 32'hF;
         9: m_glob[k] = ((m_glob[k] & ~mask) | (d & mask)) & 32'h7F7F_7F7F;
         default: ;
@@ -273,7 +300,7 @@ module tb_csr;
         default: ;
       endcase
     end else if (a >= 16'h0400 && a < 16'h0480) begin
-      m_mode[a[6:4]][a[3:2]] = ((m_mode[a[6:4]][a[3:2]] & ~mask) | (d & mask)) & 32'h7_FFFF;
+      m_mode[a[6:4]][a[3:2]] = ((m_mode[a[6:4]][a[3:2]] & ~mask) | (d & mask)) & 32'hF_FFFF;
     end else if (a >= 16'h0600 && a < 16'h0700) begin
       m_retry[a[7:6]][a[5:2]] = (m_retry[a[7:6]][a[5:2]] & ~mask) | (d & mask);
     end else if (a >= 16'h0800 && a < 16'h0A00) begin
@@ -380,6 +407,7 @@ module tb_csr;
     for (int a = 'h600; a < 'h700; a += 4) check_reg(16'(a));
     for (int a = 'h800; a < 'hA00; a += 4) check_reg(16'(a));
     foreach (check_holes[i]) check_reg(check_holes[i]);
+    check_reg(16'h0040);
     check_outputs();
   endtask
 
@@ -414,6 +442,10 @@ module tb_csr;
       fail("microcode entry output differs from the model");
     for (int i = 0; i < UCODE_DEPTH; i++) begin
       if (seen_ucode[i] !== m_ucode[i]) fail($sformatf("microcode broadcast of word %0d differs", i));
+    end
+    if (32'(xor_share) !== m_glob[11]) fail("XOR_SHARE output differs from the model");
+    for (int k = 0; k < NUM_XOR_GROUPS; k++) begin
+      if (32'(xor_group[k]) !== m_glob[12+k]) fail($sformatf("XOR_GROUP[%0d] output differs from the model", k));
     end
     if (irq !== |(m_irq_status & m_irq_mask)) fail("irq differs from status AND mask");
     if (side_writes != m_mbx_writes)
@@ -481,6 +513,20 @@ module tb_csr;
     cq_halt = 0;
     q_disable = 0;
     mbx_irq = 0;
+  endtask
+
+  // One rebuild end per call, counted by the model as it is driven
+  task automatic pulse_xor_count(input int q, input bit ok);
+    @(negedge clk);
+    xor_count_valid = 1'b1;
+    xor_count_queue = QUEUE_W'(q);
+    xor_count_ok = ok;
+    if (ok) m_xor_pass[q]++;
+    else m_xor_fail[q]++;
+    @(negedge clk);
+    xor_count_valid = 1'b0;
+    xor_count_queue = QUEUE_W'($urandom);
+    xor_count_ok = 1'($urandom);
   endtask
 
   task automatic do_reset(input int cycles);
@@ -1082,6 +1128,53 @@ module tb_csr;
   endtask
 
   // Random register traffic against the model
+  // XOR_SHARE and XOR_GROUP read and write, XOR_STATUS from the rebuild's
+  // status, XOR_COUNT from its count pulses and their wrap at 65,536
+  task automatic test_xor();
+    check_reg(16'h002C);
+    for (int k = 11; k <= 15; k++) begin
+      repeat (3) wr(16'(4 * k), $urandom, 4'($urandom));
+      check_reg(16'(4 * k));
+    end
+    wr(16'h002C, 0);
+    check_reg(16'h002C);
+    wr(16'h002C, 32'h0000_00FF);
+    check_reg(16'h002C);
+    wr(16'h0040, 32'hFFFF_FFFF);
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk);
+      xor_status = xor_status_t'($urandom);
+      check_reg(16'h0040);
+    end
+    for (int i = 0; i < 200; i++) begin
+      pulse_xor_count($urandom % NUM_QUEUES, 1'($urandom));
+      if ($urandom % 8 == 0) check_reg(16'('h13C + 'h40 * ($urandom % NUM_QUEUES)));
+    end
+    // back-to-back pulses on one queue
+    @(negedge clk);
+    xor_count_valid = 1'b1;
+    xor_count_queue = 3'd5;
+    xor_count_ok = 1'b1;
+    repeat (7) begin
+      m_xor_pass[5]++;
+      @(negedge clk);
+    end
+    xor_count_valid = 1'b0;
+    wr(16'h017C, 32'hFFFF_FFFF);
+    for (int q = 0; q < NUM_QUEUES; q++) check_reg(16'('h13C + 'h40 * q));
+    @(negedge clk);
+    xor_count_valid = 1'b1;
+    xor_count_queue = 3'd2;
+    xor_count_ok = 1'b0;
+    repeat (65536 - int'(m_xor_fail[2]) + 3) begin
+      m_xor_fail[2]++;
+      @(negedge clk);
+    end
+    xor_count_valid = 1'b0;
+    check_reg(16'h01BC);
+    check_all();
+  endtask
+
   task automatic test_random();
     logic [15:0] a;
     for (int i = 0; i < 600; i++) begin
@@ -1105,6 +1198,9 @@ module tb_csr;
                                           8'($urandom & $urandom), 4'($urandom));
       chan_busy = 4'($urandom);
       chan_rst_busy = 4'($urandom);
+      xor_status = xor_status_t'($urandom);
+      if ($urandom % 6 == 0) pulse_xor_count($urandom % NUM_QUEUES, 1'($urandom));
+      if ($urandom % 20 == 0) a = 16'h0040;
       if ($urandom % 2) axi_write(a, $urandom, 4'($urandom), $urandom % 4, $urandom % 4);
       else check_reg(a);
     end
@@ -1128,6 +1224,10 @@ module tb_csr;
     fetch_halt = 0;
     cq_halt = 0;
     mbx_irq = 0;
+    xor_status = '0;
+    xor_count_valid = 0;
+    xor_count_queue = 0;
+    xor_count_ok = 0;
     side_pipe_valid = '{1'b0, 1'b0, 1'b0};
     side_last_write = -1;
     chan_busy = 4'h5;
@@ -1162,6 +1262,8 @@ module tb_csr;
     test_mbx_irq();
     $display("%0t test_mbx_reset", $time);
     test_mbx_reset();
+    $display("%0t test_xor", $time);
+    test_xor();
     $display("%0t test_random", $time);
     test_random();
 

@@ -232,6 +232,7 @@ module tb_jobq;
     bit [31:0]   fail;
     bit [31:0]   dbl;
     bit [31:0]   rec;
+    bit [31:0]   rbl;
     int          bits;
     int          maxb;
     longint      finish_cyc;
@@ -524,6 +525,7 @@ module tb_jobq;
     int         status;
     bit         meta_dbl;
     bit         recovered;
+    bit         rebuilt;
     int         bits;
     longint     t_release;
     int         port;
@@ -625,6 +627,7 @@ module tb_jobq;
     if (r < bad_sector_pct) e.status = (r % 3 == 0) ? S_UNC : (r % 3 == 1) ? S_AXI : S_MBX;
     e.meta_dbl = (rnd(0, 9) == 0);
     e.recovered = (rnd(0, 7) == 0);
+    e.rebuilt = (rnd(0, 9) == 0);
     e.bits = (rnd(0, 3) == 0) ? rnd(0, 255) : rnd(0, 8);
     e.port = rnd(0, 1);
     e.t_release = 0;
@@ -823,6 +826,7 @@ module tb_jobq;
     if (e.status != S_OK) jd[id].fail[e.rel] = 1'b1;
     if (e.meta_dbl) jd[id].dbl[e.rel] = 1'b1;
     if (e.recovered) jd[id].rec[e.rel] = 1'b1;
+    if (e.rebuilt) jd[id].rbl[e.rel] = 1'b1;
     jd[id].bits = (jd[id].bits + e.bits > 65535) ? 65535 : jd[id].bits + e.bits;
     jd[id].maxb = smax(jd[id].maxb, e.bits);
     check_finish(id);
@@ -846,6 +850,7 @@ module tb_jobq;
     s.status = status_e'(e.status);
     s.meta_dbl = e.meta_dbl;
     s.recovered = e.recovered;
+    s.rebuilt = e.rebuilt;
     s.bits = 8'(e.bits);
     return s;
   endfunction
@@ -972,6 +977,7 @@ module tb_jobq;
     bit [31:0] fail;
     bit [31:0] dbl;
     bit [31:0] rec;
+    bit [31:0] rbl;
     int        bits;
     int        maxb;
     q = int'(c.queue);
@@ -985,6 +991,7 @@ module tb_jobq;
     bits = int'(c.entry[143:128]);
     maxb = int'(c.entry[151:144]);
     rec = c.entry[191:160];
+    rbl = c.entry[223:192];
     size = rsize(int'(qcfg[q].cq_size));
     m_cpls[q]++;
 
@@ -993,7 +1000,7 @@ module tb_jobq;
     if (ph != m_cq_phase[q]) fail_msg($sformatf("q%0d completion phase %0d at slot %0d", q, ph, m_cq_widx[q]));
     if (((m_cq_widx[q] + 1) % size) == int'(qcfg[q].cq_head))
       fail_msg($sformatf("q%0d completion written into a full ring", q));
-    if (c.entry[255:192] != '0 || c.entry[159:152] != '0 || c.entry[55:42] != '0 ||
+    if (c.entry[255:224] != '0 || c.entry[159:152] != '0 || c.entry[55:42] != '0 ||
         c.entry[63:62] != '0 || c.entry[31:21] != '0)
       fail_msg("completion has a reserved bit set");
     m_cq_widx[q] = (m_cq_widx[q] + 1) % size;
@@ -1006,7 +1013,7 @@ module tb_jobq;
       end
       id = ferr2id[q * 1024 + sqi];
       ferr2id.delete(q * 1024 + sqi);
-      if (tag != 0 || cnt != 0 || fail != 0 || dbl != 0 || rec != 0 || bits != 0 || maxb != 0)
+      if (tag != 0 || cnt != 0 || fail != 0 || dbl != 0 || rec != 0 || rbl != 0 || bits != 0 || maxb != 0)
         fail_msg("FETCH_ERROR entry has non-zero fields");
     end else begin
       if (!tag2id.exists(int'(tag))) begin
@@ -1018,12 +1025,13 @@ module tb_jobq;
       if (jd[id].sq_index != sqi || jd[id].count != cnt)
         fail_msg($sformatf("tag %0d: sq_index %0d count %0d differ", tag, sqi, cnt));
       if (jd[id].desc_err) begin
-        if (st != S_DESC || fail != mask_of(jd[id].count) || dbl != 0 || rec != 0 || bits != 0 || maxb != 0)
+        if (st != S_DESC || fail != mask_of(jd[id].count) || dbl != 0 || rec != 0 || rbl != 0 || bits != 0
+            || maxb != 0)
           fail_msg($sformatf("tag %0d: DESC_ERROR entry status %0d fail %h", tag, st, fail));
       end else if (!jd[id].dispatched) begin
         if (!status_ok(id, st, jd[id].seg_err ? S_AXI : S_OK, 1'b0) || (st == S_OK))
           fail_msg($sformatf("tag %0d: undispatched job completed with status %0d", tag, st));
-        if (fail != mask_of(jd[id].count) || dbl != 0 || rec != 0 || bits != 0 || maxb != 0)
+        if (fail != mask_of(jd[id].count) || dbl != 0 || rec != 0 || rbl != 0 || bits != 0 || maxb != 0)
           fail_msg($sformatf("tag %0d: undispatched job fields differ (fail %h)", tag, fail));
       end else begin
         bit [31:0] exp_fail;
@@ -1041,11 +1049,11 @@ module tb_jobq;
         end
         if (!status_ok(id, st, jd[id].status, 1'b1))
           fail_msg($sformatf("tag %0d: status %0d, events give %0d", tag, st, jd[id].status));
-        if (fail != exp_fail || dbl != jd[id].dbl || rec != jd[id].rec || bits != jd[id].bits ||
-            maxb != jd[id].maxb)
-          fail_msg($sformatf("tag %0d: fail %h/%h dbl %h/%h rec %h/%h bits %0d/%0d max %0d/%0d", tag,
-                             fail, exp_fail, dbl, jd[id].dbl, rec, jd[id].rec, bits, jd[id].bits,
-                             maxb, jd[id].maxb));
+        if (fail != exp_fail || dbl != jd[id].dbl || rec != jd[id].rec || rbl != jd[id].rbl ||
+            bits != jd[id].bits || maxb != jd[id].maxb)
+          fail_msg($sformatf("tag %0d: fail %h/%h dbl %h/%h rec %h/%h rebuilt %h/%h bits %0d/%0d max %0d/%0d",
+                             tag, fail, exp_fail, dbl, jd[id].dbl, rec, jd[id].rec, rbl, jd[id].rbl,
+                             bits, jd[id].bits, maxb, jd[id].maxb));
       end
     end
     if (jd[id].completed) fail_msg($sformatf("tag %0d completed twice", jd[id].tag));

@@ -78,6 +78,19 @@ module tb;
   word_req_t                  wp_req [NUM_WP];
   logic [NUM_WP-1:0]          wp_rvalid;
   logic [AXI_DW-1:0]          wp_rdata [NUM_WP];
+  logic                       mdec_req;
+  xor_dec_t                   mdec;
+  logic                       mdec_grant;
+  logic                       mdec_res_valid;
+  logic                       mdec_res_ready;
+  xor_dec_res_t               mdec_res;
+  logic                       chk_valid;
+  logic                       chk_ready;
+  xor_dec_t                   chk;
+  logic                       chk_res_valid;
+  logic                       chk_res_ready;
+  xor_dec_res_t               chk_res;
+  logic [NUM_SLOTS-1:0]       xor_discard;
 
   ilc_pool u_dut (
     .i_clk           (clk),
@@ -85,7 +98,7 @@ module tb;
     .i_weights       (weights),
     .i_chase_share   (chase_share),
     .i_slot_ctx      (slot_ctx),
-    .i_discard       (discard | apl_discard[0] | apl_discard[1] | loc_discard),
+    .i_discard       (discard | apl_discard[0] | apl_discard[1] | loc_discard | xor_discard),
     .i_dec_req       (dec_req),
     .i_dec_slot      (dec_slot),
     .o_dec_grant     (dec_grant),
@@ -134,6 +147,18 @@ module tb;
     .o_apply2_res_valid (apl_res_valid[1]),
     .i_apply2_res_ready (apl_res_ready[1]),
     .o_apply2_res       (apl_res[1]),
+    .i_mdec_req         (mdec_req),
+    .i_mdec             (mdec),
+    .o_mdec_grant       (mdec_grant),
+    .o_mdec_res_valid   (mdec_res_valid),
+    .i_mdec_res_ready   (mdec_res_ready),
+    .o_mdec_res         (mdec_res),
+    .i_chk_valid        (chk_valid),
+    .o_chk_ready        (chk_ready),
+    .i_chk              (chk),
+    .o_chk_res_valid    (chk_res_valid),
+    .i_chk_res_ready    (chk_res_ready),
+    .o_chk_res          (chk_res),
     .o_sread_valid   (sread_valid),
     .i_sread_ready   (sread_ready),
     .o_sread_slot    (sread_slot),
@@ -976,14 +1001,16 @@ module tb;
       eng_grant_cycle = '{0, 0};
       loc_wait_grants = 0;
     end else begin
-      if (dec_grant) eng_grant_cycle[int'(u_dut.fg_eng)] = cycles;
+      // A member decode is a hard decode too, and a check is an apply on the second port.
+      if (dec_grant || mdec_grant) eng_grant_cycle[int'(u_dut.fg_eng)] = cycles;
+      if (chk_valid && chk_ready) apl_take_cycle = cycles;
       for (int c = 0; c < 2; c++) begin
         if (u_dut.ch_start[c] && u_dut.ch_apply[c] && u_dut.apl_port_r) begin
           order_checks++;
           for (int e = 0; e < 2; e++) begin
             if (!u_dut.eng_bg_r[e] && !u_dut.eng_loc_r[e] && u_dut.eng_state_r[e] inside {3'd1, 3'd2, 3'd3} &&
                 eng_grant_cycle[e] < apl_take_cycle) begin
-              fail_msg($sformatf("mailbox apply of slot %0d started ahead of the decode granted at cycle %0d",
+              fail_msg($sformatf("second-port apply of slot %0d started ahead of the decode granted at cycle %0d",
                                  u_dut.apl_slot_r, eng_grant_cycle[e]));
             end
           end
@@ -1083,6 +1110,154 @@ module tb;
                    (apl_valid[1] && stage_free_next && apl_queue == q);
       end
       order_flags_r = flags;
+    end
+  end
+
+  // REBUILD CLIENT
+  // One member decode or check at a time, as the rebuild sends them. A member
+  // decode flips the roots of its error pattern and reads nothing back for a
+  // recompute. A discarded slot is answered and left as it was. A check
+  // writes nothing and says ok only for a slot whose syndromes are zero.
+  typedef enum int {
+    XC_IDLE,
+    XC_MDEC_ASK,
+    XC_MDEC_RUN,
+    XC_CHK_ASK,
+    XC_CHK_RUN
+  } xor_client_e;
+
+  bit                xor_on;
+  xor_client_e       xor_state;
+  int                xor_slot;
+  logic [XNUM_W-1:0] xor_num;
+  logic [AXI_DW-1:0] xor_img [SLOT_WORDS];
+  int                xor_rc_reads;
+  int                mdec_count;
+  int                mdec_ok_count;
+  int                mdec_fail_count;
+  int                mdec_discard_count;
+  int                chk_count;
+  int                chk_ok_count;
+
+  task automatic xor_setup();
+    int s;
+    int q;
+    mode_t m;
+    sect_ctx_t ctx;
+    bit member;
+    member = chance(60);
+    q = int'($urandom_range(0, NUM_QUEUES - 1));
+    free_slots.shuffle();
+    s = free_slots.pop_front();
+    m = pick_mode();
+    m.kind = KIND_NORMAL;
+    ctx = '0;
+    ctx.mode = m;
+    ctx.queue = QUEUE_W'(q);
+    slot_ctx[s] <= ctx;
+    if (member) fill_slot(s, m, chance(25) ? t_of(m.tsel) + int'($urandom_range(1, 3))
+                                           : int'($urandom_range(1, t_of(m.tsel))));
+    else fill_slot(s, m, chance(50) ? 0 : int'($urandom_range(1, t_of(m.tsel))));
+    info[s].busy = 1'b1;
+    info[s].queue = q;
+    for (int w = 0; w < SLOT_WORDS; w++) xor_img[w] = mem[s][w];
+    xor_slot = s;
+    xor_num = XNUM_W'($urandom());
+    xor_rc_reads = 0;
+    if (member) begin
+      xor_discard[s] <= chance(20);
+      mdec_req <= 1'b1;
+      mdec <= '{num: xor_num, queue: QUEUE_W'(q), slot: SLOT_W'(s)};
+      xor_state = XC_MDEC_ASK;
+    end else begin
+      chk_valid <= 1'b1;
+      chk <= '{num: xor_num, queue: QUEUE_W'(q), slot: SLOT_W'(s)};
+      xor_state = XC_CHK_ASK;
+    end
+  endtask
+
+  function automatic bit slot_unchanged(int s);
+    for (int w = 0; w < SLOT_WORDS; w++) if (mem[s][w] !== xor_img[w]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit slot_zero(int s);
+    for (int w = 0; w < SLOT_WORDS; w++) if (mem[s][w] != '0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic xor_end(int s);
+    info[s].busy = 1'b0;
+    xor_discard[s] <= 1'b0;
+    free_slots.push_back(s);
+    xor_state = XC_IDLE;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mdec_req <= 1'b0;
+      mdec <= '0;
+      mdec_res_ready <= 1'b0;
+      chk_valid <= 1'b0;
+      chk <= '0;
+      chk_res_ready <= 1'b0;
+      xor_discard <= '0;
+    end else begin
+      for (int p = 2; p < NUM_WP; p++) begin
+        if (wp_valid[p] && wp_ready[p] && xor_state == XC_MDEC_RUN && int'(wp_req[p].slot) == xor_slot) begin
+          xor_rc_reads++;
+        end
+      end
+
+      if (mdec_grant) begin
+        if (xor_state != XC_MDEC_ASK || !mdec_req) fail_msg("member decode grant without a request");
+        if (dec_grant_q != mdec.queue) fail_msg("member decode grant names another queue");
+        mdec_req <= 1'b0;
+        xor_state = XC_MDEC_RUN;
+      end
+      if (mdec_res_valid && mdec_res_ready) begin
+        int s;
+        bit exp_ok;
+        s = xor_slot;
+        exp_ok = !xor_discard[s] && info[s].nerr <= info[s].t;
+        if (xor_state != XC_MDEC_RUN) fail_msg("member decode end without a decode");
+        if (mdec_res.num !== xor_num) fail_msg($sformatf("member decode end number %0d, sent %0d", mdec_res.num, xor_num));
+        if (mdec_res.ok !== exp_ok) begin
+          fail_msg($sformatf("member decode of slot %0d t=%0d errors %0d discarded %0b: ok=%0b", s, info[s].t,
+                             info[s].nerr, xor_discard[s], mdec_res.ok));
+        end
+        if (xor_rc_reads != 0) fail_msg($sformatf("member decode of slot %0d read %0d words for a recompute", s, xor_rc_reads));
+        if (mdec_res.ok && !slot_zero(s)) fail_msg($sformatf("member decode of slot %0d left errors", s));
+        if (!mdec_res.ok && !slot_unchanged(s)) fail_msg($sformatf("failed or discarded member decode of slot %0d wrote the slot", s));
+        mdec_count++;
+        if (xor_discard[s]) mdec_discard_count++;
+        else if (mdec_res.ok) mdec_ok_count++;
+        else mdec_fail_count++;
+        xor_end(s);
+      end
+
+      if (chk_valid && chk_ready) begin
+        if (xor_state != XC_CHK_ASK) fail_msg("check taken without a request");
+        chk_valid <= 1'b0;
+        xor_state = XC_CHK_RUN;
+      end
+      if (chk_res_valid && chk_res_ready) begin
+        int s;
+        s = xor_slot;
+        if (xor_state != XC_CHK_RUN) fail_msg("check result without a check");
+        if (chk_res.num !== xor_num) fail_msg($sformatf("check result number %0d, sent %0d", chk_res.num, xor_num));
+        if (chk_res.ok !== (info[s].nerr == 0)) begin
+          fail_msg($sformatf("check of slot %0d with %0d errors: ok=%0b", s, info[s].nerr, chk_res.ok));
+        end
+        if (!slot_unchanged(s)) fail_msg($sformatf("check wrote slot %0d", s));
+        chk_count++;
+        if (chk_res.ok) chk_ok_count++;
+        xor_end(s);
+      end
+
+      if (xor_state == XC_IDLE && xor_on && free_slots.size() > 8) xor_setup();
+      mdec_res_ready <= chance(ready_pct);
+      chk_res_ready <= chance(ready_pct);
     end
   end
 
@@ -1193,6 +1368,15 @@ module tb;
     apl_pair = 1'b0;
     loc_on = 1'b0;
     loc_queues = '1;
+    xor_on = 1'b0;
+    xor_state = XC_IDLE;
+    xor_slot = 0;
+    mdec_count = 0;
+    mdec_ok_count = 0;
+    mdec_fail_count = 0;
+    mdec_discard_count = 0;
+    chk_count = 0;
+    chk_ok_count = 0;
     loc_over_pct = 15;
     loc_discard_pct = 0;
     loc_granted = 0;
@@ -1667,6 +1851,32 @@ module tb;
                  apl_discarded);
         if (apl_ok_count == 0 || apl_ok_count == apl_count || apl_discarded == 0) fail_msg("apply outcomes not covered");
         if (apl_port_count[0] < 50 || apl_port_count[1] < 50 || apl_ties < 20) fail_msg("apply ports not both busy");
+        if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
+      end
+      // Member decodes and checks among hard decodes, locator runs and mailbox applies
+      "xor": begin
+        active_q = 8'b1011_0111;
+        for (int q = 0; q < NUM_QUEUES; q++) weights[q] = 8'($urandom_range(1, 4));
+        discard_pct = 2;
+        ready_pct = 60;
+        run_sectors = 200;
+        produce = 1'b1;
+        bg_on = 1'b1;
+        loc_on = 1'b1;
+        apl_on[1] = 1'b1;
+        xor_on = 1'b1;
+        while (produced < run_sectors || mdec_count + chk_count < 150) @(posedge clk);
+        xor_on = 1'b0;
+        loc_on = 1'b0;
+        bg_on = 1'b0;
+        apl_on[1] = 1'b0;
+        while (xor_state != XC_IDLE && cycles < watchdog) @(posedge clk);
+        wait_drain(600_000);
+        $display("rebuild: %0d member decodes (%0d ok, %0d failed, %0d discarded), %0d checks (%0d ok)",
+                 mdec_count, mdec_ok_count, mdec_fail_count, mdec_discard_count, chk_count, chk_ok_count);
+        if (mdec_ok_count == 0 || mdec_fail_count == 0 || mdec_discard_count == 0 || chk_ok_count == 0
+            || chk_ok_count == chk_count) fail_msg("rebuild outcomes not covered");
+        if (apl_port_count[1] == 0) fail_msg("no mailbox apply beside the checks");
         if (bg_bad_seen != bg_bad_sent) fail_msg($sformatf("%0d background failures for %0d bad sets", bg_bad_seen, bg_bad_sent));
       end
       // Background against a waiting locator run and no decode lists

@@ -70,6 +70,13 @@ module tb;
   logic                  mdone_ready;
   mbx_done_t             mdone;
 
+  // No die is grouped, so no sector joins a rebuild here.
+  logic [XSHARE_W-1:0]   xor_share = 5'd1;
+  logic [NUM_DIES-1:0]   xor_group [NUM_XOR_GROUPS] = '{default: '0};
+  logic [NUM_QUEUES-1:0] xw_req;
+  logic [SLOT_W-1:0]     xw_slot [NUM_QUEUES];
+  logic                  xres_ready;
+
   ilc_rcv u_dut (
     .i_clk              (clk),
     .i_rst_n            (rst_n),
@@ -123,6 +130,15 @@ module tb;
     .i_mdone_valid      (mdone_valid),
     .o_mdone_ready      (mdone_ready),
     .i_mdone            (mdone),
+    .i_xor_share        (xor_share),
+    .i_xor_group        (xor_group),
+    .o_xw_req           (xw_req),
+    .o_xw_slot          (xw_slot),
+    .i_xw_grant         (1'b0),
+    .i_xw_grant_q       ('0),
+    .i_xres_valid       (1'b0),
+    .o_xres_ready       (xres_ready),
+    .i_xres             ('0),
     .o_rec_valid        (rec_valid),
     .i_rec_ready        (rec_ready),
     .o_rec              (rec),

@@ -56,6 +56,20 @@ module tb_seq;
   status_e               rr_drop_status;
   logic                  busy;
   logic                  rst_busy;
+  logic [XSHARE_W-1:0]   xor_share;
+  logic [NDIE-1:0]       die_wait;
+  logic                  mr_valid;
+  xor_read_t             mr;
+  logic                  xcancel;
+  logic [XNUM_W-1:0]     xcancel_num;
+  logic                  ask_valid;
+  logic                  ask_ready;
+  xor_ask_t              ask;
+  logic                  grant_valid;
+  xor_grant_t            grant;
+  logic                  mend_valid;
+  xor_mend_t             mend;
+  xor_tag_t              strm_xor;
 
   ilc_seq #(
     .CHAN (CHAN)
@@ -70,10 +84,12 @@ module tb_seq;
     .i_retry        (retry),
     .i_die_timeout  (die_timeout),
     .i_q_aborting   (q_aborting),
+    .i_xor_share    (xor_share),
     .i_disp_valid   (disp_valid),
     .o_disp_ready   (disp_ready),
     .i_disp         (disp),
     .o_die_idle     (die_idle),
+    .i_die_wait     (die_wait),
     .o_jobend_valid (jobend_valid),
     .i_jobend_ready (jobend_ready),
     .o_jobend       (jobend),
@@ -86,6 +102,17 @@ module tb_seq;
     .i_rr_drop_ready   (rr_drop_ready),
     .o_rr_drop_slot    (rr_drop_slot),
     .o_rr_drop_status  (rr_drop_status),
+    .i_mr_valid     (mr_valid),
+    .i_mr           (mr),
+    .i_cancel       (xcancel),
+    .i_cancel_num   (xcancel_num),
+    .o_ask_valid    (ask_valid),
+    .i_ask_ready    (ask_ready),
+    .o_ask          (ask),
+    .i_grant_valid  (grant_valid),
+    .i_grant        (grant),
+    .o_mend_valid   (mend_valid),
+    .o_mend         (mend),
     .o_alloc_req    (alloc_req),
     .o_alloc_ctx    (alloc_ctx),
     .i_alloc_ack    (alloc_ack),
@@ -103,6 +130,7 @@ module tb_seq;
     .o_strm         (strm),
     .o_strm_ctx     (strm_ctx),
     .o_strm_soft    (strm_soft),
+    .o_strm_xor     (strm_xor),
     .o_busy         (busy),
     .o_rst_busy     (rst_busy)
   );
@@ -128,6 +156,9 @@ module tb_seq;
   int    rst_gap;          // cycles at least between channel resets
   int    inject;           // mean cycles between re-reads of made-up sectors, 0 for none
   int    hit_park;         // time channel resets and aborts to follow a refusal
+  int    xor_cancel_pct;   // rebuilds drained by a cancel
+  int    xor_refuse_pct;   // accumulator asks refused
+  int    share;            // XOR_SHARE of the debt tests
 
   // CHECK STATE
   int       errors;
@@ -139,6 +170,46 @@ module tb_seq;
   bit       offer_open;
 
   bit          chan_rst_prev;
+
+  // MEMBER READ STATE
+  localparam int ACC_SLOT = NUM_SLOTS - 1;
+  localparam int PG_MEMBER = -100;
+
+  typedef enum int {
+    MR_NONE,
+    MR_SENT,
+    MR_ASKED,
+    MR_GRANTED
+  } mr_state_e;
+
+  mr_state_e   mr_state [NDIE];
+  xor_read_t   mr_rec [NDIE];
+  longint      mr_sent [NDIE];
+  longint      mr_enter [NDIE];
+  longint      mr_answer_at [NDIE];
+  bit          mr_first [NDIE];
+  int          mr_send_list [$];
+  logic [XNUM_W-1:0] xnum;
+  bit          xfirst_given;
+  bit          strm_is_mr;
+  int          strm_mr_die;
+  int          mr_streamed;
+  int          mr_cancels;
+  int          mr_refusals;
+  int          mr_entries;
+  int          mr_freed_checks;
+  int          mr_free_die;
+  longint      mr_free_at;
+  longint      hold_cycles;
+  longint      busy_cycles;
+  longint      hold_max;
+  longint      hold_cur;
+  longint      bus_up;
+  longint      bus_wait_cycles;
+  bit          debt_measure;
+  longint      xcancel_rise;
+  longint      ask_up;              // cycle the ask on the port rose
+  bit          ask_prev;
 
   // RE-READ STATE
   typedef struct {
@@ -654,6 +725,8 @@ module tb_seq;
       if (!die_idle[pend.die]) fail("dispatch taken by a die that is not idle");
       if (rr_since[pend.die] >= 0 && cycle > rr_since[pend.die] + 2)
         fail($sformatf("die %0d: job dispatched while a re-read waits", pend.die));
+      if (mr_state[pend.die] == MR_SENT && mr_enter[pend.die] < 0 && cycle > mr_sent[pend.die] + 2)
+        fail($sformatf("die %0d: job dispatched while a member read waits", pend.die));
       for (int j = 0; j < NUM_JOBS; j++) begin
         if (j != id && jobs[j].open && jobs[j].parked && jobs[j].d.die == pend.die) begin
           park_passes++;
@@ -856,6 +929,15 @@ module tb_seq;
     int p_bytes;
     soft_idle_check();
     if (!strm.valid) return;
+    if (strm.sof && strm_xor.valid) begin
+      mr_sof();
+      return;
+    end
+    if (strm_is_mr) begin
+      mr_beat();
+      return;
+    end
+    if (strm_xor.valid) fail("member tag on another stream");
     if (strm.sof && strm_ctx.rkind != RK_NORMAL) begin
       rr_sof(strm.slot);
       return;
@@ -1302,12 +1384,302 @@ module tb_seq;
     ofs_sets_at_read[d] = d_ofs_sets[d];
   endfunction
 
+  function automatic void mr_confirm(int d);
+    int row;
+    int col;
+    row = int'(d_addr[d][39:16]);
+    col = int'(d_addr[d][15:0]);
+    if (row != int'(mr_rec[d].row) || col != int'(mr_rec[d].sector) * flash_len(mr_rec[d].mode))
+      fail($sformatf("die %0d: member array read of row %0h column %0d", d, row, col));
+    if (d_ofs[d] !== retry[mr_rec[d].ptype][0]) fail($sformatf("die %0d: member array read with offsets %08h", d, d_ofs[d]));
+    page_owner[d] = PG_MEMBER;
+    last_sel[d] = -1;
+  endfunction
+
   // A job streaming on a die parks at its next sector boundary once a
   // re-read waits there.
   function automatic void check_prio_sof(int d);
     if (rr_since[d] >= 0 && cycle > rr_since[d] + 2000)
       fail($sformatf("die %0d: job sectors keep streaming while a re-read waits", d));
   endfunction
+
+  // MEMBER READS
+  // ilc_xor stand-in: member reads of one rebuild at a time into an
+  // accumulator slot that the allocator never hands out. Asks are answered
+  // after a few cycles, a share of them refused, and a drain cancels the
+  // members not yet asked.
+
+  function automatic int mr_open();
+    int n;
+    n = 0;
+    for (int d = 0; d < NDIE; d++) if (mr_state[d] != MR_NONE) n++;
+    return n + mr_send_list.size();
+  endfunction
+
+  function automatic void xor_drive();
+    mr_valid = 0;
+    begin
+      logic [127:0] junk;
+      junk = {$urandom, $urandom, $urandom, $urandom};
+      mr = xor_read_t'(junk[$bits(xor_read_t)-1:0]);
+    end
+    // ilc_xor sends a die its next member read only after the last one has
+    // ended there, which takes the syndrome result after eof; here the die's
+    // own member state stands in for that.
+    if (mr_send_list.size() > 0 && !chan_rst && !u_dut.mr_act[mr_send_list[0]]
+        && !u_dut.u_xor.mend_pend_r[mr_send_list[0]]) begin
+      int d;
+      d = mr_send_list.pop_front();
+      mr_valid = 1;
+      mr = mr_rec[d];
+      mr_state[d] = MR_SENT;
+      mr_sent[d] = cycle;
+      mr_enter[d] = -1;
+    end
+    ask_ready = ($urandom % 2) == 0;
+    grant_valid = 0;
+    grant = '0;
+    for (int d = 0; d < NDIE; d++) begin
+      if (!grant_valid && mr_state[d] == MR_ASKED && cycle >= mr_answer_at[d]) begin
+        grant_valid = 1;
+        grant.num = mr_rec[d].num;
+        grant.die = DIE_W'(d);
+        grant.ok = int'($urandom % 100) >= xor_refuse_pct;
+        grant.first = grant.ok && !xfirst_given;
+        if (grant.ok) begin
+          xfirst_given = 1;
+          mr_first[d] = grant.first;
+          mr_state[d] = MR_GRANTED;
+        end else begin
+          mr_state[d] = MR_NONE;
+          mr_refusals++;
+          mr_free_die = d;
+          mr_free_at = cycle + 40;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void xor_sample();
+    for (int d = 0; d < NDIE; d++) begin
+      if (u_dut.mr_hot[d]) begin
+        mr_entries++;
+        mr_enter[d] = cycle;
+        if (mr_state[d] != MR_SENT) fail($sformatf("die %0d: member read entered without one sent", d));
+        if (rr_since[d] >= 0 && cycle > rr_since[d] + 2)
+          fail($sformatf("die %0d: member read entered while a re-read waits", d));
+        for (int j = 0; j < NUM_JOBS; j++) begin
+          if (jobs[j].open && !jobs[j].parked && int'(jobs[j].d.die) == d
+              && jobs[j].next_rel < int'(jobs[j].d.count))
+            fail($sformatf("die %0d: member read entered while job %0d runs", d, j));
+        end
+      end
+    end
+    if (ask_valid && !ask_prev) ask_up = cycle;
+    ask_prev = ask_valid && !ask_ready;
+    if (ask_valid && ask_ready) begin
+      int d;
+      d = int'(ask.die);
+      if (mr_state[d] != MR_SENT || ask.num != mr_rec[d].num)
+        fail($sformatf("die %0d: ask of number %0d in state %0d", d, ask.num, mr_state[d]));
+      if (xcancel && xcancel_num == ask.num && ask_up > xcancel_rise + 3)
+        fail($sformatf("die %0d: ask raised during the drain", d));
+      mr_state[d] = MR_ASKED;
+      mr_answer_at[d] = cycle + 2 + $urandom % 20;
+    end
+    if (mend_valid) begin
+      int d;
+      d = int'(mend.die);
+      if (mr_state[d] != MR_SENT || mend.num != mr_rec[d].num)
+        fail($sformatf("die %0d: member end of number %0d in state %0d", d, mend.num, mr_state[d]));
+      if (mend.kind != MEND_CANCELLED || !(xcancel && xcancel_num == mend.num))
+        fail($sformatf("die %0d: member end of kind %0d without a cancel", d, mend.kind));
+      mr_state[d] = MR_NONE;
+      mr_cancels++;
+      mr_free_die = d;
+      mr_free_at = cycle + 40;
+    end
+    // a die whose member read ended is free again unless other work took it
+    if (mr_free_die >= 0 && cycle == mr_free_at) begin
+      if (!die_idle[mr_free_die] && u_dut.mr_act[mr_free_die] && mr_state[mr_free_die] == MR_NONE)
+        fail($sformatf("die %0d: still held by an ended member read", mr_free_die));
+      mr_freed_checks++;
+      mr_free_die = -1;
+    end
+    // a member read in its array read runs that read to its end first
+    if (xcancel && !chan_rst && cycle > xcancel_rise + 2 * t_read + 500) begin
+      for (int d = 0; d < NDIE; d++) begin
+        if (mr_state[d] == MR_SENT && mr_rec[d].num == xcancel_num && !(ask_valid && int'(ask.die) == d))
+          fail($sformatf("die %0d: member read not dropped in the drain", d));
+      end
+    end
+    // sharing debts seen from the die and program state
+    if (debt_measure) begin
+      bit other;
+      other = |(u_dut.cand_any & ~u_dut.mr_act);
+      busy_cycles++;
+      if (u_dut.mr_act[0]) begin
+        hold_cycles++;
+        hold_cur++;
+        if (hold_cur > hold_max) hold_max = hold_cur;
+      end else begin
+        hold_cur = 0;
+      end
+      if (other) bus_wait_cycles++;
+      if (other && u_dut.mdout) bus_up++;
+    end
+  endfunction
+
+
+  function automatic void mr_dout_check(int d, int nbytes);
+    int len;
+    len = flash_len(mr_rec[d].mode);
+    if (mr_state[d] != MR_GRANTED) fail($sformatf("die %0d: member data-out before its grant", d));
+    if (nbytes != len) fail($sformatf("die %0d: member data-out of %0d bytes, expected %0d", d, nbytes, len));
+    if (d_col[d] != int'(mr_rec[d].sector) * len)
+      fail($sformatf("die %0d: member data-out at column %0d", d, d_col[d]));
+  endfunction
+
+  function automatic void mr_sof();
+    int d;
+    d = int'(strm_ctx.die);
+    if (strm_slot_cur >= 0) fail("sof inside a sector");
+    if (mr_state[d] != MR_GRANTED) fail($sformatf("die %0d: member stream without a grant", d));
+    if (strm_xor.slot != mr_rec[d].slot || strm.slot != mr_rec[d].slot || strm_xor.num != mr_rec[d].num
+        || strm_xor.first != mr_first[d] || strm_ctx.rkind != RK_RETRY || strm_ctx.row != mr_rec[d].row
+        || strm_ctx.sector != mr_rec[d].sector || strm_ctx.mode != mr_rec[d].mode)
+      fail($sformatf("die %0d: member stream tag or context wrong", d));
+    strm_is_mr = 1;
+    strm_mr_die = d;
+    strm_off = 0;
+    mr_beat();
+  endfunction
+
+  function automatic void mr_beat();
+    int d;
+    int len;
+    int s_bytes;
+    int p_bytes;
+    d = strm_mr_die;
+    if (!strm_xor.valid) fail("member stream lost its tag");
+    len = flash_len(mr_rec[d].mode);
+    s_bytes = int'(data_bytes(mr_rec[d].mode.sect_1k));
+    p_bytes = int'(parity_bytes(mr_rec[d].mode.tsel));
+    for (int k = 0; k < int'(strm.nbytes); k++) begin
+      int o;
+      logic [7:0] b;
+      o = strm_off + k;
+      b = page_byte(d, int'(mr_rec[d].row), retry[mr_rec[d].ptype][0], int'(mr_rec[d].sector) * len + o);
+      if ((o >= s_bytes && o < s_bytes + p_bytes) || o == s_bytes + p_bytes + 8 || o == s_bytes + p_bytes + 17)
+        b = ~b;
+      if (strm.data[8*k+:8] !== b) fail($sformatf("die %0d member byte %0d: %02h, expected %02h", d, o,
+                                                   strm.data[8*k+:8], b));
+    end
+    strm_off += int'(strm.nbytes);
+    if (strm.eof != (strm_off == len)) fail($sformatf("member eof %0b at offset %0d of %0d", strm.eof, strm_off, len));
+    if (strm.eof) begin
+      strm_is_mr = 0;
+      mr_state[d] = MR_NONE;
+      mr_streamed++;
+    end
+  endfunction
+
+  // One rebuild: member reads to G - 1 distinct dies of the channel.
+  task automatic rebuild(input int members, input bit drain);
+    int dies [$];
+    xnum++;
+    xfirst_given = 0;
+    for (int d = 0; d < NDIE; d++) dies.push_back(d);
+    dies.shuffle();
+    for (int k = 0; k < members; k++) begin
+      int d;
+      d = dies[k];
+      mr_rec[d] = '0;
+      mr_rec[d].num = xnum;
+      mr_rec[d].gdie = GDIE_W'(CHAN * DIES_PER_CHAN + d);
+      mr_rec[d].queue = QUEUE_W'($urandom);
+      mr_rec[d].ptype = PTYPE_W'($urandom);
+      mr_rec[d].row = ROW_W'($urandom);
+      mr_rec[d].mode = make_job(0, d).mode;
+      mr_rec[d].mode.kind = KIND_NORMAL;
+      mr_rec[d].sector = SECT_W'($urandom % (int'(sectors_per_page(mr_rec[d].mode.sect_1k))));
+      mr_rec[d].slot = SLOT_W'(ACC_SLOT);
+      mr_send_list.push_back(d);
+    end
+    if (drain) begin
+      wait_cycles($urandom % 6000);
+      xcancel_num = xnum;
+      xcancel_rise = cycle;
+      xcancel = 1;
+    end
+    for (int n = 0; n < 400000 && mr_open() > 0; n++) @(negedge clk);
+    if (mr_open() > 0) fail($sformatf("rebuild %0d: %0d member reads never ended", xnum, mr_open()));
+    xcancel = 0;
+  endtask
+
+  task automatic scenario_xor();
+    slot_state[ACC_SLOT] = SL_RR;
+    fork
+      run_jobs(num_jobs_main());
+      for (int k = 0; k < 24; k++) begin
+        rebuild(1 + $urandom % (NDIE - 1), int'($urandom % 100) < xor_cancel_pct);
+        wait_cycles($urandom % 3000);
+      end
+    join
+    wait_drain(400000);
+    slot_state[ACC_SLOT] = SL_FREE;
+    $display("member reads: %0d entered, %0d streamed, %0d cancelled, %0d refused, %0d free checks",
+             mr_entries, mr_streamed, mr_cancels, mr_refusals, mr_freed_checks);
+    if (mr_streamed == 0) fail("no member read streamed");
+    if (xor_cancel_pct > 0 && mr_cancels == 0) fail("no member read was cancelled");
+    if (xor_refuse_pct > 0 && mr_refusals == 0) fail("no ask was refused");
+  endtask
+
+  // Sharing: other work always waits on every die (the job lists are
+  // forced non-empty) while member reads follow each other on die 0. The
+  // member holds die 0 for at most XOR_SHARE/16 of the time plus one member
+  // read, and member data-out takes at most that share of the cycles in
+  // which another die waits for a program.
+  task automatic scenario_xor_share();
+    longint win;
+    slot_state[ACC_SLOT] = SL_RR;
+    xor_share = XSHARE_W'(share);
+    die_wait = '1;
+    num_jobs = 1 << 30;
+    wait_cycles(2000);
+    debt_measure = 1;
+    for (int k = 0; k < 400 && busy_cycles < 300000; k++) begin
+      xnum++;
+      xfirst_given = 0;
+      mr_rec[0] = '0;
+      mr_rec[0].num = xnum;
+      mr_rec[0].gdie = GDIE_W'(CHAN * DIES_PER_CHAN);
+      mr_rec[0].ptype = PTYPE_W'($urandom);
+      mr_rec[0].row = ROW_W'($urandom);
+      mr_rec[0].mode = make_job(0, 0).mode;
+      mr_rec[0].mode.kind = KIND_NORMAL;
+      mr_rec[0].slot = SLOT_W'(ACC_SLOT);
+      mr_send_list.push_back(0);
+      for (int n = 0; n < 1500000 && mr_open() > 0; n++) @(negedge clk);
+      if (mr_open() > 0) fail("member read never ended");
+    end
+    debt_measure = 0;
+    num_jobs = jobs_made;
+    die_wait = '0;
+    wait_drain(400000);
+    slot_state[ACC_SLOT] = SL_FREE;
+    win = busy_cycles;
+    $display("XOR_SHARE %0d: die 0 held by member reads %0d of %0d cycles (%0.2f%%, limit %0.2f%%), longest %0d",
+             share, hold_cycles, win, 100.0 * real'(hold_cycles) / real'(win), 100.0 * real'(share) / 16.0,
+             hold_max);
+    $display("member data-out %0d of %0d cycles with another die waiting (%0.2f%%)", bus_up, bus_wait_cycles,
+             100.0 * real'(bus_up) / real'(bus_wait_cycles));
+    if (mr_streamed < 3) fail($sformatf("only %0d member reads streamed", mr_streamed));
+    if (16 * hold_cycles > longint'(share) * win + 16 * hold_max)
+      fail("member reads held die 0 past the share");
+    if (16 * bus_up > longint'(share) * bus_wait_cycles + 16 * 1200)
+      fail("member data-out took the bus past the share");
+  endtask
 
   // STEP LOG
   // Set-offset runs only when the job's row-0 offsets differ from what the
@@ -1322,8 +1694,10 @@ module tb_seq;
   function automatic void step_log_cmd(int d, logic [7:0] cmd);
     int id;
     id = die_job(d);
-    if (cmd == 8'h00 && id < 0 && rr_die[d] < 0) fail($sformatf("die %0d: array read without a job", d));
-    if (cmd == 8'h30) read_confirm(d, id);
+    if (cmd == 8'h00 && id < 0 && rr_die[d] < 0 && mr_state[d] == MR_NONE)
+      fail($sformatf("die %0d: array read without a job", d));
+    if (cmd == 8'h30 && mr_enter[d] >= 0 && u_dut.mr_act[d]) mr_confirm(d);
+    else if (cmd == 8'h30) read_confirm(d, id);
     if (id >= 0 && cmd == 8'h05 && page_owner[d] == id) jobs[id].col_sets++;
   endfunction
 
@@ -1334,6 +1708,10 @@ module tb_seq;
     int len;
     int col;
     int want;
+    if (page_owner[d] == PG_MEMBER) begin
+      mr_dout_check(d, nbytes);
+      return;
+    end
     if (page_owner[d] <= -2) begin
       rr_dout_check(d, nbytes);
       return;
@@ -1404,6 +1782,7 @@ module tb_seq;
       if (chan_rst) begin
         strm_slot_cur = -1;
         strm_is_rr = 0;
+        strm_is_mr = 0;
       end
       chan_rst = chan_rst_nxt;
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -1414,6 +1793,7 @@ module tb_seq;
       alloc_drive();
       rr_drive();
       disp_drive();
+      xor_drive();
       jobend_ready = ($urandom % 3) != 0;
       #1;
       mark_events();
@@ -1424,6 +1804,7 @@ module tb_seq;
       rr_sample();
       disp_sample();
       jobend_sample();
+      xor_sample();
       check_die_idle();
       check_abort_start();
       check_park_abort();
@@ -1455,7 +1836,8 @@ module tb_seq;
     end
     if (park_idle_die >= 0) begin
       park_idle_checks++;
-      if (!die_idle[park_idle_die])
+      // a member read that waits for the die goes ahead of the parked job
+      if (!die_idle[park_idle_die] && !u_dut.mr_wait[park_idle_die] && !u_dut.mr_act[park_idle_die])
         fail($sformatf("die %0d not idle in the cycle after its park event was taken", park_idle_die));
     end
     park_idle_die = park_idle_next;
@@ -1479,7 +1861,7 @@ module tb_seq;
     int n;
     n = 0;
     while ((jobs_ended < jobs_made || pend_valid || busy || rst_busy || slots_held > 0 || rr_list.size() > 0
-            || rr_later.size() > 0 || rr_open_count > 0) && n < limit) begin
+            || rr_later.size() > 0 || rr_open_count > 0 || mr_open() > 0) && n < limit) begin
       @(negedge clk);
       n++;
     end
@@ -1715,6 +2097,9 @@ module tb_seq;
     if (!$value$plusargs("rst_gap=%d", rst_gap)) rst_gap = 1000;
     if (!$value$plusargs("inject=%d", inject)) inject = 0;
     if (!$value$plusargs("hit_park=%d", hit_park)) hit_park = 0;
+    if (!$value$plusargs("xor_cancel=%d", xor_cancel_pct)) xor_cancel_pct = 0;
+    if (!$value$plusargs("xor_refuse=%d", xor_refuse_pct)) xor_refuse_pct = 0;
+    if (!$value$plusargs("share=%d", share)) share = 1;
 
     chan_rst = 0;
     chan_rst_nxt = 0;
@@ -1740,6 +2125,15 @@ module tb_seq;
     rr_valid = 0;
     rr_offer = '0;
     rr_drop_ready = 0;
+    xor_share = 5'd1;
+    die_wait = '0;
+    mr_valid = 0;
+    mr = '0;
+    xcancel = 0;
+    xcancel_num = '0;
+    ask_ready = 0;
+    grant_valid = 0;
+    grant = '0;
     if (test_name == "rr_ptype") shared_retry();
     else randomize_retry(test_name == "ofs" ? 40 : 70);
     for (int d = 0; d < NDIE; d++) begin
@@ -1751,7 +2145,11 @@ module tb_seq;
       rr_since[d] = -1;
       page_owner[d] = -1;
       last_sel[d] = -1;
+      mr_state[d] = MR_NONE;
+      mr_enter[d] = -1;
     end
+    mr_free_die = -1;
+    xnum = '0;
     foreach (slot_state[s]) slot_state[s] = SL_FREE;
     ack_wait = -1;
     strm_slot_cur = -1;
@@ -1786,6 +2184,8 @@ module tb_seq;
       "abort":   scenario_abort();
       "meta":    scenario_meta();
       "rr", "rr_ptype": scenario_rr();
+      "xor":     scenario_xor();
+      "xor_share": scenario_xor_share();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -22,6 +22,7 @@ module tb_synd;
     logic [63:0]          word0;
     logic [63:0]          word1;
     bit                   dbl;
+    xor_tag_t             xtag;
   } expect_t;
 
   typedef struct {
@@ -44,6 +45,7 @@ module tb_synd;
   bit sync_mode = 1'b0;
   bit meta_stall = 1'b0;
   bit meta_only = 1'b0;
+  int xor_pct = 0;  // share of sectors sent as rebuild members
   int errors = 0;
 
   // DUTS
@@ -60,6 +62,9 @@ module tb_synd;
   logic [SLOT_W-1:0]      pass_slot [NUM_CHAN];
   logic [NUM_CHAN-1:0]    res_valid;
   synd_res_t              res [NUM_CHAN];
+  xor_tag_t               xtag [NUM_CHAN];
+  logic [NUM_CHAN-1:0]    msynd_valid;
+  xor_synd_t              msynd [NUM_CHAN];
 
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_dut
     ilc_synd u_dut (
@@ -67,6 +72,7 @@ module tb_synd;
       .i_rst_n      (rst_n),
       .i_strm       (strm[c]),
       .i_strm_ctx   (ctx[c]),
+      .i_strm_xor   (xtag[c]),
       .o_snap_valid (snap_valid[c]),
       .i_snap_ready (snap_ready[c]),
       .o_snap_slot  (snap_slot[c]),
@@ -77,7 +83,9 @@ module tb_synd;
       .o_pass_valid (pass_valid[c]),
       .o_pass_slot  (pass_slot[c]),
       .o_res_valid  (res_valid[c]),
-      .o_res        (res[c])
+      .o_res        (res[c]),
+      .o_msynd_valid (msynd_valid[c]),
+      .o_msynd       (msynd[c])
     );
   end
 
@@ -129,6 +137,8 @@ module tb_synd;
   int      dbl_count = 0;
   int      meta_only_count = 0;
   int      soft_count = 0;
+  int      member_count = 0;
+  int      member_first_count = 0;
   bit      done [NUM_CHAN];
 
   // Builds one sector in the reference model and returns its flash bytes.
@@ -247,20 +257,37 @@ module tb_synd;
     int           slot;
 
     for (int n = 0; n < sectors; n++) begin
+      xor_tag_t tag;
       plan = sync_mode ? plans[n] : random_plan();
       slot = int'($urandom_range(NUM_SLOTS - 1));
+      // A rebuild member is a normal read in the target's mode, with the
+      // target's context, whatever its read kind.
+      tag = '0;
+      if (int'($urandom_range(99)) < xor_pct) begin
+        plan.mode.kind = KIND_NORMAL;
+        tag.valid = 1'b1;
+        tag.first = 1'($urandom_range(1));
+        tag.slot = SLOT_W'(slot);
+        tag.num = XNUM_W'($urandom());
+      end
       build_sector(c, plan, slot, ex);
+      ex.xtag = tag;
+      if (tag.valid) begin
+        ex.pass = 1'b0;
+        member_count++;
+        if (tag.first) member_first_count++;
+      end
       last = int'(flash_bytes(plan.mode)) - 1;
       first = (plan.mode.kind == KIND_META) ? int'(code_bytes(plan.mode)) : 0;
       // Soft reads before the centre read only feed the soft store, so they
       // must leave no result, snapshot or metadata.
-      keep_q[c].push_back(plan.rkind != RK_SOFT);
-      if (plan.rkind != RK_SOFT) begin
+      keep_q[c].push_back(tag.valid || plan.rkind != RK_SOFT);
+      if (tag.valid || plan.rkind != RK_SOFT) begin
         meta_q[c].push_back(ex);
         res_q[c].push_back(ex);
         if (ex.snap) snap_q[c].push_back(ex);
       end
-      if (plan.rkind == RK_SOFT) soft_count++;
+      if (plan.rkind == RK_SOFT && !tag.valid) soft_count++;
       else if (plan.mode.kind == KIND_META) meta_only_count++;
       else if (ex.zero) clean_count++;
       else dirty_count++;
@@ -287,6 +314,7 @@ module tb_synd;
           beat.meta_mask[k] = (pos + k) >= int'(code_bytes(plan.mode));
         end
         if (beat.sof) begin
+          xtag[c] <= tag;
           ctx[c] <= '{job: JOB_W'($urandom()), queue: QUEUE_W'($urandom()), chan: CHAN_W'(c),
                       die: DIE_W'($urandom()), ptype: PTYPE_W'($urandom()), row: ROW_W'($urandom()),
                       sector: SECT_W'(n), rel: SECT_W'(n), mode: plan.mode, rkind: plan.rkind};
@@ -296,6 +324,9 @@ module tb_synd;
         strm[c] <= '0;
         pos += n_bytes;
       end
+      // The tag is held to eof only, so a stale one must not matter.
+      xtag[c] <= '{valid: 1'b0, first: 1'($urandom()), slot: SLOT_W'($urandom()),
+                   num: XNUM_W'($urandom())};
       if (!sync_mode && $urandom_range(3) == 0) repeat ($urandom_range(40, 1)) @(posedge clk);
     end
     done[c] = 1'b1;
@@ -315,7 +346,11 @@ module tb_synd;
         end
 
         // Results come only after their metadata and snapshot were taken.
-        if (res_valid[c]) begin
+        if (res_valid[c] && msynd_valid[c]) begin
+          $error("ch%0d: result and member syndromes in one cycle", c);
+          errors++;
+        end
+        if (res_valid[c] || msynd_valid[c]) begin
           expect_t ex;
           longint  eof_cycle;
           if (res_q[c].size() == 0) begin
@@ -324,7 +359,18 @@ module tb_synd;
           end else begin
             ex = res_q[c].pop_front();
             eof_cycle = eof_q[c].pop_front();
-            if (int'(res[c].slot) != ex.slot || res[c].zero != ex.zero || res[c].meta_dbl != ex.dbl
+            if (msynd_valid[c] != ex.xtag.valid) begin
+              $error("ch%0d: %s for a sector %s", c, msynd_valid[c] ? "member syndromes" : "result",
+                     ex.xtag.valid ? "of a rebuild member" : "that is no member");
+              errors++;
+            end else if (msynd_valid[c]) begin
+              if (msynd[c].num != ex.xtag.num || msynd[c].zero != ex.zero
+                  || msynd[c].meta_dbl != ex.dbl) begin
+                $error("ch%0d: member syndromes num %0d zero %0b dbl %0b, expected num %0d zero %0b dbl %0b",
+                       c, msynd[c].num, msynd[c].zero, msynd[c].meta_dbl, ex.xtag.num, ex.zero, ex.dbl);
+                errors++;
+              end
+            end else if (int'(res[c].slot) != ex.slot || res[c].zero != ex.zero || res[c].meta_dbl != ex.dbl
                 || res[c].rkind != ex.rkind) begin
               $error("ch%0d: result slot %0d zero %0b dbl %0b rkind %s, expected slot %0d zero %0b dbl %0b rkind %s",
                      c, res[c].slot, res[c].zero, res[c].meta_dbl, res[c].rkind.name(), ex.slot, ex.zero,
@@ -366,6 +412,11 @@ module tb_synd;
             errors++;
           end else begin
             ex = meta_q[c].pop_front();
+            if (meta[c].rebuild != ex.xtag.valid || meta[c].acc != (ex.xtag.valid && !ex.xtag.first)) begin
+              $error("ch%0d: metadata rebuild %0b acc %0b, expected %0b %0b", c, meta[c].rebuild,
+                     meta[c].acc, ex.xtag.valid, ex.xtag.valid && !ex.xtag.first);
+              errors++;
+            end
             if (int'(meta[c].slot) != ex.slot || meta[c].meta.word0 != ex.word0
                 || meta[c].meta.word1 != ex.word1 || meta[c].meta.dbl != ex.dbl) begin
               $error("ch%0d: metadata slot %0d %h %h dbl %0b, expected slot %0d %h %h dbl %0b", c,
@@ -418,12 +469,14 @@ module tb_synd;
     sync_mode = $test$plusargs("sync");
     meta_stall = $test$plusargs("meta_stall");
     meta_only = $test$plusargs("meta_only");
+    void'($value$plusargs("xor=%d", xor_pct));
     void'($urandom(seed));
     plans = new[sectors];
     foreach (plans[n]) plans[n] = random_plan();
     for (int c = 0; c < NUM_CHAN; c++) begin
       strm[c] = '0;
       ctx[c] = '0;
+      xtag[c] = '0;
       meta_taken[c] = 0;
       snap_taken[c] = 0;
       res_seen[c] = 0;
@@ -452,6 +505,13 @@ module tb_synd;
     end
     $display("sectors: %0d clean, %0d with errors, %0d metadata only, %0d soft, %0d double metadata errors",
              clean_count, dirty_count, meta_only_count, soft_count, dbl_count);
+    if (xor_pct > 0) begin
+      $display("rebuild members: %0d, %0d of them first", member_count, member_first_count);
+      if (member_count == 0 || member_first_count == 0 || member_first_count == member_count) begin
+        $error("rebuild members not sent in both kinds");
+        errors++;
+      end
+    end
     if (!meta_stall) begin
       string verdict;
       verdict = (pass_max <= PASS_LIMIT) ? "MET" : "MISSED";

@@ -256,6 +256,7 @@ module tb_wr;
   bit          sec_err [int];
   bit          sec_dbl [int];
   bit          sec_recov [int];
+  bit          sec_rebuilt [int];
   int          sec_bits [int];
   bit          sec_freed [int];
   int          slot_key [NUM_SLOTS];
@@ -454,8 +455,10 @@ module tb_wr;
             $error("job %0d rel %0d meta_dbl %0b", wdone.job, wdone.rel, wdone.meta_dbl);
             errors++;
           end
-          if (wdone.recovered != sec_recov[key] || int'(wdone.bits) != sec_bits[key]) begin
-            $error("job %0d rel %0d recovered %0b bits %0d", wdone.job, wdone.rel, wdone.recovered, wdone.bits);
+          if (wdone.recovered != sec_recov[key] || wdone.rebuilt != sec_rebuilt[key]
+              || int'(wdone.bits) != sec_bits[key]) begin
+            $error("job %0d rel %0d recovered %0b rebuilt %0b bits %0d", wdone.job, wdone.rel, wdone.recovered,
+                   wdone.rebuilt, wdone.bits);
             errors++;
           end
           if (!sec_freed[key]) begin
@@ -638,6 +641,7 @@ module tb_wr;
     sec_err[key] = 1'b0;
     sec_dbl[key] = meta.dbl;
     sec_recov[key] = use_rec && chance(50);
+    sec_rebuilt[key] = sec_recov[key] && chance(40);
     sec_bits[key] = use_rec ? rand_range(0, 255) : 0;
     sec_freed[key] = 1'b0;
     slot_key[slot] = key;
@@ -672,6 +676,7 @@ module tb_wr;
       rec_t r;
       r.slot = SLOT_W'(slot);
       r.recovered = sec_recov[key];
+      r.rebuilt = sec_rebuilt[key];
       r.bits = 8'(sec_bits[key]);
       rec_q.push_back(r);
     end else begin

@@ -1,2 +1,0 @@
--F rtl/common/common.f
--F rtl/xor/xor.f
