@@ -1121,9 +1121,49 @@ when it began. With the default S = 1 the member reads of a rebuild always
 in flight cost channels 1 to 3 at most 1/16 of their die time and of their
 bus time.
 
-While a rebuild is in flight, the allocator gives no shared slot in the
-accumulator's bank to a channel other than the one whose reserved slots that
-bank holds, so that bank sees at most one reserved fill besides the XOR fill.
+Member data-outs on a channel
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A member asks for the accumulator only while its channel runs no data-out
+program. From its ask to the last beat of its data-out, no job or re-read
+data-out program starts on the channel, and once it is granted its data-out
+program is the next program the channel starts. A data-out program that is
+already running is never cut. A job's data-out on the member's channel
+therefore waits at most for the member's wait for the accumulator, which
+the bank lease below bounds, and for the member's own data-out.
+
+Bank lease
+^^^^^^^^^^
+
+The accumulator's bank is the bank of the failed sector's slot, and its own
+channel is the channel whose reserved slots it holds (bank b belongs to
+channel b / 2). An XOR fill reads and writes every word it fills, so at the
+PHY's peak rate that bank cannot also take the fills of two or three other
+channels. While a rebuild is in flight, from the cycle its sector is taken
+from the wait list to the cycle its slot is released, the bank is leased:
+
+* A data-out of a job sector or a re-read into a slot of that bank, on any
+  channel other than the bank's own, starts only once it holds a lease, and
+  holds it to its last beat. Between the sectors of a page the next sector
+  waits for its lease as it waits for its slot, holding the die and the bus.
+  A soft read that does not fill its slot needs no lease, and neither do the
+  bank's own channel, a member's decode corrections and the check.
+* The block gives the bank either to one granted member for its data-out or
+  in leases to any number of data-outs, never both at once.
+* A data-out that was already running into the bank when the rebuild was
+  taken counts as leased until its last beat, so the first grant of the
+  rebuild waits for it.
+* Asks are served first asked, first served. A member's ask counts from the
+  cycle in which it could be granted but for leases (the member granted
+  before it has ended). Leases asked before that cycle or in it are granted
+  first, and leases asked later wait for that member's data-out to end. A
+  lease asked in the cycle in which a member is granted waits for that
+  member.
+
+A data-out that asks for a lease therefore waits at most for one leased
+data-out that was granted before it and one member's data-out, plus 32
+cycles. The bank then sees at most the fill of its own channel and either
+the XOR fill of one member or the fills of the other channels.
 
 Bound
 ^^^^^
@@ -1500,6 +1540,10 @@ These are the cases where requests meet on one address or resource.
      - taken one a cycle, round-robin over channels, and granted in the order taken, one member at a time
    * - a member read and a job, parked job or re-read of the same die
      - a running job is never cut; the re-read goes first, then the member read, then parked and new jobs, within the ``XOR_SHARE`` debt
+   * - a member's data-out and a job's or re-read's data-out on the same channel
+     - a running program is never cut; from the member's ask to its last beat no other data-out program starts on the channel
+   * - a member's accumulator ask and a lease ask of another channel's data-out into the accumulator's bank
+     - first asked, first served, with the member's ask counted from the cycle in which only leases keep it waiting; leases asked in that cycle go first
    * - ``XOR_GROUP`` written while a rebuild is in flight
      - the rebuild keeps the member set it found at its start; the join test and later rebuilds use the new value
    * - abort or channel reset of the target while a member is granted
