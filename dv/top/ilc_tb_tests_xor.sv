@@ -773,6 +773,8 @@ package ilc_tb_xor_pkg;
       if (!$value$plusargs("jobs=%d", per_die)) per_die = 12;
       if (!$value$plusargs("targets=%d", target_jobs)) target_jobs = 2;
       xor_setup();
+      // Three or four jobs listed on every loaded die, so that work waits there throughout
+      reg_write(q_reg(1, Q_OUT_LIMIT), 56);
       if ($value$plusargs("share=%d", share)) set_share(share);
       else share = 1;
       limit_pct = 100.0 * share / 16;
