@@ -133,7 +133,7 @@ model-vectors:
 	python3 dv/model/check_galois.py --write $(MODEL_VECTORS) --jobs $(JOBS)
 
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD)/mutants $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT))
+	python3 dv/mutants/run.py --build $(BUILD)/mutants $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT)) $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # Each fault of dv/mutants/planted.tsv on a copy of the tree, which its test must fail
 planted:

@@ -2,7 +2,8 @@
 """Draw mutant lines with shuf and pick a fault for each from a fixed list.
 
 The table is drawn once. A later call adds rows only for units given with
---add, and never redraws an existing row.
+--add, and never redraws an existing row. A new row names no test until
+run.py --measure finds the cheapest test that kills it.
 """
 import argparse
 import csv
@@ -14,7 +15,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "note"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "sim", "seconds", "note"]
 
 # Fixed operator list, tried in this order on the drawn line.
 OPERATORS = [
@@ -133,7 +134,7 @@ def main():
         tested = os.path.basename(rel)[len("ilc_"):-len(".sv")].split("_")[0]
         rows.append(dict(id=next_id, unit=tested, file=rel, line=number,
                          cls="control" if (unit, rel, number, text) in control else "data",
-                         old=old.strip(), new=new.strip(), test=f"^unit\\.{tested}\\.", note=""))
+                         old=old.strip(), new=new.strip(), test="", sim="p", seconds="", note=""))
         next_id += 1
 
     with open(TABLE, "w", newline="") as handle:
