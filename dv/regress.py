@@ -477,8 +477,9 @@ def main():
         # gives it slots. With --first-fail the batch ends at its first
         # failed run, and the shortest runs go first, so that a fault that
         # any run would show costs one short run.
+        # Runs listed at 0.0 s make a work of zero, which takes one slot.
         work = sum(estimates.run(t) for t in runs)
-        lanes = max(1, min(len(runs), opts.jobs, round(opts.jobs * work / total)))
+        lanes = max(1, min(len(runs), opts.jobs, round(opts.jobs * work / total) if total > 0 else 1))
         if opts.first_fail:
             ordered = sorted(runs, key=lambda t: estimates.run(t))
         else:
