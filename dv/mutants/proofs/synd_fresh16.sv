@@ -6,6 +6,7 @@ module miter
   input logic      rst_n,
   input stream_t   strm,
   input sect_ctx_t ctx,
+  input xor_tag_t  strm_xor,
   input logic      snap_ready,
   input logic      meta_ready
 );
@@ -17,21 +18,25 @@ module miter
   meta_wr_t             g_meta, m_meta;
   logic                 g_pass_valid, m_pass_valid, g_res_valid, m_res_valid;
   synd_res_t            g_res, m_res;
+  logic                 g_msynd_valid, m_msynd_valid;
+  xor_synd_t            g_msynd, m_msynd;
 
   ilc_synd gold (
-    .i_clk(clk), .i_rst_n(rst_n), .i_strm(strm), .i_strm_ctx(ctx),
+    .i_clk(clk), .i_rst_n(rst_n), .i_strm(strm), .i_strm_ctx(ctx), .i_strm_xor(strm_xor),
     .o_snap_valid(g_snap_valid), .i_snap_ready(snap_ready), .o_snap_slot(g_snap_slot),
     .o_snap_synd(g_snap_synd), .o_meta_valid(g_meta_valid), .i_meta_ready(meta_ready),
     .o_meta(g_meta), .o_pass_valid(g_pass_valid), .o_pass_slot(g_pass_slot),
-    .o_res_valid(g_res_valid), .o_res(g_res)
+    .o_res_valid(g_res_valid), .o_res(g_res),
+    .o_msynd_valid(g_msynd_valid), .o_msynd(g_msynd)
   );
 
   ilc_synd_mut gate (
-    .i_clk(clk), .i_rst_n(rst_n), .i_strm(strm), .i_strm_ctx(ctx),
+    .i_clk(clk), .i_rst_n(rst_n), .i_strm(strm), .i_strm_ctx(ctx), .i_strm_xor(strm_xor),
     .o_snap_valid(m_snap_valid), .i_snap_ready(snap_ready), .o_snap_slot(m_snap_slot),
     .o_snap_synd(m_snap_synd), .o_meta_valid(m_meta_valid), .i_meta_ready(meta_ready),
     .o_meta(m_meta), .o_pass_valid(m_pass_valid), .o_pass_slot(m_pass_slot),
-    .o_res_valid(m_res_valid), .o_res(m_res)
+    .o_res_valid(m_res_valid), .o_res(m_res),
+    .o_msynd_valid(m_msynd_valid), .o_msynd(m_msynd)
   );
 
   // MATCHING STATE
@@ -49,9 +54,11 @@ module miter
                         && (g_snap_synd == m_snap_synd) && (g_meta_valid == m_meta_valid)
                         && (g_meta == m_meta) && (g_pass_valid == m_pass_valid)
                         && (g_pass_slot == m_pass_slot) && (g_res_valid == m_res_valid)
-                        && (g_res == m_res);
+                        && (g_res == m_res) && (g_msynd_valid == m_msynd_valid)
+                        && (g_msynd == m_msynd);
 
-  assign same_regs = (gold.strm_r == gate.strm_r) && (gold.put_r == gate.put_r)
+  assign same_regs = (gold.strm_r == gate.strm_r) && (gold.xtag_r == gate.xtag_r)
+                     && (gold.put_r == gate.put_r)
                      && (gold.take_r == gate.take_r)
                      && (gold.meta_base_r == gate.meta_base_r) && (gold.tsel_r == gate.tsel_r)
                      && (gold.rkind_r == gate.rkind_r)
@@ -64,10 +71,12 @@ module miter
                      && (gold.info_a_r.rkind == gate.info_a_r.rkind)
                      && (gold.info_a_r.tsel == gate.info_a_r.tsel)
                      && (gold.info_a_r.pass_ok == gate.info_a_r.pass_ok)
+                     && (gold.info_a_r.xtag == gate.info_a_r.xtag)
                      && (gold.info_b_r.slot == gate.info_b_r.slot)
                      && (gold.info_b_r.rkind == gate.info_b_r.rkind)
                      && (gold.info_b_r.tsel == gate.info_b_r.tsel)
                      && (gold.info_b_r.pass_ok == gate.info_b_r.pass_ok)
+                     && (gold.info_b_r.xtag == gate.info_b_r.xtag)
                      && (gold.meta_b_r == gate.meta_b_r)
                      && (gold.snap_full_r == gate.snap_full_r)
                      && (gold.snap_slot_r == gate.snap_slot_r)
@@ -80,6 +89,8 @@ module miter
                      && (gold.meta_done_r == gate.meta_done_r)
                      && (gold.snap_queued_r == gate.snap_queued_r)
                      && (gold.res_valid_r == gate.res_valid_r)
+                     && (gold.msynd_valid_r == gate.msynd_valid_r)
+                     && (gold.res_num_r == gate.res_num_r)
                      && (gold.pass_valid_r == gate.pass_valid_r)
                      && (gold.res_slot_r == gate.res_slot_r)
                      && (gold.res_rkind_r == gate.res_rkind_r)
