@@ -90,6 +90,10 @@ def follow(row, write_rows):
     short = commit[:8]
     if moved is None:
         old_start, old_len, new_start, new_len = hunk
+        if new_len == 0:
+            print(f"GONE      row {row['id']}: {row['file']}:{line} (at {short}) was removed with "
+                  f"lines {old_start}-{old_start + old_len - 1}; equal text in the file at {equal or 'no line'}")
+            return False
         inside = [n for n in equal if new_start <= n < new_start + new_len]
         print(f"AMBIGUOUS row {row['id']}: {row['file']}:{line} (at {short}) lies in a changed block, "
               f"old {old_start}-{old_start + old_len - 1}, new {new_start}-{new_start + new_len - 1}; "
@@ -100,8 +104,8 @@ def follow(row, write_rows):
               f"which does not hold the row's text")
         return False
 
-    # The lines around a kept line should be kept too; a line kept alone in
-    # rewritten code may be a different statement with equal text.
+    # A line kept alone in rewritten code may be another statement with equal
+    # text, so the kept lines around it are counted too.
     around = [n for n in range(line - CONTEXT, line + CONTEXT + 1) if n != line and n > 0]
     kept = sum(1 for n in around if new_line(n)[0] is not None)
     weak = "" if kept == len(around) else f" (only {kept} of {len(around)} neighbouring lines kept: check it)"
