@@ -35,7 +35,6 @@ module ilc_buf_alloc
   localparam int SHARED = SLOTS - NUM_CHAN * RSV_CHAN;
   localparam int SH_CANDS = NUM_CHAN;
   localparam int SCNT_W = 6;
-  localparam int RSV_IDX_W = RSV_BANK > 1 ? $clog2(RSV_BANK) : 1;
   localparam int LIST_DEPTH = 1 << $clog2(SHARED);
   localparam int LIST_W = $clog2(LIST_DEPTH);
   localparam int LCNT_W = $clog2(SHARED + 1);
@@ -62,15 +61,6 @@ module ilc_buf_alloc
 
   function automatic logic [SLOT_W-1:0] slot_of(logic [BANK_W-1:0] bank, logic [SLOT_W-1:0] idx);
     return SLOT_W'(bank) * SLOT_W'(BANK_SLOTS) + idx;
-  endfunction
-
-  function automatic logic [RSV_IDX_W-1:0] first_set(logic [RSV_BANK-1:0] bits);
-    logic [RSV_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = RSV_BANK - 1; i >= 0; i--) begin
-      if (bits[i]) idx = RSV_IDX_W'(i);
-    end
-    return idx;
   endfunction
 
   // The free list starts with the shared slots taken bank by bank.
@@ -178,8 +168,8 @@ module ilc_buf_alloc
         rsv_valid_r[c] <= (free_even != '0) || (free_odd != '0);
         rsv_room_r[c] <= rsv_room[c];
         rsv_odd_r[c] <= use_odd;
-        rsv_slot_r[c] <= use_odd ? slot_of(BANK_ODD, SLOT_W'(first_set(free_odd)))
-                                 : slot_of(BANK_EVEN, SLOT_W'(first_set(free_even)));
+        rsv_slot_r[c] <= use_odd ? slot_of(BANK_ODD, SLOT_W'(low_index(LOW_BITS'(free_odd))))
+                                 : slot_of(BANK_EVEN, SLOT_W'(low_index(LOW_BITS'(free_even))));
       end
     end
   end
@@ -521,33 +511,19 @@ module ilc_buf_alloc
   // action has changed since. The pairs are searched in groups, so the pick
   // takes two short priority encoders instead of one across every pair.
   function automatic logic [MEMBER_W-1:0] first_member(logic [MEMBERS-1:0] bits);
-    logic [MEMBER_W-1:0] idx;
-    idx = '0;
-    for (int i = MEMBERS - 1; i >= 0; i--) begin
-      if (bits[i]) idx = MEMBER_W'(i);
-    end
-    return idx;
+    return MEMBER_W'(low_index(LOW_BITS'(bits)));
   endfunction
 
   function automatic logic [GROUP_W-1:0] first_group(logic [GROUPS-1:0] bits);
-    logic [GROUP_W-1:0] idx;
-    idx = '0;
-    for (int i = GROUPS - 1; i >= 0; i--) begin
-      if (bits[i]) idx = GROUP_W'(i);
-    end
-    return idx;
+    return GROUP_W'(low_index(LOW_BITS'(bits)));
   endfunction
 
   function automatic logic [MEMBERS-1:0] first_member_hot(logic [MEMBERS-1:0] bits);
-    logic [MEMBERS-1:0] hot;
-    for (int i = 0; i < MEMBERS; i++) hot[i] = bits[i] && (bits & MEMBERS'((1 << i) - 1)) == '0;
-    return hot;
+    return MEMBERS'(low_onehot(LOW_BITS'(bits)));
   endfunction
 
   function automatic logic [GROUPS-1:0] first_group_hot(logic [GROUPS-1:0] bits);
-    logic [GROUPS-1:0] hot;
-    for (int i = 0; i < GROUPS; i++) hot[i] = bits[i] && (bits & GROUPS'((1 << i) - 1)) == '0;
-    return hot;
+    return GROUPS'(low_onehot(LOW_BITS'(bits)));
   endfunction
 
   always_comb begin

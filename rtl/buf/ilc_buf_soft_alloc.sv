@@ -15,17 +15,7 @@ module ilc_buf_soft_alloc
 );
 
   localparam int SOFT_SHARED = NUM_SOFT_SLOTS - SOFT_RSV;
-  localparam int SH_IDX_W = $clog2(SOFT_SHARED);
   localparam int HELD_W = $clog2(SOFT_SHARED + 1);
-
-  function automatic logic [SH_IDX_W-1:0] first_free(logic [SOFT_SHARED-1:0] free);
-    logic [SH_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = SOFT_SHARED - 1; i >= 0; i--) begin
-      if (free[i]) idx = SH_IDX_W'(i);
-    end
-    return idx;
-  endfunction
 
   // Round-robin search from a pointer
   function automatic logic [QUEUE_W:0] rr_first(logic [NUM_QUEUES-1:0] want, logic [QUEUE_W-1:0] ptr);
@@ -95,7 +85,7 @@ module ilc_buf_soft_alloc
     pick_valid = sh_found;
     pick_q = sh_q;
     pick_rsv = 1'b0;
-    pick_slot = SOFT_W'(SOFT_RSV) + SOFT_W'(first_free(sh_free));
+    pick_slot = SOFT_W'(SOFT_RSV) + SOFT_W'(low_index(LOW_BITS'(sh_free)));
     for (int c = SOFT_RSV - 1; c >= 0; c--) begin
       if (rsv_found[c]) begin
         pick_valid = 1'b1;

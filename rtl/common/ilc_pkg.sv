@@ -676,6 +676,32 @@ package ilc_pkg;
     return after;
   endfunction
 
+  // Lowest set bit of up to 64 requesters, as an index and as a one-hot
+  // vector. A narrower set is zero-extended and casts the result back, and
+  // an empty set gives index 0 and no bit.
+  localparam int LOW_BITS = 64;
+  localparam int LOW_W = $clog2(LOW_BITS);
+
+  function automatic logic [LOW_W-1:0] low_index(logic [LOW_BITS-1:0] bits);
+    logic [LOW_W-1:0] idx;
+    idx = '0;
+    for (int i = LOW_BITS - 1; i >= 0; i--) begin
+      if (bits[i]) idx = LOW_W'(i);
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [LOW_BITS-1:0] low_onehot(logic [LOW_BITS-1:0] bits);
+    logic [LOW_BITS-1:0] hot;
+    logic                seen;
+    seen = 1'b0;
+    for (int i = 0; i < LOW_BITS; i++) begin
+      hot[i] = bits[i] && !seen;
+      seen = seen || bits[i];
+    end
+    return hot;
+  endfunction
+
   // GF(2^14) multiply, polynomial basis.
   function automatic logic [GF_M-1:0] gf_mul(logic [GF_M-1:0] a, logic [GF_M-1:0] b);
     logic [GF_M-1:0] p;

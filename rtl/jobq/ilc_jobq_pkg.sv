@@ -223,14 +223,4 @@ package ilc_jobq_pkg;
     return c.bad || (sect_1k ? c.over_1k : c.over_512) || (meta_only ? !meta_en : c.seg_bad);
   endfunction
 
-  // Lowest set bit.
-  function automatic logic [JOB_W-1:0] first_one(logic [NUM_JOBS-1:0] v);
-    logic [JOB_W-1:0] idx;
-    idx = '0;
-    for (int i = NUM_JOBS - 1; i >= 0; i--) begin
-      if (v[i]) idx = JOB_W'(i);
-    end
-    return idx;
-  endfunction
-
 endpackage

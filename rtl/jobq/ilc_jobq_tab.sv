@@ -226,7 +226,7 @@ module ilc_jobq_tab
       if (i_kill_ready) kill_valid_r <= 1'b0;
       if (kill_pick) begin
         kill_valid_r <= 1'b1;
-        kill_job_r <= first_one(kill_cand);
+        kill_job_r <= JOB_W'(low_index(LOW_BITS'(kill_cand)));
       end
     end
   end
@@ -250,7 +250,7 @@ module ilc_jobq_tab
   // are released one a cycle, the lowest first, and stay allocated until then.
   always_comb begin
     release_any = |free_now;
-    release_job = first_one(free_now);
+    release_job = JOB_W'(low_index(LOW_BITS'(free_now)));
     free_load = !free_ok_r || i_take;
     free_pop = free_load && (free_count_r != '0);
     free_push = release_any && !(free_load && (free_count_r == '0));
@@ -303,8 +303,8 @@ module ilc_jobq_tab
       end
       if (release_any) alloc_r[release_job] <= 1'b0;
       if (kill_pick) begin
-        killed_r[first_one(kill_cand)] <= 1'b1;
-        wait_r[first_one(kill_cand)] <= 1'b0;
+        killed_r[JOB_W'(low_index(LOW_BITS'(kill_cand)))] <= 1'b1;
+        wait_r[JOB_W'(low_index(LOW_BITS'(kill_cand)))] <= 1'b0;
       end
       if (i_seg_done) begin
         segp_r[i_seg_job] <= 1'b0;
