@@ -336,7 +336,7 @@ module ilc_buf_alloc
   logic [NUM_CHAN-1:0]                 take_free_sh;   // shared takes without a hold
   logic [NUM_CHAN-1:0]                 take;
   logic [SLOT_W-1:0]                   take_slot [NUM_CHAN];
-  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] under;          // by lower takes, queues under their cap
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] under_r;        // by lower takes, queues under their cap
   logic [NUM_CHAN-1:0][NUM_CHAN-1:0]   req_under;      // by channel and lower takes of its queue
   logic [NUM_CHAN-1:0]                 rcv_block;
   logic [NUM_CHAN-1:0]                 holder;
@@ -361,16 +361,10 @@ module ilc_buf_alloc
 
   // Each queue's room is compared with its cap for every count of takes by
   // lower channels before the request selects it, so the chain across the
-  // channels only selects.
+  // channels only selects. The comparisons are registered with the counts.
   always_comb begin
-    for (int j = 0; j < NUM_CHAN; j++) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        under[j][q] = (SCNT_W + 1)'(shared_cnt_r[q]) + (SCNT_W + 1)'(j)
-                      < (SCNT_W + 1)'(shared_cap_r[q]);
-      end
-    end
     for (int c = 0; c < NUM_CHAN; c++) begin
-      for (int j = 0; j < NUM_CHAN; j++) req_under[c][j] = (req_queue_r[c] & under[j]) != '0;
+      for (int j = 0; j < NUM_CHAN; j++) req_under[c][j] = (req_queue_r[c] & under_r[j]) != '0;
       rcv_block[c] = (req_hot[c] & rcv_full_r) != '0;
       holder[c] = alloc_req[c] && (req_hot[c] & hold_r) != '0;
       holder_sh[c] = (req_hot[c] & hold_sh_r) != '0;
@@ -580,19 +574,19 @@ module ilc_buf_alloc
     give_sh = give && !cand_rsv;
   end
 
+  // The shared drops are counted as one population count per queue rather
+  // than by a chain of increments, because the count feeds the cap flags.
   always_comb begin
+    logic [NUM_QUEUES-1:0][NUM_DIES-1:0] drop_sh_pairs;
     drop_rsv_cnt = '0;
-    drop_sh_cnt = '0;
-    drop_sh_total = '0;
     for (int i = 0; i < NUM_DQ; i++) begin
       if (drop_r[i] && !hold_sh_r[i]) begin
         drop_rsv_cnt[chan_of_dq(i)] = drop_rsv_cnt[chan_of_dq(i)] + 1'b1;
       end
-      if (drop_r[i] && hold_sh_r[i]) begin
-        drop_sh_cnt[queue_of_dq(i)] = drop_sh_cnt[queue_of_dq(i)] + 1'b1;
-        drop_sh_total = drop_sh_total + 1'b1;
-      end
+      drop_sh_pairs[queue_of_dq(i)][i/NUM_QUEUES] = drop_r[i] && hold_sh_r[i];
     end
+    for (int q = 0; q < NUM_QUEUES; q++) drop_sh_cnt[q] = SCNT_W'($countones(drop_sh_pairs[q]));
+    drop_sh_total = LCNT_W'($countones(drop_r & hold_sh_r));
   end
 
   // A hold taken in the cycle its queue starts aborting is taken, not dropped.
@@ -737,12 +731,17 @@ module ilc_buf_alloc
   // also holds the queue's shared holds, so a hold taken leaves it as it is,
   // and a dropped hold leaves it one cycle after the drop. The takes come
   // last in the cycle, so they select among counts already stepped ahead.
+  // The cap flags are formed a cycle ahead from the count without this
+  // cycle's takes and hold, and from the cap port, which the cap register
+  // takes in the same edge. A decision follows a cycle with no decision and
+  // no hold, so its flags see exactly its own count and cap.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sh_rel_r <= '0;
       sh_rel_queue_r <= '0;
       sh_dec_r <= '0;
       shared_cnt_r <= '0;
+      under_r <= '0;
     end else begin
       sh_rel_r <= free_shared;
       sh_rel_queue_r <= free_queue;
@@ -756,7 +755,11 @@ module ilc_buf_alloc
           if (sh_rel_r[k] && sh_rel_queue_r[k] == QUEUE_W'(q)) dec = dec + 1'b1;
         end
         sh_dec_r[q] <= dec;
-        cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]) - drop_sh_cnt[q] + SCNT_W'(give_sh_queue[q]);
+        cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]) - drop_sh_cnt[q];
+        for (int j = 0; j < NUM_CHAN; j++) begin
+          under_r[j][q] <= (SCNT_W + 1)'(cnt) + (SCNT_W + 1)'(j) < (SCNT_W + 1)'(i_shared_cap[q]);
+        end
+        cnt = cnt + SCNT_W'(give_sh_queue[q]);
         for (int k = 0; k <= NUM_CHAN; k++) cnt_step[k] = cnt + SCNT_W'(k);
         takes = '0;
         for (int c = 0; c < NUM_CHAN; c++) begin
@@ -862,6 +865,22 @@ module ilc_buf_alloc
     $countones(busy_r & SHARED_MAP) + $countones(sh_rel_r) + dec_total(sh_dec_r)
       + $countones((hold_r | drop_r) & hold_sh_r) == shared_total(shared_cnt_r))
     else $error("ilc_buf_alloc: shared counts disagree with the busy slots and holds");
+
+  // The cap flags hold for decision cycles only.
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] under_now;
+
+  always_comb begin
+    for (int j = 0; j < NUM_CHAN; j++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        under_now[j][q] = (SCNT_W + 1)'(shared_cnt_r[q]) + (SCNT_W + 1)'(j)
+                          < (SCNT_W + 1)'(shared_cap_r[q]);
+      end
+    end
+  end
+
+  a_under_ahead: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide |-> (under_r == under_now))
+    else $error("ilc_buf_alloc: cap flags formed ahead differ from the decision's counts and caps");
   a_hold_count_sh: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(sh_hold_r) == $countones((hold_r | drop_r) & hold_sh_r))
     else $error("ilc_buf_alloc: shared hold count disagrees with the holds");
