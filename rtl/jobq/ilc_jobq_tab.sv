@@ -182,6 +182,9 @@ module ilc_jobq_tab
   logic [NUM_CHAN-1:0]                    disp_bad_r;     // offered job doomed or killed
   logic [NUM_CHAN-1:0]                    disp_take;
   logic [NUM_CHAN-1:0]                    take_r;         // offer taken in the last cycle, its pop due
+  logic [NUM_CHAN-1:0]                    disp_single_r;  // offered job is alone in its list
+  logic [NUM_CHAN-1:0][JOB_W-1:0]         disp_next_r;    // its successor
+  logic [NUM_CHAN-1:0]                    disp_next_bad_r; // and the successor's doomed or killed flag
 
   // KILLS
   logic                                   kill_valid_r;
@@ -401,13 +404,14 @@ module ilc_jobq_tab
   // bad exactly when its list's abort or channel reset is seen while it
   // waits. A new head brings its own flag, which is looked up only for the
   // one successor each channel pops and for the parked job. A job pushed
-  // into a list was clean in the cycle before.
+  // into a list was clean in the cycle before. The pop of a dispatched job
+  // selects the successor and flags registered with its offer.
   always_comb begin
     logic park_bad;
     park_bad = head_bad[park_job_r];
     for (int c = 0; c < NUM_CHAN; c++) begin
-      pop_single[c] = last_r[pop_job[c]];
-      pop_next_bad[c] = head_bad[pop_next[c]];
+      pop_single[c] = take_r[c] ? disp_single_r[c] : last_r[dead_job_r[c]];
+      pop_next_bad[c] = take_r[c] ? disp_next_bad_r[c] : head_bad[next_r[dead_job_r[c]]];
     end
     for (int g = 0; g < NUM_DIES; g++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -524,7 +528,30 @@ module ilc_jobq_tab
       end
       pop[c] = take_r[c] || dead_pop[c];
       pop_job[c] = take_r[c] ? disp_r[c].job : dead_job_r[c];
-      pop_next[c] = take_r[c] ? next_r[disp_r[c].job] : next_r[dead_job_r[c]];
+      pop_next[c] = take_r[c] ? disp_next_r[c] : next_r[dead_job_r[c]];
+    end
+  end
+
+  // The offered job's successor, its flag and its tail flag are looked up in
+  // the offer cycle as they will stand in the next one, with that cycle's
+  // list writes, so a pop in the cycle after the take only selects them. The
+  // successor's flag takes a cause that starts in the offer cycle, as its
+  // doomed flag will.
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (pend_r[c]) begin
+        logic [JOB_W-1:0] job;
+        logic [JOB_W-1:0] next;
+        logic             joined;
+        job = disp_r[c].job;
+        joined = push && tail_hit[job];
+        if (joined && !push_last) next = list_job_r;
+        else if (park_link_r && (park_link_job_r == job)) next = park_next_r;
+        else next = next_r[job];
+        disp_single_r[c] <= last_r[job] && !joined;
+        disp_next_r[c] <= next;
+        disp_next_bad_r[c] <= head_bad[next] || doom_now[next];
+      end
     end
   end
 
@@ -877,6 +904,11 @@ module ilc_jobq_tab
     a_park_link_pop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       park_link_r && pop[c] |-> (pop_job[c] != park_link_job_r))
       else $error("ilc_jobq_tab: parked job left its list before its successor was written");
+    a_pop_lookup: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_r[c] |-> (disp_single_r[c] == last_r[disp_r[c].job])
+                    && (disp_single_r[c] || ((disp_next_r[c] == next_r[disp_r[c].job])
+                                             && (disp_next_bad_r[c] == head_bad[next_r[disp_r[c].job]]))))
+      else $error("ilc_jobq_tab: successor looked up at the offer differs from the popped job's");
     a_disp_skip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[c] |-> (o_disp[c].skip == (parked_r[o_disp[c].job] ? skip_r[o_disp[c].job] : '0)))
       else $error("ilc_jobq_tab: skip of the offered job differs from its resume point");
