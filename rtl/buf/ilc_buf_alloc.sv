@@ -35,7 +35,6 @@ module ilc_buf_alloc
   localparam int SHARED = SLOTS - NUM_CHAN * RSV_CHAN;
   localparam int SH_CANDS = NUM_CHAN;
   localparam int SCNT_W = 6;
-  localparam int RSV_IDX_W = RSV_BANK > 1 ? $clog2(RSV_BANK) : 1;
   localparam int LIST_DEPTH = 1 << $clog2(SHARED);
   localparam int LIST_W = $clog2(LIST_DEPTH);
   localparam int LCNT_W = $clog2(SHARED + 1);
@@ -62,15 +61,6 @@ module ilc_buf_alloc
 
   function automatic logic [SLOT_W-1:0] slot_of(logic [BANK_W-1:0] bank, logic [SLOT_W-1:0] idx);
     return SLOT_W'(bank) * SLOT_W'(BANK_SLOTS) + idx;
-  endfunction
-
-  function automatic logic [RSV_IDX_W-1:0] first_set(logic [RSV_BANK-1:0] bits);
-    logic [RSV_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = RSV_BANK - 1; i >= 0; i--) begin
-      if (bits[i]) idx = RSV_IDX_W'(i);
-    end
-    return idx;
   endfunction
 
   // The free list starts with the shared slots taken bank by bank.
@@ -178,8 +168,8 @@ module ilc_buf_alloc
         rsv_valid_r[c] <= (free_even != '0) || (free_odd != '0);
         rsv_room_r[c] <= rsv_room[c];
         rsv_odd_r[c] <= use_odd;
-        rsv_slot_r[c] <= use_odd ? slot_of(BANK_ODD, SLOT_W'(first_set(free_odd)))
-                                 : slot_of(BANK_EVEN, SLOT_W'(first_set(free_even)));
+        rsv_slot_r[c] <= use_odd ? slot_of(BANK_ODD, SLOT_W'(low_index(LOW_BITS'(free_odd))))
+                                 : slot_of(BANK_EVEN, SLOT_W'(low_index(LOW_BITS'(free_even))));
       end
     end
   end
@@ -346,7 +336,7 @@ module ilc_buf_alloc
   logic [NUM_CHAN-1:0]                 take_free_sh;   // shared takes without a hold
   logic [NUM_CHAN-1:0]                 take;
   logic [SLOT_W-1:0]                   take_slot [NUM_CHAN];
-  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] under;          // by lower takes, queues under their cap
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] under_r;        // by lower takes, queues under their cap
   logic [NUM_CHAN-1:0][NUM_CHAN-1:0]   req_under;      // by channel and lower takes of its queue
   logic [NUM_CHAN-1:0]                 rcv_block;
   logic [NUM_CHAN-1:0]                 holder;
@@ -371,16 +361,10 @@ module ilc_buf_alloc
 
   // Each queue's room is compared with its cap for every count of takes by
   // lower channels before the request selects it, so the chain across the
-  // channels only selects.
+  // channels only selects. The comparisons are registered with the counts.
   always_comb begin
-    for (int j = 0; j < NUM_CHAN; j++) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        under[j][q] = (SCNT_W + 1)'(shared_cnt_r[q]) + (SCNT_W + 1)'(j)
-                      < (SCNT_W + 1)'(shared_cap_r[q]);
-      end
-    end
     for (int c = 0; c < NUM_CHAN; c++) begin
-      for (int j = 0; j < NUM_CHAN; j++) req_under[c][j] = (req_queue_r[c] & under[j]) != '0;
+      for (int j = 0; j < NUM_CHAN; j++) req_under[c][j] = (req_queue_r[c] & under_r[j]) != '0;
       rcv_block[c] = (req_hot[c] & rcv_full_r) != '0;
       holder[c] = alloc_req[c] && (req_hot[c] & hold_r) != '0;
       holder_sh[c] = (req_hot[c] & hold_sh_r) != '0;
@@ -521,33 +505,19 @@ module ilc_buf_alloc
   // action has changed since. The pairs are searched in groups, so the pick
   // takes two short priority encoders instead of one across every pair.
   function automatic logic [MEMBER_W-1:0] first_member(logic [MEMBERS-1:0] bits);
-    logic [MEMBER_W-1:0] idx;
-    idx = '0;
-    for (int i = MEMBERS - 1; i >= 0; i--) begin
-      if (bits[i]) idx = MEMBER_W'(i);
-    end
-    return idx;
+    return MEMBER_W'(low_index(LOW_BITS'(bits)));
   endfunction
 
   function automatic logic [GROUP_W-1:0] first_group(logic [GROUPS-1:0] bits);
-    logic [GROUP_W-1:0] idx;
-    idx = '0;
-    for (int i = GROUPS - 1; i >= 0; i--) begin
-      if (bits[i]) idx = GROUP_W'(i);
-    end
-    return idx;
+    return GROUP_W'(low_index(LOW_BITS'(bits)));
   endfunction
 
   function automatic logic [MEMBERS-1:0] first_member_hot(logic [MEMBERS-1:0] bits);
-    logic [MEMBERS-1:0] hot;
-    for (int i = 0; i < MEMBERS; i++) hot[i] = bits[i] && (bits & MEMBERS'((1 << i) - 1)) == '0;
-    return hot;
+    return MEMBERS'(low_onehot(LOW_BITS'(bits)));
   endfunction
 
   function automatic logic [GROUPS-1:0] first_group_hot(logic [GROUPS-1:0] bits);
-    logic [GROUPS-1:0] hot;
-    for (int i = 0; i < GROUPS; i++) hot[i] = bits[i] && (bits & GROUPS'((1 << i) - 1)) == '0;
-    return hot;
+    return GROUPS'(low_onehot(LOW_BITS'(bits)));
   endfunction
 
   always_comb begin
@@ -604,19 +574,19 @@ module ilc_buf_alloc
     give_sh = give && !cand_rsv;
   end
 
+  // The shared drops are counted as one population count per queue rather
+  // than by a chain of increments, because the count feeds the cap flags.
   always_comb begin
+    logic [NUM_QUEUES-1:0][NUM_DIES-1:0] drop_sh_pairs;
     drop_rsv_cnt = '0;
-    drop_sh_cnt = '0;
-    drop_sh_total = '0;
     for (int i = 0; i < NUM_DQ; i++) begin
       if (drop_r[i] && !hold_sh_r[i]) begin
         drop_rsv_cnt[chan_of_dq(i)] = drop_rsv_cnt[chan_of_dq(i)] + 1'b1;
       end
-      if (drop_r[i] && hold_sh_r[i]) begin
-        drop_sh_cnt[queue_of_dq(i)] = drop_sh_cnt[queue_of_dq(i)] + 1'b1;
-        drop_sh_total = drop_sh_total + 1'b1;
-      end
+      drop_sh_pairs[queue_of_dq(i)][i/NUM_QUEUES] = drop_r[i] && hold_sh_r[i];
     end
+    for (int q = 0; q < NUM_QUEUES; q++) drop_sh_cnt[q] = SCNT_W'($countones(drop_sh_pairs[q]));
+    drop_sh_total = LCNT_W'($countones(drop_r & hold_sh_r));
   end
 
   // A hold taken in the cycle its queue starts aborting is taken, not dropped.
@@ -761,12 +731,17 @@ module ilc_buf_alloc
   // also holds the queue's shared holds, so a hold taken leaves it as it is,
   // and a dropped hold leaves it one cycle after the drop. The takes come
   // last in the cycle, so they select among counts already stepped ahead.
+  // The cap flags are formed a cycle ahead from the count without this
+  // cycle's takes and hold, and from the cap port, which the cap register
+  // takes in the same edge. A decision follows a cycle with no decision and
+  // no hold, so its flags see exactly its own count and cap.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sh_rel_r <= '0;
       sh_rel_queue_r <= '0;
       sh_dec_r <= '0;
       shared_cnt_r <= '0;
+      under_r <= '0;
     end else begin
       sh_rel_r <= free_shared;
       sh_rel_queue_r <= free_queue;
@@ -780,7 +755,11 @@ module ilc_buf_alloc
           if (sh_rel_r[k] && sh_rel_queue_r[k] == QUEUE_W'(q)) dec = dec + 1'b1;
         end
         sh_dec_r[q] <= dec;
-        cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]) - drop_sh_cnt[q] + SCNT_W'(give_sh_queue[q]);
+        cnt = shared_cnt_r[q] - SCNT_W'(sh_dec_r[q]) - drop_sh_cnt[q];
+        for (int j = 0; j < NUM_CHAN; j++) begin
+          under_r[j][q] <= (SCNT_W + 1)'(cnt) + (SCNT_W + 1)'(j) < (SCNT_W + 1)'(i_shared_cap[q]);
+        end
+        cnt = cnt + SCNT_W'(give_sh_queue[q]);
         for (int k = 0; k <= NUM_CHAN; k++) cnt_step[k] = cnt + SCNT_W'(k);
         takes = '0;
         for (int c = 0; c < NUM_CHAN; c++) begin
@@ -886,6 +865,22 @@ module ilc_buf_alloc
     $countones(busy_r & SHARED_MAP) + $countones(sh_rel_r) + dec_total(sh_dec_r)
       + $countones((hold_r | drop_r) & hold_sh_r) == shared_total(shared_cnt_r))
     else $error("ilc_buf_alloc: shared counts disagree with the busy slots and holds");
+
+  // The cap flags hold for decision cycles only.
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] under_now;
+
+  always_comb begin
+    for (int j = 0; j < NUM_CHAN; j++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        under_now[j][q] = (SCNT_W + 1)'(shared_cnt_r[q]) + (SCNT_W + 1)'(j)
+                          < (SCNT_W + 1)'(shared_cap_r[q]);
+      end
+    end
+  end
+
+  a_under_ahead: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide |-> (under_r == under_now))
+    else $error("ilc_buf_alloc: cap flags formed ahead differ from the decision's counts and caps");
   a_hold_count_sh: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(sh_hold_r) == $countones((hold_r | drop_r) & hold_sh_r))
     else $error("ilc_buf_alloc: shared hold count disagrees with the holds");
