@@ -21,8 +21,6 @@ module ilc_buf_alloc
   input  logic [SLOT_W-1:0]                 i_free_slot [NUM_FREE],
   input  logic                              i_rcvmark_valid,
   input  logic [SLOT_W-1:0]                 i_rcvmark_slot,
-  input  logic                              i_acc_active,
-  input  logic [SLOT_W-1:0]                 i_acc_slot,
   output sect_ctx_t                         o_slot_ctx [SLOTS],
   output logic [SLOTS-1:0]                  o_slot_busy,
   output logic [NUM_DIES-1:0][NUM_QUEUES-1:0] o_park_wait,
@@ -790,12 +788,6 @@ module ilc_buf_alloc
       end
     end
   end
-
-  // BANK RULE
-  // The rebuild's accumulator is not yet kept out of other channels' shared slots.
-  logic acc_unused;
-
-  assign acc_unused = ^{i_acc_active, i_acc_slot};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -53,6 +53,14 @@ module ilc_seq
     output logic                    o_mend_valid,
     output xor_mend_t               o_mend,
 
+    // BANK LEASE
+    input  logic              i_lease_on,
+    input  logic [BANK_W-1:0] i_lease_bank,
+    output logic              o_lease_ask,
+    input  logic              i_lease_grant,
+    output logic              o_bank_use,
+    output logic              o_mlast,
+
     // SLOTS
     output logic                   o_alloc_req,
     output sect_ctx_t              o_alloc_ctx,
@@ -129,6 +137,9 @@ module ilc_seq
   logic       [    NDIE-1:0] mr_granted;
   xor_tag_t                  mr_tag        [NDIE];
   logic                      mdout;
+  logic                      dout_prog;
+  logic                      mhold;
+  logic       [    NDIE-1:0] mgo;
   logic                      col_take;
   logic       [   DIE_W-1:0] col_die;
   logic       [  SECT_W-1:0] col_sector;
@@ -153,6 +164,9 @@ module ilc_seq
   logic       [    NDIE-1:0] cand_reset;
   logic       [    NDIE-1:0] cand_read;
   logic       [    NDIE-1:0] cand_dout;
+  logic       [    NDIE-1:0] cand_dout_raw;
+  logic                      dout_want;
+  logic                      lease_ok;
   logic       [    NDIE-1:0] early_resume;
   logic       [    NDIE-1:0] early_read;
   logic                      start;
@@ -406,10 +420,15 @@ module ilc_seq
       cand_reset[d] = phase[d] == PH_RST;
       cand_read[d] = phase[d] == PH_READ
                      && (rr_act[d] ? !rr_abort[d] && !mr_cancel[d] : !aborting[d] && !rr_pend[d]);
-      cand_dout[d] = phase[d] == PH_DOUT
-                     && (rr_act[d] ? !mr_act[d] || mr_granted[d]
-                                   : !aborting[d] && !rr_pend[d] && (!meta_job[d] || hold_valid[d]));
-      cand_any[d] = cand_resume[d] || cand_reset[d] || cand_read[d] || cand_dout[d];
+      cand_dout_raw[d] = phase[d] == PH_DOUT
+                         && (rr_act[d] ? !mr_act[d] || mr_granted[d]
+                                       : !aborting[d] && !rr_pend[d] && (!meta_job[d] || hold_valid[d]));
+      cand_any[d] = cand_resume[d] || cand_reset[d] || cand_read[d] || cand_dout_raw[d];
+
+      // A member's ask holds back every other data-out program, and its
+      // grant every other program.
+      if (|mgo) cand_dout[d] = mgo[d];
+      else cand_dout[d] = cand_dout_raw[d] && (mr_act[d] || !mhold);
 
       // A cycle ahead: R/B# before its input register, and the start column
       // that moves a die from PH_LOAD to PH_READ
@@ -441,16 +460,17 @@ module ilc_seq
       .i_meta_job     (meta_job),
       .i_hold_valid   (hold_valid),
       .i_refused      (refused),
-      .i_cand_resume  (cand_resume),
-      .i_cand_reset   (cand_reset),
-      .i_cand_read    (cand_read),
+      .i_cand_resume  (|mgo ? '0 : cand_resume),
+      .i_cand_reset   (|mgo ? '0 : cand_reset),
+      .i_cand_read    (|mgo ? '0 : cand_read),
       .i_cand_dout    (cand_dout),
-      .i_early_resume (early_resume),
-      .i_early_read   (early_read),
+      .i_early_resume (|mgo ? '0 : early_resume),
+      .i_early_read   (|mgo ? '0 : early_read),
       .i_member       (mr_act),
       .i_eng_run      (eng_run),
       .i_eng_dout_at  (eng_dout_at),
       .i_eng_dout_free(eng_dout_free),
+      .i_lease_ok     (lease_ok),
       .o_start        (start),
       .o_start_die    (start_die),
       .o_start_hot    (start_hot),
@@ -471,6 +491,7 @@ module ilc_seq
       .o_run_more     (run_more),
       .o_run_job      (run_job),
       .o_col_step     (col_step),
+      .o_dout_want    (dout_want),
       .o_dout_issue   (dout_issue),
       .o_dout_skip    (dout_skip),
       .o_stop_abort   (stop_abort),
@@ -481,6 +502,7 @@ module ilc_seq
 
   // MEMBER READS
   assign mdout = eng_run && run_prog == PG_DOUT && |(run_hot & mr_act);
+  assign dout_prog = (eng_run && run_prog == PG_DOUT) || (start && start_prog == PG_DOUT);
 
   ilc_seq_xor #(
       .CHAN(CHAN)
@@ -515,12 +537,15 @@ module ilc_seq
       .i_mr_fail    (mr_fail),
       .i_mr_timeout (mr_timeout),
       .i_mdout      (mdout),
+      .i_dout_prog  (dout_prog),
       .o_enter_hot  (mr_hot),
       .o_enter      (mr_enter),
       .o_wait       (mr_wait),
       .o_cancel     (mr_cancel),
       .o_refuse     (mr_refuse),
       .o_granted    (mr_granted),
+      .o_mhold      (mhold),
+      .o_mgo        (mgo),
       .o_tag        (mr_tag)
   );
 
@@ -581,6 +606,36 @@ module ilc_seq
   end
 
   assign pend_reread = pend_ctx_r.rkind != RK_NORMAL;
+
+  // BANK LEASE
+  ilc_seq_lease #(
+      .CHAN(CHAN)
+  ) u_lease (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_chan_rst   (i_chan_rst),
+      .i_lease_on   (i_lease_on),
+      .i_lease_bank (i_lease_bank),
+      .o_lease_ask  (o_lease_ask),
+      .i_lease_grant(i_lease_grant),
+      .o_bank_use   (o_bank_use),
+      .o_mlast      (o_mlast),
+      .i_want       (dout_want),
+      .i_slot       (run_reread ? rr[run_die].slot : hold_slot[run_die]),
+      .i_member     (run_reread && mr_act[run_die]),
+      .i_issue      (dout_issue),
+      .i_pend       (pend_valid_r),
+      .i_pend_slot  (pend_slot_r),
+      .i_pend_member(pend_xor_r.valid),
+      .i_act        (act),
+      .i_act_slot   (act_slot),
+      .i_act_member (act_reread && mr_act[act_die]),
+      .i_tail       (tail),
+      .i_tail_slot  (tail_slot),
+      .i_tail_member(tail_reread && mr_act[tail_die]),
+      .i_member_eof (o_strm.valid && o_strm.eof && o_strm_xor.valid),
+      .o_lease_ok   (lease_ok)
+  );
 
   // STREAM
   ilc_seq_strm u_strm (

@@ -39,6 +39,7 @@ module ilc_seq_sched
     input logic i_eng_run,
     input logic i_eng_dout_at,
     input logic i_eng_dout_free,
+    input logic i_lease_ok,  // the sector at the data-out step needs no lease or holds one
 
     // PROGRAM START
     output logic                      o_start,
@@ -65,6 +66,7 @@ module ilc_seq_sched
 
     // DATA-OUT DECISIONS
     output logic [COL_W-1:0] o_col_step,
+    output logic             o_dout_want,  // a sector would issue but for its lease
     output logic             o_dout_issue,
     output logic             o_dout_skip,
     output logic             o_stop_abort,
@@ -308,7 +310,8 @@ module ilc_seq_sched
   assign park_now = (!run_hold && run_refused) || (run_rr_pend && !run_once_r);
   assign o_stop_park = i_eng_dout_at && o_run_more && o_run_job && !run_aborting && park_now;
   assign issue_ok = !run_aborting && run_hold && (!run_rr_pend || run_once_r);
-  assign o_dout_issue = i_eng_dout_free && o_run_more && (run_reread_r || issue_ok);
+  assign o_dout_want = i_eng_dout_at && o_run_more && (run_reread_r || issue_ok);
+  assign o_dout_issue = i_eng_dout_free && o_run_more && (run_reread_r || issue_ok) && i_lease_ok;
   assign o_col_step = run_col_r + COL_W'(run_len_r);
 
   // ASSERTIONS

@@ -39,6 +39,7 @@ module ilc_seq_xor
     input logic [DIES_PER_CHAN-1:0] i_mr_fail,  // member read ended without its stream
     input logic [DIES_PER_CHAN-1:0] i_mr_timeout,
     input logic i_mdout,  // a member's data-out program runs
+    input logic i_dout_prog,  // a data-out program runs or starts
 
     // TO THE DIES
     output logic     [DIES_PER_CHAN-1:0] o_enter_hot,
@@ -47,6 +48,8 @@ module ilc_seq_xor
     output logic     [DIES_PER_CHAN-1:0] o_cancel,
     output logic     [DIES_PER_CHAN-1:0] o_refuse,
     output logic     [DIES_PER_CHAN-1:0] o_granted,
+    output logic                         o_mhold,  // from a member's ask to its last beat
+    output logic     [DIES_PER_CHAN-1:0] o_mgo,  // granted member, its data-out program next
     output xor_tag_t                     o_tag      [DIES_PER_CHAN]
 );
 
@@ -167,7 +170,7 @@ module ilc_seq_xor
       grant_hit[d] = grant_valid_r && int'(grant_r.die) == d && asked_r[d] && grant_r.num == rec_r[d].num;
       o_refuse[d] = grant_hit[d] && !grant_r.ok && i_mr_act[d];
       ask_cand[d] = i_mr_act[d] && i_phase[d] == PH_DOUT && !raised[d] && !cancel_hit[d]
-                    && (bus_debt_r == '0 || !bus_wait);
+                    && !i_dout_prog && (bus_debt_r == '0 || !bus_wait);
     end
   end
 
@@ -293,6 +296,18 @@ module ilc_seq_xor
   assign o_wait = pend_r;
   assign o_granted = granted_r;
 
+  // CHANNEL ORDER
+  // No other data-out program starts from a member's ask to its last beat,
+  // and a granted member's data-out program starts before any other program.
+  // An ask never rises in the cycle a data-out program starts.
+  assign o_mhold = ask_valid_r || |((asked_r | granted_r) & i_mr_act);
+
+  always_comb begin
+    for (int d = 0; d < NDIE; d++) begin
+      o_mgo[d] = i_mr_act[d] && i_phase[d] == PH_DOUT && (granted_r[d] || (grant_hit[d] && grant_r.ok));
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_mr_chan :
@@ -315,6 +330,10 @@ module ilc_seq_xor
       grant_valid_r && grant_r.num == rec_r[grant_r.die].num && i_mr_act[grant_r.die]
       |-> asked_r[grant_r.die] && !granted_r[grant_r.die])
   else $error("ilc_seq_xor: accumulator answer for a member that did not ask");
+  a_ask_no_dout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_chan_rst)
+      $rose(o_ask_valid) |-> $past(!i_dout_prog))
+  else $error("ilc_seq_xor: accumulator ask raised while a data-out program runs");
   a_enter_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_enter_hot))
   else $error("ilc_seq_xor: two member reads enter in one cycle");

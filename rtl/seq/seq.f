@@ -7,4 +7,5 @@ ilc_seq_out.sv
 ilc_seq_alloc.sv
 ilc_seq_sched.sv
 ilc_seq_xor.sv
+ilc_seq_lease.sv
 ilc_seq.sv

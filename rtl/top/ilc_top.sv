@@ -350,8 +350,12 @@ module ilc_top
   xor_tag_t                           strm_xor [NUM_CHAN];
   logic [NUM_CHAN-1:0]                msynd_valid;
   xor_synd_t                          msynd [NUM_CHAN];
-  logic                               acc_active;
-  logic [SLOT_W-1:0]                  acc_slot;
+  logic                               lease_on;
+  logic [BANK_W-1:0]                  lease_bank;
+  logic [NUM_CHAN-1:0]                lease_ask;
+  logic [NUM_CHAN-1:0]                lease_grant;
+  logic [NUM_CHAN-1:0]                bank_use;
+  logic [NUM_CHAN-1:0]                mlast;
   logic                               mdec_req;
   xor_dec_t                           mdec;
   logic                               mdec_grant;
@@ -526,6 +530,12 @@ module ilc_top
       .i_grant        (grant),
       .o_mend_valid   (mend_valid[c]),
       .o_mend         (mend[c]),
+      .i_lease_on     (lease_on),
+      .i_lease_bank   (lease_bank),
+      .o_lease_ask    (lease_ask[c]),
+      .i_lease_grant  (lease_grant[c]),
+      .o_bank_use     (bank_use[c]),
+      .o_mlast        (mlast[c]),
       .o_alloc_req    (alloc_req[c]),
       .o_alloc_ctx    (alloc_ctx[c]),
       .i_alloc_ack    (alloc_ack[c]),
@@ -610,8 +620,6 @@ module ilc_top
     .i_park_end_dq  (park_end_dq),
     .i_strm         (strm),
     .i_strm_xor     (strm_xor),
-    .i_acc_active   (acc_active),
-    .i_acc_slot     (acc_slot),
     .i_snap_valid   (snap_valid),
     .o_snap_ready   (snap_ready),
     .i_snap_slot    (snap_slot),
@@ -790,8 +798,12 @@ module ilc_top
     .o_xres_valid     (xres_valid),
     .i_xres_ready     (xres_ready),
     .o_xres           (xres),
-    .o_acc_active     (acc_active),
-    .o_acc_slot       (acc_slot),
+    .o_lease_on       (lease_on),
+    .o_lease_bank     (lease_bank),
+    .i_lease_ask      (lease_ask),
+    .o_lease_grant    (lease_grant),
+    .i_bank_use       (bank_use),
+    .i_mlast          (mlast),
     .o_status         (xor_status),
     .o_count_valid    (xor_count_valid),
     .o_count_queue    (xor_count_queue),
@@ -1054,5 +1066,31 @@ module ilc_top
   assign o_m_awid = '0;
   assign o_m_awsize = 3'd4;
   assign o_m_awburst = 2'b01;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NUM_CHAN-1:0] lease_wait_r;
+  logic [NUM_CHAN-1:0] lease_own;
+
+  always_ff @(posedge i_clk) lease_wait_r <= lease_ask & ~lease_grant & ~gcfg.chan_reset;
+
+  assign lease_own = NUM_CHAN'(1) << (lease_bank >> 1);
+
+  a_lease_grant_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lease_grant & ~lease_ask & ~gcfg.chan_reset) == '0)
+  else $error("ilc_top: lease granted to a channel that did not ask");
+  a_lease_ask_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lease_wait_r & ~lease_ask & ~gcfg.chan_reset) == '0)
+  else $error("ilc_top: lease ask dropped before its grant");
+  a_lease_own_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lease_on && $past(lease_on) && $stable(lease_bank) |-> ((lease_ask & ~$past(lease_ask) & lease_own) == '0))
+  else $error("ilc_top: a channel asks for a lease of its own bank %0d", lease_bank);
+  a_lease_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lease_on |=> (bank_use == '0))
+  else $error("ilc_top: bank use shown with no bank leased");
+`endif
 
 endmodule

@@ -62,9 +62,15 @@ module ilc_xor
     input  logic     i_xres_ready,
     output xor_res_t o_xres,
 
-    // Bank rule, status and counts
-    output logic                      o_acc_active,
-    output logic        [ SLOT_W-1:0] o_acc_slot,
+    // Bank lease
+    output logic                      o_lease_on,
+    output logic        [ BANK_W-1:0] o_lease_bank,
+    input  logic        [NUM_CHAN-1:0] i_lease_ask,
+    output logic        [NUM_CHAN-1:0] o_lease_grant,
+    input  logic        [NUM_CHAN-1:0] i_bank_use,
+    input  logic        [NUM_CHAN-1:0] i_mlast,
+
+    // Status and counts
     output xor_status_t               o_status,
     output logic                      o_count_valid,
     output logic        [QUEUE_W-1:0] o_count_queue,
@@ -73,6 +79,8 @@ module ilc_xor
 
   localparam int ASKQ_W = $clog2(NUM_DIES);
   localparam int GCNT_W = XMEMBERS_W + 1;
+  localparam int LAG_W = 2;
+  localparam logic [LAG_W-1:0] LEASE_LAG = 2'd3;  // cycles from a lease grant to its bank use here
 
   typedef enum logic [2:0] {
     XS_IDLE  = 3'd0,
@@ -114,6 +122,8 @@ module ilc_xor
   xor_last_e cause_r;
   logic chk_ok_r;
   logic active_r;
+  logic mpri_r;  // the head member waits only for leases
+  logic lease_busy;
 
   // INPUT REGISTERS
   logic [XSHARE_W-1:0] share_r;
@@ -425,7 +435,7 @@ module ilc_xor
   xor_grant_t                grant_r;
 
   assign askq_pop = (state_r == XS_RUN) && !ask_stale && (askq_cnt_r != '0) &&
-      (drain_r || !cur_valid_r);
+      (drain_r || (!cur_valid_r && mpri_r && !lease_busy));
   assign head_live = out_r[askq_head] && !chan_reset_r[chan_of(askq_head)];
   assign give = askq_pop && head_live && !drain_r;
   assign refuse_head = askq_pop && head_live && drain_r;
@@ -506,6 +516,67 @@ module ilc_xor
   assign dec_end = mdec_res_valid_r && (mdec_res_r.num == num_r) && (state_r == XS_RUN) &&
       cur_valid_r && (cur_phase_r == CP_DEC_RUN);
   assign dec_fail = dec_end && !mdec_res_r.ok;
+
+  // BANK LEASE
+  // The head member's ask counts from the first cycle in which only leases
+  // keep it waiting. Until then every lease ask is granted in the cycle it
+  // is seen, so the leases asked before or in that cycle are already out,
+  // and the member is granted once they have ended. Later asks wait until
+  // the member's last beat.
+  logic                      head_wait;
+  logic                      acc_out_r;
+  logic                      lease_free;
+  logic       [NUM_CHAN-1:0] lease_grant_r;
+  logic       [NUM_CHAN-1:0] lease_give;
+  logic       [NUM_CHAN-1:0] use_r;
+  logic       [NUM_CHAN-1:0] mlast_r;
+  logic       [   LAG_W-1:0] lag_r         [NUM_CHAN];
+  logic       [  BANK_W-1:0] lease_bank_r;
+  logic       [NUM_CHAN-1:0] owner_hot;
+  logic                      acc_end;
+
+  assign head_wait = (state_r == XS_RUN) && (askq_cnt_r != '0) && !cur_valid_r && !drain_r;
+  assign owner_hot = NUM_CHAN'(1) << (lease_bank_r >> 1);
+
+  always_comb begin
+    lease_busy = (use_r & ~owner_hot) != '0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (lag_r[c] != '0) lease_busy = 1'b1;
+    end
+  end
+
+  assign lease_free = !mpri_r && !acc_out_r;
+  assign lease_give = lease_free ? (i_lease_ask & ~lease_grant_r) : '0;
+  assign acc_end = (mlast_r[chan_of(cur_gdie_r)] && cur_phase_r == CP_DOUT) || cur_timeout ||
+      cur_reset || cur_synd || !cur_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mpri_r        <= 1'b0;
+      acc_out_r     <= 1'b0;
+      lease_grant_r <= '0;
+      use_r         <= '0;
+      mlast_r       <= '0;
+      lease_bank_r  <= '0;
+      for (int c = 0; c < NUM_CHAN; c++) lag_r[c] <= '0;
+    end else begin
+      mpri_r        <= head_wait && !askq_pop;
+      lease_grant_r <= lease_give;
+      use_r         <= i_bank_use;
+      mlast_r       <= i_mlast;
+      if (take) lease_bank_r <= slot_bank(i_xw_slot[take_q]);
+      if (give) acc_out_r <= 1'b1;
+      else if (acc_end) acc_out_r <= 1'b0;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (lease_give[c]) lag_r[c] <= LEASE_LAG;
+        else if (lag_r[c] != '0) lag_r[c] <= lag_r[c] - LAG_W'(1);
+      end
+    end
+  end
+
+  assign o_lease_on    = active_r;
+  assign o_lease_bank  = lease_bank_r;
+  assign o_lease_grant = lease_grant_r;
 
   // DRAIN CAUSES
   // The lowest code wins among causes of one cycle, and the first cycle's
@@ -706,9 +777,6 @@ module ilc_xor
   assign o_xres.slot      = slot_r;
   assign o_xres.ok        = xres_ok;
 
-  assign o_acc_active     = active_r;
-  assign o_acc_slot       = slot_r;
-
   assign o_status.last    = last_r;
   assign o_status.num     = num_r;
   assign o_status.gdie    = target_r;
@@ -734,6 +802,9 @@ module ilc_xor
   end
 
   logic mend_on_asked;
+  logic [NUM_CHAN-1:0] lease_wait_r;
+
+  always_ff @(posedge i_clk) lease_wait_r <= i_lease_ask & ~o_lease_grant & ~i_chan_reset;
 
   always_comb begin
     mend_on_asked = 1'b0;
@@ -814,6 +885,24 @@ module ilc_xor
       o_xres
   )))
   else $error("ilc_xor: result changed before it was taken");
+  a_lease_or_member :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acc_out_r |-> (lease_grant_r == '0) && ((use_r & ~owner_hot) == '0))
+  else $error("ilc_xor: accumulator and a lease of bank %0d out at once", lease_bank_r);
+  a_give_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) give |-> mpri_r && !lease_busy)
+  else $error("ilc_xor: member granted while a lease is out");
+  a_lease_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_lease_grant & ~i_lease_ask & ~chan_reset_r) == '0)
+  else $error("ilc_xor: lease grant without its ask");
+  a_lease_ask_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lease_wait_r & ~i_lease_ask & ~i_chan_reset & ~chan_reset_r) == '0)
+  else $error("ilc_xor: lease ask dropped before its grant");
+  a_acc_with_member :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_out_r |-> cur_valid_r)
+  else $error("ilc_xor: accumulator out without a granted member");
   a_grant_one_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_xw_grant |-> !active_r)
   else $error("ilc_xor: second rebuild started while one is in flight");

@@ -75,8 +75,6 @@ module tb_buf;
   logic [NUM_SLOTS-1:0]               slot_busy;
   stream_t                            strm [NUM_CHAN];
   xor_tag_t                           strm_xor [NUM_CHAN];
-  logic                               acc_active;
-  logic [SLOT_W-1:0]                  acc_slot;
   logic [NUM_CHAN-1:0]                snap_valid;
   logic [NUM_CHAN-1:0]                snap_ready;
   logic [SLOT_W-1:0]                  snap_slot [NUM_CHAN];
@@ -148,8 +146,6 @@ module tb_buf;
     .i_park_end_dq  ('0),
     .i_strm         (strm),
     .i_strm_xor     (strm_xor),
-    .i_acc_active   (acc_active),
-    .i_acc_slot     (acc_slot),
     .i_snap_valid   (snap_valid),
     .o_snap_ready   (snap_ready),
     .i_snap_slot    (snap_slot),
@@ -1585,8 +1581,6 @@ module tb_buf;
     meta_valid = '0;
     mread_valid = 1'b0;
     mread_slot = '0;
-    acc_active = 1'b0;
-    acc_slot = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       strm[c] = '0;
       strm_xor[c] = '0;
