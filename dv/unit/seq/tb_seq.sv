@@ -69,6 +69,12 @@ module tb_seq;
   xor_grant_t            grant;
   logic                  mend_valid;
   xor_mend_t             mend;
+  logic                  lease_on;
+  logic [BANK_W-1:0]     lease_bank;
+  logic                  lease_ask;
+  logic                  lease_grant;
+  logic                  bank_use;
+  logic                  mlast;
   xor_tag_t              strm_xor;
 
   ilc_seq #(
@@ -113,6 +119,12 @@ module tb_seq;
     .i_grant        (grant),
     .o_mend_valid   (mend_valid),
     .o_mend         (mend),
+    .i_lease_on     (lease_on),
+    .i_lease_bank   (lease_bank),
+    .o_lease_ask    (lease_ask),
+    .i_lease_grant  (lease_grant),
+    .o_bank_use     (bank_use),
+    .o_mlast        (mlast),
     .o_alloc_req    (alloc_req),
     .o_alloc_ctx    (alloc_ctx),
     .i_alloc_ack    (alloc_ack),
@@ -159,6 +171,7 @@ module tb_seq;
   int    xor_cancel_pct;   // rebuilds drained by a cancel
   int    xor_refuse_pct;   // accumulator asks refused
   int    share;            // XOR_SHARE of the debt tests
+  int    lease_wait;       // longest wait of a lease grant, 0 for no lease
 
   // CHECK STATE
   int       errors;
@@ -1440,6 +1453,11 @@ module tb_seq;
     grant_valid = 0;
     grant = '0;
     for (int d = 0; d < NDIE; d++) begin
+      if (!grant_valid && mr_state[d] == MR_ASKED && cycle >= mr_answer_at[d] && lease_wait > 0 &&
+          lease_out()) begin
+        mr_answer_at[d] = cycle + 1;
+        member_waits++;
+      end
       if (!grant_valid && mr_state[d] == MR_ASKED && cycle >= mr_answer_at[d]) begin
         grant_valid = 1;
         grant.num = mr_rec[d].num;
@@ -1613,7 +1631,17 @@ module tb_seq;
       xcancel = 1;
     end
     for (int n = 0; n < 400000 && mr_open() > 0; n++) @(negedge clk);
-    if (mr_open() > 0) fail($sformatf("rebuild %0d: %0d member reads never ended", xnum, mr_open()));
+    if (mr_open() > 0) begin
+      fail($sformatf("rebuild %0d: %0d member reads never ended", xnum, mr_open()));
+      $display("member states %p, lease ask %b, grant at %0d, granted %b, bank use %b, last beat %0d, last grant %0d",
+               mr_state, lease_ask, lease_grant_at, lease_granted, bank_use, mlast_at, lease_last_grant);
+      $display("phases %p, engine %b, program %0d, die %0d, want %b, lease ok %b, member hold %b, go %b, ask %b",
+               u_dut.phase, u_dut.eng_run, u_dut.run_prog, u_dut.run_die, u_dut.dout_want, u_dut.lease_ok,
+               u_dut.mhold, u_dut.mgo, ask_valid);
+      $display("lease held %b, asked %b, in bank %b, needed %b, on %b, bank %0d", u_dut.u_lease.have_r,
+               u_dut.u_lease.ask_r, u_dut.u_lease.in_bank, u_dut.u_lease.need, lease_on, lease_bank);
+      $finish;
+    end
     xcancel = 0;
   endtask
 
@@ -1763,6 +1791,161 @@ module tb_seq;
     end
   endfunction
 
+  // BANK LEASE
+  // ilc_xor stand-in for the lease: the leased bank changes between windows,
+  // asks are granted after a random wait, and as in ilc_xor no lease is
+  // granted from a member's grant to its last beat, and a member waits for
+  // the leases out.
+  longint      lease_window_end;
+  longint      lease_on_at;
+  longint      lease_grant_at;      // cycle the pending ask is granted
+  longint      lease_last_grant;
+  longint      mlast_at;
+  bit          lease_granted;       // granted, not yet used by an issue
+  bit          ask_prev_lease;
+  int          lease_sector_slot;   // leased sector in flight, or -1
+  longint      lease_sector_issue;
+  int          unleased_slot;       // sector in flight when the window opened, or -1
+  int          lease_asks_first;
+  int          lease_asks_between;
+  int          lease_issues;
+  int          unleased_seen;
+  int          own_bank_windows;
+  bit          member_hold;         // from a member's ask to its last beat
+  int          member_hold_die;
+  bit          member_go;           // granted, data-out program not yet started
+  int          member_go_die;
+  bit          dout_prog_prev;
+  int          member_waits;        // member answers held back by a lease
+  int          job_blocked;         // cycles a job data-out waited behind a member
+
+  function automatic bit lease_need_slot(int slot);
+    return lease_on && int'(lease_bank) / 2 != CHAN && slot / SLOTS_PER_BANK == int'(lease_bank);
+  endfunction
+
+  function automatic void lease_drive();
+    lease_grant = 0;
+    if (lease_wait == 0) begin
+      lease_on = 0;
+      return;
+    end
+    if (cycle >= lease_window_end) begin
+      lease_on = !lease_on;
+      lease_sector_slot = -1;
+      if (lease_on) begin
+        lease_on_at = cycle;
+        lease_window_end = cycle + 2000 + $urandom % 20000;
+        lease_bank = BANK_W'($urandom % NUM_BANKS);
+        if (int'(lease_bank) / 2 == CHAN) own_bank_windows++;
+        // a sector already in flight into the bank counts as leased
+        unleased_slot = -1;
+        if (u_dut.act && !(u_dut.act_reread && u_dut.mr_act[u_dut.act_die]) &&
+            int'(u_dut.act_slot) / SLOTS_PER_BANK == int'(lease_bank))
+          unleased_slot = int'(u_dut.act_slot);
+      end else begin
+        lease_window_end = cycle + 500 + $urandom % 5000;
+      end
+    end
+    // no lease from a member's grant to its last beat, as ilc_xor
+    if (lease_ask && !lease_granted && lease_grant_at < 0) lease_grant_at = cycle + $urandom % lease_wait;
+    if (lease_ask && lease_grant_at >= 0 && cycle >= lease_grant_at && !member_out()) begin
+      lease_grant = 1;
+      lease_grant_at = -1;
+      lease_last_grant = cycle;
+    end
+  endfunction
+
+  function automatic bit member_out();
+    for (int d = 0; d < NDIE; d++) if (mr_state[d] == MR_GRANTED) return 1;
+    return mlast_at >= 0 && cycle <= mlast_at + 3;
+  endfunction
+
+  // A member answered now waits while a lease is out
+  function automatic bit lease_out();
+    return bank_use || (lease_last_grant >= 0 && cycle <= lease_last_grant + 4);
+  endfunction
+
+  function automatic void lease_sample();
+    bit dout_prog;
+    bit need;
+    int slot;
+    // A new ask gives back a lease that its sector did not use
+    if (lease_ask && !ask_prev_lease) begin
+      lease_granted = 0;
+      if (u_dut.run_issued) lease_asks_between++;
+      else lease_asks_first++;
+    end
+    ask_prev_lease = lease_ask && !lease_grant;
+    if (lease_grant) begin
+      if (!lease_ask) fail("lease granted without an ask");
+      lease_granted = 1;
+    end
+    if (mlast) mlast_at = cycle;
+
+    // Data-out issues into the leased bank
+    if (u_dut.dout_issue) begin
+      slot = u_dut.run_reread ? int'(u_dut.rr[u_dut.run_die].slot) : int'(u_dut.hold_slot[u_dut.run_die]);
+      need = lease_need_slot(slot) && !(u_dut.run_reread && u_dut.mr_act[u_dut.run_die]);
+      if (need) begin
+        if (!lease_granted && !lease_grant) fail($sformatf("data-out into slot %0d of the leased bank without a lease", slot));
+        if (lease_sector_slot >= 0) fail("second leased sector in flight");
+        lease_granted = 0;
+        lease_sector_slot = slot;
+        lease_sector_issue = cycle;
+        lease_issues++;
+      end
+    end
+    // A lease and an unleased sector in flight hold the bank's use to their last beat
+    if (lease_sector_slot >= 0 && cycle > lease_sector_issue + 1 && !bank_use && !chan_rst)
+      fail($sformatf("bank use dropped before the last beat of slot %0d", lease_sector_slot));
+    if (unleased_slot >= 0 && lease_on && cycle > lease_on_at + 2 && !bank_use && !chan_rst &&
+        int'(lease_bank) / 2 != CHAN && u_dut.act && int'(u_dut.act_slot) == unleased_slot)
+      fail($sformatf("unleased sector into slot %0d not shown as bank use", unleased_slot));
+    if (strm.valid && strm.eof && !strm_xor.valid) begin
+      if (int'(strm.slot) == lease_sector_slot) lease_sector_slot = -1;
+      if (int'(strm.slot) == unleased_slot) begin
+        unleased_seen++;
+        unleased_slot = -1;
+      end
+    end
+    if (chan_rst) begin
+      lease_sector_slot = -1;
+      unleased_slot = -1;
+      lease_granted = 0;
+      lease_grant_at = -1;
+    end
+
+    // Member order on the channel
+    dout_prog = (u_dut.eng_run && u_dut.run_prog == ilc_seq_pkg::PG_DOUT) || (u_dut.start && u_dut.start_prog == ilc_seq_pkg::PG_DOUT);
+    if (ask_valid && !member_hold) begin
+      if (dout_prog_prev) fail("accumulator ask raised while a data-out program ran");
+      member_hold = 1;
+      member_hold_die = int'(ask.die);
+    end
+    if (member_hold && u_dut.start && u_dut.start_prog == ilc_seq_pkg::PG_DOUT && !u_dut.mr_act[u_dut.start_die])
+      fail($sformatf("die %0d: data-out program started while die %0d's member read holds the channel",
+                     u_dut.start_die, member_hold_die));
+    if (member_hold && |(u_dut.cand_dout_raw & ~u_dut.mr_act)) job_blocked++;
+    // The stand-in may grant several members of the channel at once, and
+    // any of their data-outs may go first.
+    if (member_go && u_dut.start) begin
+      if (u_dut.start_prog != ilc_seq_pkg::PG_DOUT || !u_dut.mr_granted[u_dut.start_die])
+        fail($sformatf("die %0d: program started before the granted member's data-out on die %0d",
+                       u_dut.start_die, member_go_die));
+      if (int'(u_dut.start_die) == member_go_die) member_go = 0;
+    end
+    if (grant_valid && grant.ok) begin
+      member_go = 1;
+      member_go_die = int'(grant.die);
+    end
+    if (member_hold && mr_state[member_hold_die] == MR_NONE && !ask_valid) member_hold = 0;
+    if (chan_rst) begin
+      member_hold = 0;
+      member_go = 0;
+    end
+    dout_prog_prev = dout_prog;
+  endfunction
+
   // MAIN LOOP
   // Every input is driven at the falling edge for the next rising edge, then
   // the handshakes of that cycle are evaluated.
@@ -1794,6 +1977,7 @@ module tb_seq;
       rr_drive();
       disp_drive();
       xor_drive();
+      lease_drive();
       jobend_ready = ($urandom % 3) != 0;
       #1;
       mark_events();
@@ -1805,6 +1989,7 @@ module tb_seq;
       disp_sample();
       jobend_sample();
       xor_sample();
+      lease_sample();
       check_die_idle();
       check_abort_start();
       check_park_abort();
@@ -2100,6 +2285,7 @@ module tb_seq;
     if (!$value$plusargs("xor_cancel=%d", xor_cancel_pct)) xor_cancel_pct = 0;
     if (!$value$plusargs("xor_refuse=%d", xor_refuse_pct)) xor_refuse_pct = 0;
     if (!$value$plusargs("share=%d", share)) share = 1;
+    if (!$value$plusargs("lease=%d", lease_wait)) lease_wait = 0;
 
     chan_rst = 0;
     chan_rst_nxt = 0;
@@ -2134,6 +2320,20 @@ module tb_seq;
     ask_ready = 0;
     grant_valid = 0;
     grant = '0;
+    lease_on = 0;
+    lease_bank = '0;
+    lease_grant = 0;
+    lease_window_end = 0;
+    lease_grant_at = -1;
+    lease_last_grant = -1;
+    mlast_at = -1;
+    lease_granted = 0;
+    ask_prev_lease = 0;
+    lease_sector_slot = -1;
+    unleased_slot = -1;
+    member_hold = 0;
+    member_go = 0;
+    dout_prog_prev = 0;
     if (test_name == "rr_ptype") shared_retry();
     else randomize_retry(test_name == "ofs" ? 40 : 70);
     for (int d = 0; d < NDIE; d++) begin
@@ -2210,6 +2410,14 @@ module tb_seq;
                rr_taken_count, rr_done_count, rr_drop_count, rr_drop_by[ST_CHANNEL_RESET], rr_drop_by[ST_ABORTED],
                rr_drop_by[ST_NAND_TIMEOUT], rr_kind_count[RK_RETRY], rr_kind_count[RK_SOFT],
                rr_kind_count[RK_CENTRE], job_resumes, ofs_sets, ofs_skips);
+    if (lease_wait > 0) begin
+      $display("leases: %0d asks at a program's first sector, %0d between sectors, %0d leased issues, %0d unleased sectors seen, %0d windows on the own bank, %0d member answers held by a lease, %0d cycles a data-out waited behind a member",
+               lease_asks_first, lease_asks_between, lease_issues, unleased_seen, own_bank_windows,
+               member_waits, job_blocked);
+      if (lease_asks_first == 0 || lease_asks_between == 0) fail("no lease wait at a first sector or between sectors");
+      if (test_name == "xor" && (member_waits == 0 || job_blocked == 0))
+        fail("no member that waited for a lease, or no data-out that waited for a member");
+    end
     $display("status counts: ok %0d timeout %0d reset %0d aborted %0d", status_count[ST_OK],
              status_count[ST_NAND_TIMEOUT], status_count[ST_CHANNEL_RESET], status_count[ST_ABORTED]);
     if (errors == 0) $display("TEST PASSED");

@@ -49,8 +49,12 @@ module tb;
   logic                        xres_valid;
   logic                        xres_ready;
   xor_res_t                    xres;
-  logic                        acc_active;
-  logic           [SLOT_W-1:0] acc_slot;
+  logic                        lease_on;
+  logic           [BANK_W-1:0] lease_bank;
+  logic         [NUM_CHAN-1:0] lease_ask;
+  logic         [NUM_CHAN-1:0] lease_grant;
+  logic         [NUM_CHAN-1:0] bank_use;
+  logic         [NUM_CHAN-1:0] mlast;
   xor_status_t                 status;
   logic                        count_valid;
   logic          [QUEUE_W-1:0] count_queue;
@@ -98,8 +102,12 @@ module tb;
       .o_xres_valid    (xres_valid),
       .i_xres_ready    (xres_ready),
       .o_xres          (xres),
-      .o_acc_active    (acc_active),
-      .o_acc_slot      (acc_slot),
+      .o_lease_on      (lease_on),
+      .o_lease_bank    (lease_bank),
+      .i_lease_ask     (lease_ask),
+      .o_lease_grant   (lease_grant),
+      .i_bank_use      (bank_use),
+      .i_mlast         (mlast),
       .o_status        (status),
       .o_count_valid   (count_valid),
       .o_count_queue   (count_queue),
@@ -115,6 +123,8 @@ module tb;
   int     read_max;                 // array read cycles
   int     dout_max;
   int     pool_max;
+  int     p_lease;                  // per cent per cycle and idle channel, lease asks
+  int     p_unleased;               // per cent of rebuilds taken while a data-out runs unleased
   int     errors = 0;
   longint cycle = 0;
 
@@ -297,6 +307,34 @@ module tb;
   int                cnt_queue;         // queue of the rebuild whose count pulse is due
   bit [15:0]         cnt_allowed;
 
+  // LEASE MODELS, PER CHANNEL
+  typedef enum int {
+    L_IDLE,
+    L_ASK,       // lease asked
+    L_HELD,      // granted, bank used after l_delay cycles for l_timer cycles
+    L_UNLEASED   // data-out into the bank that began before the rebuild
+  } lstate_e;
+
+  lstate_e l_state   [NUM_CHAN];
+  longint  l_ask_at  [NUM_CHAN];
+  bit      l_ask_acc [NUM_CHAN];  // asked while a member held the accumulator
+  int      l_delay   [NUM_CHAN];
+  int      l_timer   [NUM_CHAN];
+  longint  l_used_at [NUM_CHAN];  // last cycle the bank use was driven high
+  bit      acc_hold = 0;          // a member holds the accumulator
+  longint  acc_free_at = -1;      // cycle its last beat or end was driven
+  longint  m_taken_at[NUM_DIES];
+  longint  cur_end_at = -100;     // cycle the end of the last granted member was driven
+  int      lease_owner;
+  int      use_max;               // longest bank use of a lease or an unleased data-out
+  longint  max_lease_wait = 0;
+  int      n_lease = 0;
+  int      n_lease_after_member = 0;
+  int      n_member_after_lease = 0;
+  int      n_lease_tie = 0;
+  int      n_many_leases = 0;
+  int      n_unleased = 0;
+
   // Coverage of the scenarios
   int n_done = 0;
   int n_ok = 0;
@@ -474,6 +512,43 @@ module tb;
         (mstate[g] inside {M_READ, M_ASKQ, M_ASK, M_WAIT, M_DOUT});
   endfunction
 
+  // LEASE CHECKS
+  function automatic int cur_gdie();
+    for (int g = 0; g < NUM_DIES; g++) if (mstate[g] == M_DOUT) return g;
+    return -1;
+  endfunction
+
+  function automatic void acc_end_now();
+    if (acc_hold && acc_free_at < 0) acc_free_at = cycle;
+    cur_end_at = cycle;
+  endfunction
+
+  // A member granted here was given two cycles before. No lease of another
+  // channel may be out then, and every lease asked before the member's ask
+  // could first be granted (a cycle after its ask was taken, two after the
+  // end of the member before) must have been granted first.
+  function automatic void lease_check(int g);
+    longint m_from;
+    bit     waited;
+    m_from = m_taken_at[g] + 1;
+    if (cur_end_at + 2 > m_from) m_from = cur_end_at + 2;
+    waited = 1'b0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (c != lease_owner) begin
+        if (l_state[c] == L_HELD || l_state[c] == L_UNLEASED || l_used_at[c] > cycle - 4)
+          fail($sformatf("die %0d granted while channel %0d uses the leased bank", g, c));
+        if (l_state[c] == L_ASK && l_ask_at[c] < m_from)
+          fail($sformatf("die %0d granted ahead of channel %0d's lease asked %0d cycles earlier",
+                         g, c, m_from - l_ask_at[c]));
+        if (l_used_at[c] >= m_from) waited = 1'b1;
+        if (l_state[c] == L_ASK && l_ask_at[c] >= m_from - 1 && l_ask_at[c] <= m_from + 1) n_lease_tie++;
+      end
+    end
+    if (waited) n_member_after_lease++;
+    acc_hold = 1'b1;
+    acc_free_at = -1;
+  endfunction
+
   // MAIN MODEL
   // Runs on every rising edge. It reads the DUT's outputs as they were in
   // the cycle that ends there and drives its inputs for the next cycle.
@@ -490,6 +565,7 @@ module tb;
     logic [NUM_CHAN-1:0] ask_taken;
     logic [NUM_CHAN-1:0] msynd_drive;
     logic [NUM_CHAN-1:0] mend_drive;
+    logic [NUM_CHAN-1:0] mlast_drive;
     bit                  grant_seen;
 
     // JOIN GRANT
@@ -536,6 +612,16 @@ module tb;
       end
       pop_pend[q] = 1'b1;
       xw_req[q] <= 1'b0;
+      lease_owner = rb_slot / SLOTS_PER_BANK / 2;
+      if (chance(p_unleased)) begin
+        int c;
+        c = (lease_owner + rand_range(1, NUM_CHAN - 1)) % NUM_CHAN;
+        if (l_state[c] == L_IDLE && rst_left[c] == 0 && !chan_reset[c]) begin
+          l_state[c] = L_UNLEASED;
+          l_timer[c] = rand_range(read_max, 3 * read_max);
+          n_unleased++;
+        end
+      end
     end
 
     // POPS, ONE CYCLE AFTER THE GRANT, AND ENDS WHILE XOR_SHARE IS ZERO
@@ -599,6 +685,7 @@ module tb;
           int g;
           g = port_die[c];
           mstate[g] = M_WAIT;
+          m_taken_at[g] = cycle;
           if (rb_active && mnum[g] == rb_num) rb_taken.push_back(g);
         end
         port_die[c]   = -1;
@@ -606,6 +693,29 @@ module tb;
       end
     end
     if ($countones(ask_ready) > 1) fail("ask ready to two channels");
+
+    // LEASE GRANTS
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (lease_grant[c]) begin
+        if (l_state[c] != L_ASK) fail($sformatf("lease granted to channel %0d, which did not ask", c));
+        else begin
+          longint wait_len;
+          if (acc_hold && (acc_free_at < 0 || cycle <= acc_free_at + 3))
+            fail($sformatf("lease granted to channel %0d while die %0d holds the accumulator", c, cur_gdie()));
+          wait_len = cycle - l_ask_at[c];
+          if (wait_len > max_lease_wait) max_lease_wait = wait_len;
+          // One data-out of the bank before it, one member's data-out, and 32
+          if (wait_len > use_max + 1 + (dout_max + 2) + 32)
+            fail($sformatf("lease of channel %0d waited %0d cycles", c, wait_len));
+          if (l_ask_acc[c]) n_lease_after_member++;
+          n_lease++;
+          l_state[c] = L_HELD;
+          l_delay[c] = rand_range(0, 1);
+          l_timer[c] = rand_range(1, dout_max);
+        end
+      end
+    end
+    if ($countones(lease_grant) >= 2) n_many_leases++;
 
     // ANSWERS
     grant_seen = 1'b0;
@@ -646,10 +756,11 @@ module tb;
               rb_first_die = g;
               if (g != rb_send_order[0]) n_first_not_lowest++;
             end
+            lease_check(g);
             rb_grants++;
             mstate[g] = M_DOUT;
             mfirst[g] = grant.first;
-            mtimer[g] = rand_range(1, dout_max);
+            mtimer[g] = rand_range(3, dout_max + 2);
           end else begin
             mstate[g] = M_IDLE;
           end
@@ -681,6 +792,7 @@ module tb;
     end
 
     // SEQUENCER TIMERS
+    mlast_drive = '0;
     for (int g = 0; g < NUM_DIES; g++) begin
       int c;
       int s;
@@ -709,6 +821,11 @@ module tb;
       end
       if (mstate[g] == M_DOUT) begin
         if (mtimer[g] > 0) mtimer[g]--;
+        if (mtimer[g] == 2 && !(tg_fault_die[s] == g && !rb_fault_done &&
+                                tg_fault[s] inside {F_TO_DOUT, F_RST_DOUT})) begin
+          mlast_drive[c] = 1'b1;
+          if (acc_hold && acc_free_at < 0) acc_free_at = cycle;
+        end
       end
     end
 
@@ -725,9 +842,11 @@ module tb;
           mstate[g] = M_END;
           mendq[c].push_back('{at: cycle, die: g, num: mnum[g], kind: MEND_TIMEOUT, stale: 1'b0});
           cause_def(XL_MEMBER_TIMEOUT);
+          acc_end_now();
         end else if (tg_fault[s] == F_RST_DOUT && tg_fault_die[s] == g && !rb_fault_done) begin
           rb_fault_done = 1'b1;
           rst_left[c] = 20;
+          acc_end_now();
         end else begin
           logic [63:0] raw;
           raw = tg_true[s][g] ^ tg_err[s][g];
@@ -736,6 +855,8 @@ module tb;
           msynd_drive[c] = 1'b1;
           msynd[c].num <= mnum[g];
           msynd[c].zero <= (tg_err[s][g] == '0);
+          if (acc_hold && acc_free_at < 0) acc_free_at = cycle;
+          if (tg_err[s][g] == '0) cur_end_at = cycle;
           msynd[c].meta_dbl <= chance(10);
           if (tg_err[s][g] != '0) begin
             dec_die  = g;
@@ -802,6 +923,36 @@ module tb;
     end
     mend_valid  <= mend_drive;
     msynd_valid <= msynd_drive;
+    mlast       <= mlast_drive;
+    if (acc_hold && acc_free_at >= 0 && cycle > acc_free_at + 3) acc_hold = 1'b0;
+
+    // LEASE ASKS AND BANK USE
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      case (l_state[c])
+        L_IDLE: begin
+          if (rb_active && c != lease_owner && rst_left[c] == 0 && chance(p_lease)) begin
+            l_state[c] = L_ASK;
+            l_ask_at[c] = cycle;
+            l_ask_acc[c] = acc_hold;
+          end
+        end
+        L_HELD: begin
+          if (l_delay[c] > 0) l_delay[c]--;
+          else if (l_timer[c] > 0) l_timer[c]--;
+          else l_state[c] = L_IDLE;
+        end
+        L_UNLEASED: begin
+          if (l_timer[c] > 0) l_timer[c]--;
+          else l_state[c] = L_IDLE;
+        end
+        default: ;
+      endcase
+      // A sequencer in reset forgets its lease
+      if (rst_left[c] > 0 || chan_reset[c]) l_state[c] = L_IDLE;
+      lease_ask[c] <= (l_state[c] == L_ASK);
+      bank_use[c] <= (l_state[c] == L_HELD && l_delay[c] == 0) || l_state[c] == L_UNLEASED;
+      if ((l_state[c] == L_HELD && l_delay[c] == 0) || l_state[c] == L_UNLEASED) l_used_at[c] = cycle;
+    end
 
     // POOL: MEMBER DECODE
     mdec_grant <= 1'b0;
@@ -827,6 +978,7 @@ module tb;
       mdec_res_valid <= 1'b1;
       mdec_res.num <= dec_num;
       mdec_res.ok <= (k != K_FAIL);
+      cur_end_at = cycle;
       if (!discard[s]) begin
         if (k == K_FIX || k == K_CLEAN) acc[s] = acc[s] ^ tg_err[s][dec_die];
         if (k == K_MIS) begin
@@ -1047,13 +1199,15 @@ module tb;
       fail("count pulse without a rebuild end");
     end
 
-    // STATUS AND BANK RULE
+    // STATUS AND LEASED BANK
+    if (rb_active && cycle - rb_start > 1 && !rb_ended_seen &&
+        (!lease_on || int'(lease_bank) != rb_slot / SLOTS_PER_BANK))
+      fail("accumulator's bank not leased during the rebuild");
     if (rb_active && cycle - rb_start > 4 && !rb_ended_seen) begin
-      if (!acc_active || int'(acc_slot) != rb_slot) fail("accumulator slot not shown during the rebuild");
       if (!status.busy || int'(status.queue) != tg_queue[rb_slot] || int'(status.gdie) != tg_gdie[rb_slot])
         fail("XOR_STATUS does not show the rebuild in flight");
     end
-    if (!rb_active && !xres_valid && acc_active) fail("accumulator shown active with no rebuild");
+    if (!rb_active && !xres_valid && lease_on) fail("bank leased with no rebuild");
 
     // RECOVERY CONTROLLER REQUESTS
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -1082,6 +1236,8 @@ module tb;
     read_max = 60;
     dout_max = 40;
     pool_max = 40;
+    p_lease  = 0;
+    p_unleased = 0;
     case (test)
       "order": read_max = 100;
       "late": p_stale = 8;
@@ -1092,9 +1248,32 @@ module tb;
         dout_max = rand_range(2, 60);
         pool_max = rand_range(4, 80);
       end
+      "lease": begin
+        p_lease = 3;
+        p_unleased = 30;
+      end
+      "lease_many": begin
+        p_lease = 30;
+        dout_max = 20;
+      end
+      "lease_unleased": begin
+        p_lease = 2;
+        p_unleased = 100;
+        read_max = 30;
+      end
+      "lease_random": begin
+        p_stale = 2;
+        p_fault = 40;
+        p_lease = rand_range(1, 20);
+        p_unleased = 50;
+        read_max = rand_range(5, 120);
+        dout_max = rand_range(2, 60);
+        pool_max = rand_range(4, 80);
+      end
       default: ;
     endcase
     setup_groups();
+    use_max = (p_unleased > 0 && 3 * read_max > dout_max) ? 3 * read_max : dout_max;
 
     xor_share = 5'd1;
     share_drv[0] = 5'd1;
@@ -1118,7 +1297,17 @@ module tb;
       port_stale[c] = 1'b0;
       port_ask[c] = '0;
       rst_left[c] = 0;
+      l_state[c] = L_IDLE;
+      l_used_at[c] = -100;
+      l_ask_at[c] = 0;
+      l_ask_acc[c] = 1'b0;
+      l_delay[c] = 0;
+      l_timer[c] = 0;
     end
+    lease_ask = '0;
+    bank_use = '0;
+    mlast = '0;
+    lease_owner = 0;
     for (int g = 0; g < NUM_DIES; g++) begin
       mstate[g] = M_IDLE;
       mnum[g] = '0;
@@ -1164,6 +1353,14 @@ module tb;
       end
     end
     if (test == "random" && (n_ok == 0 || n_ok == n_done)) fail("random run without both outcomes");
+    if (test inside {"lease", "lease_many"} &&
+        (n_lease_after_member == 0 || n_member_after_lease == 0))
+      fail("no lease that waited for a member, or no member that waited for a lease");
+    if (test == "lease_many" && n_many_leases == 0) fail("never two leases granted in one cycle");
+    if (test == "lease_unleased" && n_unleased == 0) fail("no rebuild taken during an unleased data-out");
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      if (l_state[c] == L_ASK) fail($sformatf("lease ask of channel %0d never granted", c));
+    end
 
     $display("%0d rebuilds (%0d delivered), %0d ended by XOR_SHARE 0 in the lists, longest %0d cycles",
              n_done, n_ok, n_share_ended, max_age);
@@ -1173,6 +1370,9 @@ module tb;
              n_cause[XL_NO_GROUP]);
     $display("%0d first grants not to the lowest member, %0d rebuilds with two dies on a channel, %0d of 16 dies or more, %0d stale asks, %0d other stale messages",
              n_first_not_lowest, n_multi_chan, n_big_group, n_stale_asks, n_stale_other);
+    $display("%0d leases, %0d after a member, %0d members after a lease, %0d near ties, %0d cycles with several grants, %0d unleased data-outs, longest lease wait %0d",
+             n_lease, n_lease_after_member, n_member_after_lease, n_lease_tie, n_many_leases,
+             n_unleased, max_lease_wait);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
