@@ -520,8 +520,8 @@ XOR rebuild (``ilc_xor``)
 ``xor_status_t``) and the rebuild number width ``XNUM_W`` are in
 ``ilc_pkg``. Message inputs are registered where they enter, and every
 output except the join grant comes from a flop, so an answer takes at least
-two cycles. Handshake inputs (``i_ask_valid``, ``i_mdec_grant``,
-``i_chk_ready``, ``i_xres_ready``) act on flops directly. The member state
+two cycles. Handshake inputs (``i_ask_valid``, ``i_lease_ask``,
+``i_mdec_grant``, ``i_chk_ready``, ``i_xres_ready``) act on flops directly. The member state
 is a set of 32-bit die masks (to send, outstanding, asked) and one register
 for the granted member, and asks wait in a 32-entry flop FIFO in the order
 they were taken.
@@ -629,11 +629,26 @@ they were taken.
      - ``xor_res_t``
      - ``ilc_rcv``
      - end of the rebuild, the slot handed back
-   * - ``o_acc_active`` ``o_acc_slot``
+   * - ``o_lease_on`` ``o_lease_bank``
      - out
-     - level, slot
-     - ``ilc_buf``
-     - a rebuild is in flight on this slot, for the bank rule
+     - level, bank
+     - every ``ilc_seq``
+     - a rebuild is in flight, from the cycle after its take to the cycle after its release, and the accumulator's bank
+   * - ``i_lease_ask[c]`` ``o_lease_grant[c]``
+     - in, out
+     - level, pulse
+     - ``ilc_seq`` c
+     - a data-out asks for a lease of the bank, held until the grant
+   * - ``i_bank_use[c]``
+     - in
+     - level
+     - ``ilc_seq`` c
+     - channel c holds a lease or has a data-out into the bank between its issue and its last beat
+   * - ``i_mlast[c]``
+     - in
+     - pulse
+     - ``ilc_seq`` c
+     - the last beat of a granted member's data-out, one cycle after it left the stream
    * - ``o_status``
      - out
      - ``xor_status_t``
@@ -687,8 +702,9 @@ Member reads (``ilc_xor`` to ``ilc_seq``)
 
 Accumulator (``ilc_seq`` to ``ilc_xor``)
   A sequencer raises ``ask_valid[c]`` with the die and rebuild number once
-  the member's array read has ended and its bus debt allows, and holds it
-  until ``ask_ready[c]``. ``ask_ready`` is a flop that goes round-robin to
+  the member's array read has ended, its bus debt allows and no data-out
+  program runs or starts on the channel, and holds it until
+  ``ask_ready[c]``. ``ask_ready`` is a flop that goes round-robin to
   a channel asking in the cycle before, from the channel after the one last
   taken and never to the one taken in that cycle, so at most one ask is
   taken a cycle. Every ask taken gets one answer on
@@ -697,9 +713,10 @@ Accumulator (``ilc_seq`` to ``ilc_xor``)
   grant) from ``sof`` to ``eof``. ``ok`` low is a refusal, for an ask of an
   earlier rebuild or during a drain, and the sequencer drops the member read
   and frees the die without a member end. The next grant waits until the
-  granted member has ended. A member read or an answer that reaches a
-  sequencer in channel reset is ignored there, and ``ilc_xor`` ends that
-  member itself once its registered ``CHAN_RESET`` bit shows the reset.
+  granted member has ended, and then for the leases out (see "Bank lease"
+  below). A member read or an answer that reaches a sequencer in channel
+  reset is ignored there, and ``ilc_xor`` ends that member itself once its
+  registered ``CHAN_RESET`` bit shows the reset.
 
 Cancel
   ``o_cancel`` is high from the first cycle of a drain until the rebuild
@@ -736,8 +753,8 @@ XOR fill (``ilc_seq`` to ``ilc_buf`` and ``ilc_synd``)
   write-back of its own word. Each XOR word therefore costs two bank cycles
   instead of one, and reaches the RAM three cycles later than a plain fill
   word. A channel's stream gives at most one word in four cycles, so the
-  XOR fill takes at most half of its bank, and with the bank rule the bank
-  sees at most one other fill.
+  XOR fill takes at most half of its bank, and with the bank lease the bank
+  sees at most one other fill beside it, that of its own channel.
 
   The metadata store keeps a copy of the entry last written by a member,
   with its slot. An accumulate write (``acc``) XORs the words into that copy
@@ -796,9 +813,65 @@ Sharing (``ilc_seq``)
   for a program while it is a candidate of the program scheduler (a resume,
   a die reset, an array read or a data-out) and holds no member read.
 
-Bank rule (``ilc_buf``)
-  While ``o_acc_active`` is high, the allocator gives no shared slot in the
-  bank of ``o_acc_slot`` to a channel other than the bank's own.
+Bank lease (``ilc_xor`` and ``ilc_seq``)
+  The allocator knows nothing of the rebuild. Instead ``ilc_xor`` registers
+  the bank of the taken slot with the take and shows it on ``o_lease_bank``
+  while ``o_lease_on`` is high. Each sequencer has the peers of the lease
+  ports of ``ilc_xor`` (``i_lease_on``, ``i_lease_bank``, ``o_lease_ask``,
+  ``i_lease_grant``, ``o_bank_use`` and ``o_mlast``) and uses the bank
+  without a register, so a data-out issued in the cycle of the take is the
+  only one that can start into the bank unleased, and it counts as running
+  at the take.
+
+  In each sequencer ``ilc_seq_lease`` looks at the sector waiting at the
+  ``DOUT`` step. When the scheduler would issue it (``o_dout_want``: slot
+  held, no abort, park or re-read in the way) and its slot lies in the
+  leased bank of another channel, and it is not a member's sector, it needs a
+  lease. The unit raises ``o_lease_ask`` and holds it until
+  ``i_lease_grant``, and the sector issues only in a cycle in which the
+  lease is held. The issue uses the lease up. A lease that its sector no
+  longer wants (an abort or a park at that step) is given back in the cycle
+  after its grant. One leased sector of a channel is in flight at a time, so
+  the next sector of a page asks only after the one before has left the
+  stream, while the die and the bus stay held as for a slot wait. Every
+  read of a re-read asks, soft reads included, because our fill port writes
+  every soft read into the slot.
+
+  ``o_bank_use`` is a flop, high while the channel holds a lease or has a
+  sector into the bank (other than a member's) in the step register, in the
+  stream or in its eof beat. It covers the leased sectors and those that
+  started before the lease alike, so ``ilc_xor`` needs no lease end.
+
+  In ``ilc_xor`` the head of the ask queue counts from the first cycle in
+  which it waits only for leases (``head_wait``: rebuild running, no drain,
+  no member granted). Until that cycle every lease ask is granted in the
+  cycle it is seen, so the leases asked before or in that cycle are out when
+  it comes. From the next cycle (``mpri_r``) no lease is granted, and the
+  member is granted once the registered bank use of every other channel is
+  low and no lease was granted in the three cycles before, which covers a
+  lease on its way into ``o_bank_use``. ``acc_out_r`` is high from the
+  member's grant to its last beat (``i_mlast``, or its die timeout, channel
+  reset or syndrome result), and no lease is granted while it is high. A
+  lease asked in the cycle of the member's grant therefore waits for that
+  member.
+
+  A sector whose lease waits for a member issues at most 9 cycles after the
+  leased data-out before it and the member's data-out have ended: 4 cycles
+  from the last beat of that leased data-out to the member's grant, and 5
+  from the member's last beat to the issue. Each stale ask refused in that
+  time adds one cycle. This is well within the 32 cycles of the interface
+  specification's bound.
+
+Channel order (``ilc_seq``)
+  ``ilc_seq_xor`` raises a member's ask only in a cycle in which no data-out
+  program runs or starts. From that cycle to the member's last beat
+  (``o_mhold``: ask raised, or asked or granted with the member read still
+  active) the scheduler starts no data-out program of another die. Once the
+  grant is registered (``o_mgo``) the member's data-out is the only
+  candidate of the scheduler, so it is the next program started. A job
+  waiting for a lease at its ``DOUT`` step thus holds its bus only while no
+  member of its channel has asked, and a member granted the accumulator
+  never waits for its own channel's bus behind such a job.
 
 ``ilc_xor`` has the parameter ``BOUND_K`` (default 2^21), the K of the
 interface specification's rebuild bound, which only its assertions use.
