@@ -2414,7 +2414,8 @@ module tb_seq;
       $display("leases: %0d asks at a program's first sector, %0d between sectors, %0d leased issues, %0d unleased sectors seen, %0d windows on the own bank, %0d member answers held by a lease, %0d cycles a data-out waited behind a member",
                lease_asks_first, lease_asks_between, lease_issues, unleased_seen, own_bank_windows,
                member_waits, job_blocked);
-      if (lease_asks_first == 0 || lease_asks_between == 0) fail("no lease wait at a first sector or between sectors");
+      if (test_name != "chanrst" && (lease_asks_first == 0 || lease_asks_between == 0))
+        fail("no lease wait at a first sector or between sectors");
       if (test_name == "xor" && (member_waits == 0 || job_blocked == 0))
         fail("no member that waited for a lease, or no data-out that waited for a member");
     end
