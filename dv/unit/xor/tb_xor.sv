@@ -524,9 +524,10 @@ module tb;
   endfunction
 
   // A member granted here was given two cycles before. No lease of another
-  // channel may be out then, and every lease asked before the member's ask
-  // could first be granted (a cycle after its ask was taken, two after the
-  // end of the member before) must have been granted first.
+  // channel may be out then, and every lease asked before or in the first
+  // cycle in which the member could be granted but for leases must have
+  // been granted first. That cycle is at the earliest the one after its ask
+  // was taken and the second after the end of the member before.
   function automatic void lease_check(int g);
     longint m_from;
     bit     waited;
@@ -537,11 +538,11 @@ module tb;
       if (c != lease_owner) begin
         if (l_state[c] == L_HELD || l_state[c] == L_UNLEASED || l_used_at[c] > cycle - 4)
           fail($sformatf("die %0d granted while channel %0d uses the leased bank", g, c));
-        if (l_state[c] == L_ASK && l_ask_at[c] < m_from)
+        if (l_state[c] == L_ASK && l_ask_at[c] <= m_from)
           fail($sformatf("die %0d granted ahead of channel %0d's lease asked %0d cycles earlier",
                          g, c, m_from - l_ask_at[c]));
         if (l_used_at[c] >= m_from) waited = 1'b1;
-        if (l_state[c] == L_ASK && l_ask_at[c] >= m_from - 1 && l_ask_at[c] <= m_from + 1) n_lease_tie++;
+        if (l_ask_at[c] == m_from) n_lease_tie++;
       end
     end
     if (waited) n_member_after_lease++;
@@ -1356,7 +1357,8 @@ module tb;
     if (test inside {"lease", "lease_many"} &&
         (n_lease_after_member == 0 || n_member_after_lease == 0))
       fail("no lease that waited for a member, or no member that waited for a lease");
-    if (test == "lease_many" && n_many_leases == 0) fail("never two leases granted in one cycle");
+    if (test == "lease_many" && (n_many_leases == 0 || n_lease_tie == 0))
+      fail("never two leases granted in one cycle, or no lease asked in the member's first cycle");
     if (test == "lease_unleased" && n_unleased == 0) fail("no rebuild taken during an unleased data-out");
     for (int c = 0; c < NUM_CHAN; c++) begin
       if (l_state[c] == L_ASK) fail($sformatf("lease ask of channel %0d never granted", c));
@@ -1370,7 +1372,7 @@ module tb;
              n_cause[XL_NO_GROUP]);
     $display("%0d first grants not to the lowest member, %0d rebuilds with two dies on a channel, %0d of 16 dies or more, %0d stale asks, %0d other stale messages",
              n_first_not_lowest, n_multi_chan, n_big_group, n_stale_asks, n_stale_other);
-    $display("%0d leases, %0d after a member, %0d members after a lease, %0d near ties, %0d cycles with several grants, %0d unleased data-outs, longest lease wait %0d",
+    $display("%0d leases, %0d after a member, %0d members after a lease, %0d ties, %0d cycles with several grants, %0d unleased data-outs, longest lease wait %0d",
              n_lease, n_lease_after_member, n_member_after_lease, n_lease_tie, n_many_leases,
              n_unleased, max_lease_wait);
     if (errors == 0) $display("TEST PASSED");
