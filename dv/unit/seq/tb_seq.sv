@@ -2416,7 +2416,8 @@ module tb_seq;
                member_waits, job_blocked);
       if (test_name != "chanrst" && (lease_asks_first == 0 || lease_asks_between == 0))
         fail("no lease wait at a first sector or between sectors");
-      if (test_name == "xor" && (member_waits == 0 || job_blocked == 0))
+      // With most rebuilds drained, a member may never meet a lease.
+      if (test_name == "xor" && xor_cancel_pct == 0 && (member_waits == 0 || job_blocked == 0))
         fail("no member that waited for a lease, or no data-out that waited for a member");
     end
     $display("status counts: ok %0d timeout %0d reset %0d aborted %0d", status_count[ST_OK],
