@@ -15,6 +15,7 @@ dv/top/ilc_tb_axil.sv
 dv/top/ilc_tb_grant.sv
 dv/top/ilc_tb_park.sv
 dv/top/ilc_tb_xor_sva.sv
+dv/top/ilc_tb_lease.sv
 dv/top/ilc_tb_fw.sv
 dv/top/ilc_tb_tests.sv
 dv/top/ilc_tb_tests_dec.sv

@@ -267,6 +267,37 @@ module tb;
   end
 `endif
 
+`ifdef ILC_TB_XOR_SVA
+  // BANK LEASE MONITOR
+  ilc_tb_lease_mon u_lease (
+    .clk            (clk),
+    .rst_n          (u_ctl.rst_n),
+    .step_valid     (phy_step_valid),
+    .step_ready     (phy_step_ready),
+    .step_op        (phy_step_op),
+    .step_ce        (phy_step_ce),
+    .step_arg       (phy_step_arg),
+    .rb_n           (phy_rb_n),
+    .strm           (u_top.u_buf.i_strm),
+    .strm_xor       (u_top.u_buf.i_strm_xor),
+    .strm_soft      (u_top.u_soft.i_strm_soft),
+    .xw_grant       (u_top.u_xor.o_xw_grant),
+    .xw_grant_q     (u_top.u_xor.o_xw_grant_q),
+    .xw_slot        (u_top.u_xor.i_xw_slot),
+    .xres_valid     (u_top.u_xor.o_xres_valid),
+    .xres_ready     (u_top.u_xor.i_xres_ready),
+    .ask_valid      (u_top.u_xor.i_ask_valid),
+    .ask_ready      (u_top.u_xor.o_ask_ready),
+    .ask            (u_top.u_xor.i_ask),
+    .grant_valid    (u_top.u_xor.o_grant_valid),
+    .grant          (u_top.u_xor.o_grant),
+    .msynd_valid    (u_top.u_xor.i_msynd_valid),
+    .msynd          (u_top.u_xor.i_msynd),
+    .mdec_res_valid (u_top.u_xor.i_mdec_res_valid),
+    .mend_valid     (u_top.u_xor.i_mend_valid)
+  );
+
+`endif
   // MAIN
   tb_tests env;
   int seed;

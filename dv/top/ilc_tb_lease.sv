@@ -1,0 +1,412 @@
+// Data-out windows of every channel, the rebuild's accumulator bank and the bank lease check.
+`ifdef ILC_TB_XOR_SVA
+
+package ilc_tb_lease_pkg;
+
+  localparam int SLOTS_A_BANK = 12;
+  localparam int BANKS = 8;
+
+  // One data-out program, from its 05h command to the last stream beat
+  typedef struct {
+    int              chan;
+    int              die;
+    int              slot;
+    int              bank;
+    bit              member;     // stream tagged for the accumulator
+    bit              soft_read;  // soft read that does not fill its slot
+    longint unsigned prog;       // 05h step, or the DOUT step of a sector that follows on
+    longint unsigned ready;      // bus idle and die ready, whichever came later
+    longint unsigned first;      // first stream beat
+    longint unsigned last;       // last stream beat
+    bit              rebuild;    // a rebuild was in flight at its first beat
+    bit              started_in; // and already when its program started
+    int              acc_slot;   // the rebuild's target slot then
+  } dout_t;
+
+  // One member of a rebuild on its channel
+  typedef struct {
+    int              chan;
+    int              die;
+    int              acc_slot;
+    longint unsigned ask;        // first cycle of its accumulator ask
+    longint unsigned counted;    // ask, or the end of the member granted before it if later
+    longint unsigned grant;
+    longint unsigned next_prog;  // first program the channel starts after the grant
+    int              next_cmd;
+    int              next_die;
+    bit              bus_busy;   // a data-out program ran on the channel at the ask
+    longint unsigned last;       // last beat of its data-out, 0 until seen
+  } member_t;
+
+  dout_t           douts[$];
+  member_t         members[$];
+  int              conflicts;
+  longint unsigned lease_bytes;          // other channels' fill bytes into the accumulator's bank
+  longint unsigned lease_beats;
+  longint unsigned member_bytes;
+  longint unsigned foreign_bytes[BANKS]; // fill bytes of channels other than the bank's own
+
+  function automatic int bank_of(int slot);
+    return slot / SLOTS_A_BANK;
+  endfunction
+
+  // A fill that needs a lease while the given slot is the accumulator
+  function automatic bit leased_into(dout_t d, int acc_slot);
+    return !d.member && !d.soft_read && d.bank == bank_of(acc_slot) && d.chan != d.bank / 2;
+  endfunction
+
+  function automatic void clear();
+    douts.delete();
+    members.delete();
+    conflicts = 0;
+    lease_bytes = 0;
+    lease_beats = 0;
+    member_bytes = 0;
+    foreign_bytes = '{default: 0};
+  endfunction
+
+endpackage
+
+// Watches the PHY steps, the streams into the buffer and the rebuild unit's asks and
+// grants. The check holds a leased fill and a member's XOR fill apart by whole data-out
+// windows, from the 05h step of each program to its last beat.
+module ilc_tb_lease_mon
+  import ilc_pkg::*;
+(
+  input logic                  clk,
+  input logic                  rst_n,
+  input logic [3:0]            step_valid,
+  input logic [3:0]            step_ready,
+  input logic [3:0][2:0]       step_op,
+  input logic [3:0][2:0]       step_ce,
+  input logic [3:0][15:0]      step_arg,
+  input logic [3:0][7:0]       rb_n,
+  input stream_t               strm          [NUM_CHAN],
+  input xor_tag_t              strm_xor      [NUM_CHAN],
+  input soft_tag_t             strm_soft     [NUM_CHAN],
+  input logic                  xw_grant,
+  input logic [QUEUE_W-1:0]    xw_grant_q,
+  input logic [SLOT_W-1:0]     xw_slot       [NUM_QUEUES],
+  input logic                  xres_valid,
+  input logic                  xres_ready,
+  input logic [NUM_CHAN-1:0]   ask_valid,
+  input logic [NUM_CHAN-1:0]   ask_ready,
+  input xor_ask_t              ask           [NUM_CHAN],
+  input logic [NUM_CHAN-1:0]   grant_valid,
+  input xor_grant_t            grant,
+  input logic [NUM_CHAN-1:0]   msynd_valid,
+  input xor_synd_t             msynd         [NUM_CHAN],
+  input logic                  mdec_res_valid,
+  input logic [NUM_CHAN-1:0]   mend_valid
+);
+  import ilc_tb_lease_pkg::*;
+
+  localparam int OP_CMD = 0;
+  localparam int OP_DOUT = 4;
+
+  // CHANNEL STATE
+  longint unsigned now;
+  longint unsigned ready_since [4];
+  bit              ready_prev  [4];
+  longint unsigned die_ready   [4][8];
+  logic [7:0]      rb_prev     [4];
+  bit              open        [4];
+  bit              pend        [4];   // 05h taken, its DOUT step not yet
+  int              pend_die    [4];
+  longint unsigned pend_prog   [4];
+  longint unsigned pend_ready  [4];
+  bit              pend_in     [4];
+  bit              busy_at_ask [4];
+  dout_t           win         [4];
+  bit              sof_seen    [4];
+  int              after_grant [4];   // member waiting for the channel's next program, else -1
+  bit              ask_open    [4];
+  longint unsigned ask_at      [4];
+  longint unsigned asked       [4][8];
+  bit              busy_asked  [4][8];
+
+  // REBUILD STATE
+  bit              rebuild_q;
+  int              acc_slot_q;
+  longint unsigned member_end_q;      // last end of a granted member
+  longint unsigned last_member_q [BANKS];
+  longint unsigned last_leased_q [BANKS];
+  bit              conflict_q;
+  string           conflict_msg;
+
+  function automatic bit program_start(int cmd);
+    return cmd == 'h00 || cmd == 'h05 || cmd == 'hEF || cmd == 'hFF;
+  endfunction
+
+  always @(posedge clk) begin
+    now = now + 1;
+    conflict_q <= 1'b0;
+    if (rst_n !== 1'b1) begin
+      for (int c = 0; c < 4; c++) begin
+        open[c] = 0;
+        pend[c] = 0;
+        ask_open[c] = 0;
+        after_grant[c] = -1;
+      end
+      rebuild_q = 0;
+    end else begin
+      bit classified [4];
+
+      for (int c = 0; c < 4; c++) classified[c] = 0;
+
+      // Rebuild in flight, from its wait-list grant to its result
+      if (xw_grant === 1'b1 && !rebuild_q) begin
+        rebuild_q = 1;
+        acc_slot_q = int'(xw_slot[xw_grant_q]);
+      end
+
+      // Stream beats into the buffer
+      for (int c = 0; c < 4; c++) begin
+        if (strm[c].valid !== 1'b1) continue;
+        if (strm[c].sof && open[c] && !sof_seen[c]) begin
+          sof_seen[c] = 1;
+          classified[c] = 1;
+          win[c].slot = int'(strm[c].slot);
+          win[c].bank = bank_of(win[c].slot);
+          win[c].member = strm_xor[c].valid === 1'b1;
+          win[c].soft_read = strm_soft[c].valid === 1'b1 && !strm_soft[c].centre;
+          win[c].first = now;
+          win[c].rebuild = rebuild_q;
+          win[c].started_in = win[c].started_in && rebuild_q;
+          win[c].acc_slot = rebuild_q ? acc_slot_q : -1;
+        end
+        if (!strm_xor[c].valid && !(strm_soft[c].valid === 1'b1 && !strm_soft[c].centre)) begin
+          int b;
+          b = bank_of(int'(strm[c].slot));
+          if (c != b / 2) foreign_bytes[b] += strm[c].nbytes;
+          if (rebuild_q && b == bank_of(acc_slot_q) && c != b / 2) begin
+            lease_bytes += strm[c].nbytes;
+            lease_beats++;
+          end
+        end else if (strm_xor[c].valid === 1'b1) begin
+          member_bytes += strm[c].nbytes;
+        end
+      end
+
+      // Windows that meet: a member's against leased fills of its bank
+      for (int c = 0; c < 4; c++) begin
+        if (!classified[c]) continue;
+        if (win[c].member) begin
+          int b;
+          b = win[c].bank;
+          for (int o = 0; o < 4; o++)
+            if (o != c && open[o] && sof_seen[o] && leased_into(win[o], win[c].slot)) begin
+              conflict_q <= 1'b1;
+              conflict_msg = $sformatf("member data-out of die %0d.%0d (program at %0d) meets channel %0d's fill of slot %0d (program at %0d) in bank %0d",
+                                       c, win[c].die, win[c].prog, o, win[o].slot, win[o].prog, b);
+            end
+          if (last_leased_q[b] > win[c].prog) begin
+            conflict_q <= 1'b1;
+            conflict_msg = $sformatf("member data-out of die %0d.%0d (program at %0d) starts before a fill of another channel into bank %0d ends at %0d",
+                                     c, win[c].die, win[c].prog, b, last_leased_q[b]);
+          end
+        end else if (!win[c].soft_read && c != win[c].bank / 2) begin
+          int b;
+          b = win[c].bank;
+          for (int o = 0; o < 4; o++)
+            if (o != c && open[o] && sof_seen[o] && win[o].member && win[o].bank == b) begin
+              conflict_q <= 1'b1;
+              conflict_msg = $sformatf("fill of slot %0d on channel %0d (program at %0d) meets the member data-out of die %0d.%0d (program at %0d) in bank %0d",
+                                       win[c].slot, c, win[c].prog, o, win[o].die, win[o].prog, b);
+            end
+          if (last_member_q[b] > win[c].prog) begin
+            conflict_q <= 1'b1;
+            conflict_msg = $sformatf("fill of slot %0d on channel %0d (program at %0d) starts before a member data-out into bank %0d ends at %0d",
+                                     win[c].slot, c, win[c].prog, b, last_member_q[b]);
+          end
+        end
+      end
+
+      // Window ends
+      for (int c = 0; c < 4; c++) begin
+        if (strm[c].valid !== 1'b1 || !strm[c].eof || !open[c] || !sof_seen[c]) continue;
+        win[c].last = now;
+        open[c] = 0;
+        if (win[c].member) begin
+          last_member_q[win[c].bank] = now;
+          for (int i = members.size() - 1; i >= 0; i--)
+            if (members[i].chan == c && members[i].die == win[c].die && members[i].last == 0) begin
+              members[i].last = now;
+              break;
+            end
+        end else if (!win[c].soft_read && c != win[c].bank / 2) begin
+          last_leased_q[win[c].bank] = now;
+        end
+        die_ready[c][win[c].die] = now;
+        douts.push_back(win[c]);
+      end
+
+      // Steps and ready times
+      for (int c = 0; c < 4; c++) begin
+        if (step_ready[c] === 1'b1 && !ready_prev[c]) ready_since[c] = now;
+        ready_prev[c] = step_ready[c] === 1'b1;
+        for (int d = 0; d < 8; d++)
+          if (rb_n[c][d] === 1'b1 && rb_prev[c][d] === 1'b0 && now > die_ready[c][d])
+            die_ready[c][d] = now;
+        rb_prev[c] = rb_n[c];
+        if (step_valid[c] === 1'b1 && step_ready[c] === 1'b1 && step_op[c] == 3'(OP_CMD) &&
+            program_start(int'(step_arg[c][7:0]))) begin
+          // A program started in the two cycles after the grant was decided before the
+          // sequencer saw it, so it is not taken as the channel's next program.
+          if (after_grant[c] >= 0 && now > members[after_grant[c]].grant + 2) begin
+            members[after_grant[c]].next_prog = now;
+            members[after_grant[c]].next_cmd = int'(step_arg[c][7:0]);
+            members[after_grant[c]].next_die = int'(step_ce[c]);
+            after_grant[c] = -1;
+          end
+          if (step_arg[c][7:0] == 8'h05) begin
+            pend[c] = 1;
+            pend_die[c] = int'(step_ce[c]);
+            pend_prog[c] = now;
+            pend_in[c] = rebuild_q;
+            pend_ready[c] = ready_since[c] > die_ready[c][pend_die[c]] ?
+                            ready_since[c] : die_ready[c][pend_die[c]];
+          end
+        end
+        if (step_valid[c] === 1'b1 && step_ready[c] === 1'b1 && step_op[c] == 3'(OP_DOUT)) begin
+          dout_t w;
+          w.chan = c;
+          w.die = int'(step_ce[c]);
+          w.slot = -1;
+          w.bank = -1;
+          w.member = 0;
+          w.soft_read = 0;
+          if (pend[c] && pend_die[c] == w.die) begin
+            w.prog = pend_prog[c];
+            w.ready = pend_ready[c];
+            w.started_in = pend_in[c];
+          end else begin
+            w.prog = now;
+            w.ready = ready_since[c] > die_ready[c][w.die] ? ready_since[c] : die_ready[c][w.die];
+            w.started_in = rebuild_q;
+          end
+          pend[c] = 0;
+          w.first = 0;
+          w.last = 0;
+          w.rebuild = 0;
+          w.acc_slot = -1;
+          win[c] = w;
+          open[c] = 1;
+          sof_seen[c] = 0;
+        end
+      end
+
+      // Asks, grants and member ends
+      for (int c = 0; c < 4; c++) begin
+        if (ask_valid[c] === 1'b1 && !ask_open[c]) begin
+          ask_open[c] = 1;
+          ask_at[c] = now;
+          busy_at_ask[c] = open[c] || pend[c];
+        end
+        if (ask_valid[c] === 1'b1 && ask_ready[c] === 1'b1) begin
+          asked[c][int'(ask[c].die)] = ask_at[c];
+          busy_asked[c][int'(ask[c].die)] = busy_at_ask[c];
+          ask_open[c] = 0;
+        end
+        if (grant_valid[c] === 1'b1 && grant.ok) begin
+          member_t m;
+          m.chan = c;
+          m.die = int'(grant.die);
+          m.acc_slot = rebuild_q ? acc_slot_q : -1;
+          m.ask = asked[c][m.die];
+          m.counted = member_end_q > m.ask ? member_end_q : m.ask;
+          m.grant = now;
+          m.next_prog = 0;
+          m.next_cmd = -1;
+          m.next_die = -1;
+          m.bus_busy = busy_asked[c][m.die];
+          m.last = 0;
+          members.push_back(m);
+          after_grant[c] = members.size() - 1;
+        end
+        if ((msynd_valid[c] === 1'b1 && msynd[c].zero) || mend_valid[c] === 1'b1) member_end_q = now;
+      end
+      if (mdec_res_valid === 1'b1) member_end_q = now;
+
+      if (xres_valid === 1'b1 && xres_ready === 1'b1) rebuild_q = 0;
+    end
+  end
+
+  always @(posedge clk) if (conflict_q) conflicts++;
+
+  // ASSERTIONS
+  // A member's XOR fill and a fill of another channel than the bank's own never share the
+  // accumulator's bank within one data-out window.
+  a_lease_exclusive: assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !conflict_q)
+  else ilc_tb_env_pkg::tb_error($sformatf("bank lease: %s", conflict_msg));
+
+endmodule
+
+// Words into a channel's fill queue against the words the bank takes from it. Metadata
+// bytes stay out of the slot, so a word is counted when the codeword bytes of a sector
+// reach a multiple of 16 or the sector ends. The queue holds DEPTH words, and one more
+// may sit in its input register, so a larger count is an overflow.
+module ilc_tb_fill_chk
+  import ilc_pkg::*;
+#(
+  parameter int DEPTH = 4
+) (
+  input logic    clk,
+  input logic    rst_n,
+  input stream_t strm,
+  input logic    valid,
+  input logic    ready
+);
+  int occupancy;
+  int most;
+  int pushes;
+  int pops;
+  int codeword;
+  bit enabled = $test$plusargs("fill_check");
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      occupancy = 0;
+      codeword = 0;
+    end else begin
+      int in_words;
+      in_words = 0;
+      if (strm.valid === 1'b1) begin
+        int data;
+        int so_far;
+        data = 0;
+        for (int k = 0; k < 4; k++) if (k < int'(strm.nbytes) && !strm.meta_mask[k]) data++;
+        if (strm.sof) codeword = 0;
+        so_far = codeword;
+        codeword += data;
+        in_words = codeword / 16 - so_far / 16;
+        if (strm.eof && codeword % 16 != 0) in_words++;
+      end
+      pushes += in_words;
+      occupancy += in_words;
+      if (valid === 1'b1 && ready === 1'b1) begin
+        occupancy--;
+        pops++;
+      end
+      if (occupancy < 0) occupancy = 0;
+      if (occupancy > most) most = occupancy;
+      if (enabled && occupancy > DEPTH + 1)
+        ilc_tb_env_pkg::tb_error($sformatf("%m: %0d words wait for the bank, the fill queue holds %0d",
+                                           occupancy, DEPTH));
+    end
+  end
+
+  final if (enabled) $display("%m: %0d words in, %0d taken, at most %0d waiting", pushes, pops, most);
+endmodule
+
+bind ilc_buf_fill ilc_tb_fill_chk #(
+  .DEPTH (DEPTH)
+) u_fill_chk (
+  .clk   (i_clk),
+  .rst_n (i_rst_n),
+  .strm  (i_strm),
+  .valid (o_valid),
+  .ready (i_ready)
+);
+
+`endif
