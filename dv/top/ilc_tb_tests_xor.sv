@@ -1154,10 +1154,265 @@ package ilc_tb_xor_pkg;
         "xor_member_hard": t_member(0);
         "xor_member_fail": t_member(1);
         "xor_random": t_random_xor();
+        "xor_lease_peak": t_lease_peak();
+        "xor_member_prio": t_member_prio();
         default: $fatal(1, "unknown test %s", name);
       endcase
       $display("rebuilds: %0d sectors rebuilt, %0d failed by the model, %0d ended by the test",
                sb.xor_rebuilt_sectors, sb.xor_failed_sectors, sb.xor_short_sectors);
+    endtask
+
+    // BANK LEASE
+    // Group 0 is die 3 of every channel with parity on 3.3, and the failing sectors are on
+    // die 0.3. Host writes are slowed so that sectors hold their slots, every channel runs
+    // past its reserved slots, and the shared slots of the accumulator's bank go to other
+    // channels while a rebuild is in flight. Traffic comes in waves until the target job
+    // has completed.
+    task automatic lease_load(int channels[$], int dies_lo, int count, ref tb_job list[$],
+                              input tb_job target, input int waves, input int low_water);
+      for (int w = 0; w < waves; w++) begin
+        int dies_of[$];
+        foreach (channels[i])
+          for (int d = dies_lo; d < 8; d++) dies_of.push_back(8 * channels[i] + d);
+        traffic(dies_of, list, count);
+        while (sb.open_jobs() > low_water && completion_of(target) == 0) tick(500);
+        if (completion_of(target) != 0) break;
+      end
+    endtask
+
+    function automatic longint unsigned leased_end_by(int acc_slot, longint unsigned by,
+                                                      longint unsigned from);
+      longint unsigned found;
+      found = 0;
+      foreach (ilc_tb_lease_pkg::douts[i])
+        if (ilc_tb_lease_pkg::leased_into(ilc_tb_lease_pkg::douts[i], acc_slot) &&
+            ilc_tb_lease_pkg::douts[i].prog <= by && ilc_tb_lease_pkg::douts[i].last >= from &&
+            ilc_tb_lease_pkg::douts[i].last > found)
+          found = ilc_tb_lease_pkg::douts[i].last;
+      return found;
+    endfunction
+
+    // Member order on its channel and its accumulator wait. From its ask to its last beat no
+    // other data-out program starts on its channel, its data-out is the next program the
+    // channel starts after the grant, and the grant comes crossing 32 cycles of the later of
+    // the ask's count start and the end of every leased data-out asked by then (one whose
+    // program started crossing 32 cycles of it). A job data-out's wait inside the member's
+    // window is bounded by that grant bound plus the member's own data-out and 32.
+    task automatic member_order(string what, int chan_of_interest, output int job_douts,
+                                output longint unsigned worst, output longint unsigned worst_bound);
+      job_douts = 0;
+      worst = 0;
+      worst_bound = 0;
+      foreach (ilc_tb_lease_pkg::members[k]) begin
+        ilc_tb_lease_pkg::member_t m;
+        longint unsigned grant_bound;
+        longint unsigned lease_end;
+        int crossing;
+        int first_crossing;
+        m = ilc_tb_lease_pkg::members[k];
+        if (m.last == 0) continue;
+        if (m.bus_busy)
+          tb_error($sformatf("%s: member die %0d.%0d asked at %0d while a data-out program ran on its channel",
+                             what, m.chan, m.die, m.ask));
+        if (m.next_cmd != 'h05 || m.next_die != m.die)
+          tb_error($sformatf("%s: member die %0d.%0d granted at %0d, the channel's next program is %02h to die %0d at %0d",
+                             what, m.chan, m.die, m.grant, m.next_cmd, m.next_die, m.next_prog));
+        lease_end = leased_end_by(m.acc_slot, m.counted + 32, m.counted);
+        grant_bound = (lease_end > m.counted ? lease_end : m.counted) + 32;
+        if (m.grant > grant_bound)
+          tb_error($sformatf("%s: member die %0d.%0d asked at %0d (counted from %0d) and granted at %0d, leased data-outs asked by then end at %0d, bound %0d",
+                             what, m.chan, m.die, m.ask, m.counted, m.grant, lease_end, grant_bound));
+        crossing = 0;
+        first_crossing = -1;
+        foreach (ilc_tb_lease_pkg::douts[i]) begin
+          ilc_tb_lease_pkg::dout_t d;
+          longint unsigned from;
+          longint unsigned to;
+          longint unsigned bound;
+          d = ilc_tb_lease_pkg::douts[i];
+          if (d.chan != m.chan || d.member) continue;
+          if (d.prog > m.ask && d.prog < m.last) begin
+            if (crossing == 0) first_crossing = i;
+            crossing++;
+          end
+          if (d.prog < m.ask) continue;
+          from = d.ready > m.ask ? d.ready : m.ask;
+          to = d.prog < m.last ? d.prog : m.last;
+          if (to <= from) continue;
+          bound = (grant_bound - m.ask) + (m.last - m.grant) + 32;
+          if (m.chan == chan_of_interest) job_douts++;
+          if (to - from > worst) begin
+            worst = to - from;
+            worst_bound = bound;
+          end
+          if (to - from > bound)
+            tb_error($sformatf("%s: data-out of die %0d.%0d waited %0d cycles for member die %0d.%0d, bound %0d",
+                               what, d.chan, d.die, to - from, m.chan, m.die, bound));
+        end
+        if (crossing != 0)
+          tb_error($sformatf("%s: %0d data-outs started on channel %0d inside member die %0d.%0d's window %0d to %0d (granted at %0d), the first of die %0d at %0d",
+                             what, crossing, m.chan, m.chan, m.die, m.ask, m.last, m.grant,
+                             ilc_tb_lease_pkg::douts[first_crossing].die,
+                             ilc_tb_lease_pkg::douts[first_crossing].prog));
+      end
+    endtask
+
+    // Lease waits: the bus of a channel other than the bank's own idles with the die ready
+    // before a data-out into the accumulator's bank. The bound is the longest leased data-out
+    // and the longest member data-out (grant to last beat) seen, plus 32. A wait inside a
+    // member window of its own channel belongs to the member and is left out.
+    task automatic lease_waits(string what, output int count, output longint unsigned worst,
+                               output longint unsigned bound);
+      longint unsigned leased_len;
+      longint unsigned member_len;
+      count = 0;
+      worst = 0;
+      leased_len = 0;
+      member_len = 0;
+      foreach (ilc_tb_lease_pkg::members[k])
+        if (ilc_tb_lease_pkg::members[k].last > ilc_tb_lease_pkg::members[k].grant &&
+            ilc_tb_lease_pkg::members[k].last - ilc_tb_lease_pkg::members[k].grant > member_len)
+          member_len = ilc_tb_lease_pkg::members[k].last - ilc_tb_lease_pkg::members[k].grant;
+      foreach (ilc_tb_lease_pkg::douts[i]) begin
+        ilc_tb_lease_pkg::dout_t d;
+        d = ilc_tb_lease_pkg::douts[i];
+        if (d.rebuild && ilc_tb_lease_pkg::leased_into(d, d.acc_slot) && d.last - d.prog > leased_len)
+          leased_len = d.last - d.prog;
+      end
+      bound = leased_len + member_len + 32;
+      foreach (ilc_tb_lease_pkg::douts[i]) begin
+        ilc_tb_lease_pkg::dout_t d;
+        bit own_member;
+        d = ilc_tb_lease_pkg::douts[i];
+        if (!d.rebuild || !ilc_tb_lease_pkg::leased_into(d, d.acc_slot)) continue;
+        own_member = 0;
+        foreach (ilc_tb_lease_pkg::members[k])
+          if (ilc_tb_lease_pkg::members[k].chan == d.chan && ilc_tb_lease_pkg::members[k].ask < d.prog &&
+              ilc_tb_lease_pkg::members[k].last > d.ready)
+            own_member = 1;
+        if (own_member) continue;
+        count++;
+        if (d.prog > d.ready && d.prog - d.ready > worst) worst = d.prog - d.ready;
+        if (d.prog > d.ready && d.prog - d.ready > bound)
+          tb_error($sformatf("%s: data-out of die %0d.%0d into slot %0d (accumulator %0d) waited %0d cycles from %0d, bound %0d",
+                             what, d.chan, d.die, d.slot, d.acc_slot, d.prog - d.ready, d.ready, bound));
+      end
+      $display("%s: %0d leased data-outs, longest wait %0d cycles, bound %0d (leased data-out %0d, member data-out %0d, plus 32)",
+               what, count, worst, bound, leased_len, member_len);
+    endtask
+
+    // Returns the data-outs of other channels into the accumulator's bank whose program
+    // started while the rebuild was in flight.
+    function automatic int lease_figures(string what);
+      int leased;
+      int started;
+      int members;
+      leased = 0;
+      started = 0;
+      members = 0;
+      foreach (ilc_tb_lease_pkg::douts[i]) begin
+        if (ilc_tb_lease_pkg::douts[i].member) begin
+          members++;
+        end else if (ilc_tb_lease_pkg::douts[i].rebuild &&
+                     ilc_tb_lease_pkg::leased_into(ilc_tb_lease_pkg::douts[i],
+                                                   ilc_tb_lease_pkg::douts[i].acc_slot)) begin
+          leased++;
+          if (ilc_tb_lease_pkg::douts[i].started_in) started++;
+        end
+      end
+      $display("%s: %0d data-outs, %0d member data-outs, %0d data-outs of other channels into the accumulator's bank during a rebuild, %0d of them started during it",
+               what, ilc_tb_lease_pkg::douts.size(), members, leased, started);
+      $display("%s: fill words of other channels into the accumulator's bank during rebuilds %0d (%0d beats), member XOR fill words %0d, lease conflicts %0d",
+               what, ilc_tb_lease_pkg::lease_bytes / 16, ilc_tb_lease_pkg::lease_beats,
+               ilc_tb_lease_pkg::member_bytes / 16, ilc_tb_lease_pkg::conflicts);
+      for (int b = 0; b < ilc_tb_lease_pkg::BANKS; b++)
+        $display("%s: bank %0d took %0d fill words of channels other than %0d", what, b,
+                 ilc_tb_lease_pkg::foreign_bytes[b] / 16, b / 2);
+      foreach (ilc_tb_xor_sva_pkg::rebuilds[i])
+        $display("%s: rebuild of slot %0d (bank %0d) from %0d to %0d", what,
+                 ilc_tb_xor_sva_pkg::rebuilds[i].slot,
+                 ilc_tb_lease_pkg::bank_of(ilc_tb_xor_sva_pkg::rebuilds[i].slot),
+                 ilc_tb_xor_sva_pkg::rebuilds[i].start, ilc_tb_xor_sva_pkg::rebuilds[i].ended);
+      return started;
+    endfunction
+
+    task automatic t_lease_peak();
+      tb_job j;
+      tb_job list[$];
+      int unsigned mask;
+      int row;
+      int count;
+      int job_douts;
+      int started;
+      longint unsigned worst;
+      longint unsigned bound;
+      xor_setup();
+      ilc_tb_lease_pkg::clear();
+      mask = column_mask(3);
+      set_group(0, mask, 3, 3);
+      row = stripe(mask, fw_mode[0][0]);
+      axi_knobs.aw_ready_pct = 20;
+      axi_knobs.w_ready_pct = 20;
+      for (int c = 0; c < 4; c++) phys[c].start_window();
+      rebuild_job(0, 0, 3, row, 0, 8, '{0, 2, 4, 6}, j);
+      lease_load('{0, 1, 2, 3}, 4, 16, list, j, 12, 32);
+      wait_done(1_500_000);
+      for (int c = 0; c < 4; c++) begin
+        phys[c].stop_window();
+        $display("lease peak: channel %0d data-out %0d of %0d cycles (%0.1f%%)", c,
+                 phys[c].data_cycles, phys[c].window_cycles,
+                 100.0 * phys[c].data_cycles / phys[c].window_cycles);
+      end
+      started = lease_figures("lease peak");
+      if (ilc_tb_lease_pkg::lease_bytes == 0)
+        tb_error("lease peak: no fill word of another channel went into the accumulator's bank during a rebuild, the test shows nothing");
+      if (started == 0)
+        tb_error("lease peak: no data-out of another channel into the accumulator's bank started during a rebuild, no lease was taken");
+      member_order("lease peak", -1, job_douts, worst, bound);
+      lease_waits("lease peak", count, worst, bound);
+      foreach (list[i]) expect_status(list[i], ST_OK, "lease peak traffic");
+      check_xor_regs("lease peak", XOR_LAST_REBUILT);
+      sb.xor_final();
+    endtask
+
+    // MEMBER PRIORITY
+    // The same group with 1 KiB sectors everywhere. Channel 1's dies 4 to 7 have long job
+    // data-outs queued while member die 1.3 asks for the accumulator, and channels 0, 2 and 3
+    // fill shared slots under slowed host writes, so leases meet the member's asks.
+    task automatic t_member_prio();
+      tb_job j;
+      tb_job list[$];
+      int unsigned mask;
+      int row;
+      int count;
+      int job_douts;
+      longint unsigned worst;
+      longint unsigned bound;
+      longint unsigned lease_worst;
+      longint unsigned lease_bound;
+      xor_setup(1, 1, 'h000F_FFFF, 1);
+      set_mode(1, 0, make_mode(1, 1, 0));
+      ilc_tb_lease_pkg::clear();
+      mask = column_mask(3);
+      set_group(0, mask, 3, 3);
+      row = stripe(mask, fw_mode[0][0]);
+      axi_knobs.aw_ready_pct = 35;
+      axi_knobs.w_ready_pct = 35;
+      rebuild_job(0, 0, 3, row, 0, 6, '{0, 1, 3, 5}, j);
+      lease_load('{0, 1, 2, 3}, 4, 8, list, j, 12, 32);
+      wait_done(1_500_000);
+      void'(lease_figures("member prio"));
+      member_order("member prio", 1, job_douts, worst, bound);
+      $display("member prio: %0d job data-outs on channel 1 waited inside a member's window, worst wait caused by a member %0d cycles, its bound %0d",
+               job_douts, worst, bound);
+      if (job_douts == 0)
+        tb_error("member prio: no job data-out on channel 1 waited for a member, the test shows nothing");
+      lease_waits("member prio", count, lease_worst, lease_bound);
+      if (count == 0)
+        tb_error("member prio: no data-out of another channel went into the accumulator's bank during a rebuild, the lease bound was not exercised");
+      foreach (list[i]) expect_status(list[i], ST_OK, "member prio traffic");
+      check_xor_regs("member prio", XOR_LAST_REBUILT);
+      sb.xor_final();
     endtask
 
   endclass
