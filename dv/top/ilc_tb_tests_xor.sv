@@ -1194,9 +1194,9 @@ package ilc_tb_xor_pkg;
 
     // Member order on its channel and its accumulator wait. From its ask to its last beat no
     // other data-out program starts on its channel, its data-out is the next program the
-    // channel starts after the grant, and the grant comes crossing 32 cycles of the later of
+    // channel starts after the grant, and the grant comes within 32 cycles of the later of
     // the ask's count start and the end of every leased data-out asked by then (one whose
-    // program started crossing 32 cycles of it). A job data-out's wait inside the member's
+    // program started within 32 cycles of it). A job data-out's wait inside the member's
     // window is bounded by that grant bound plus the member's own data-out and 32.
     task automatic member_order(string what, int chan_of_interest, output int job_douts,
                                 output longint unsigned worst, output longint unsigned worst_bound);
