@@ -23,7 +23,10 @@ module miter
   input logic                          chk_ready,
   input logic                          chk_res_valid,
   input xor_dec_res_t                  chk_res,
-  input logic                          xres_ready
+  input logic                          xres_ready,
+  input logic         [NUM_CHAN-1:0]   lease_ask,
+  input logic         [NUM_CHAN-1:0]   bank_use,
+  input logic         [NUM_CHAN-1:0]   mlast
 );
 
   // UNITS
@@ -44,8 +47,9 @@ module miter
   logic                g_chk_res_ready, m_chk_res_ready;
   logic                g_xres_valid, m_xres_valid;
   xor_res_t            g_xres, m_xres;
-  logic                g_acc_active, m_acc_active;
-  logic [SLOT_W-1:0]   g_acc_slot, m_acc_slot;
+  logic                g_lease_on, m_lease_on;
+  logic [BANK_W-1:0]   g_lease_bank, m_lease_bank;
+  logic [NUM_CHAN-1:0] g_lease_grant, m_lease_grant;
   xor_status_t         g_status, m_status;
   logic                g_count_valid, m_count_valid;
   logic [QUEUE_W-1:0]  g_count_queue, m_count_queue;
@@ -91,8 +95,12 @@ module miter
     .o_xres_valid    (g_xres_valid),
     .i_xres_ready    (xres_ready),
     .o_xres          (g_xres),
-    .o_acc_active    (g_acc_active),
-    .o_acc_slot      (g_acc_slot),
+    .o_lease_on      (g_lease_on),
+    .o_lease_bank    (g_lease_bank),
+    .i_lease_ask     (lease_ask),
+    .o_lease_grant   (g_lease_grant),
+    .i_bank_use      (bank_use),
+    .i_mlast         (mlast),
     .o_status        (g_status),
     .o_count_valid   (g_count_valid),
     .o_count_queue   (g_count_queue),
@@ -139,8 +147,12 @@ module miter
     .o_xres_valid    (m_xres_valid),
     .i_xres_ready    (xres_ready),
     .o_xres          (m_xres),
-    .o_acc_active    (m_acc_active),
-    .o_acc_slot      (m_acc_slot),
+    .o_lease_on      (m_lease_on),
+    .o_lease_bank    (m_lease_bank),
+    .i_lease_ask     (lease_ask),
+    .o_lease_grant   (m_lease_grant),
+    .i_bank_use      (bank_use),
+    .i_mlast         (mlast),
     .o_status        (m_status),
     .o_count_valid   (m_count_valid),
     .o_count_queue   (m_count_queue),
@@ -160,7 +172,8 @@ module miter
                         && (g_chk_valid == m_chk_valid) && (g_chk == m_chk)
                         && (g_chk_res_ready == m_chk_res_ready)
                         && (g_xres_valid == m_xres_valid) && (g_xres.slot == m_xres.slot)
-                        && (g_acc_active == m_acc_active) && (g_acc_slot == m_acc_slot)
+                        && (g_lease_on == m_lease_on) && (g_lease_bank == m_lease_bank)
+                        && (g_lease_grant == m_lease_grant)
                         && (g_status == m_status) && (g_count_valid == m_count_valid)
                         && (g_count_queue == m_count_queue) && (g_count_ok == m_count_ok);
 
@@ -221,7 +234,11 @@ module miter
                      && (gold.xres_valid_r == gate.xres_valid_r) && (gold.last_r == gate.last_r)
                      && (gold.count_valid_r == gate.count_valid_r)
                      && (gold.count_ok_r == gate.count_ok_r)
-                     && (gold.status_busy_r == gate.status_busy_r) && same_arrays;
+                     && (gold.status_busy_r == gate.status_busy_r)
+                     && (gold.mpri_r == gate.mpri_r) && (gold.acc_out_r == gate.acc_out_r)
+                     && (gold.lease_grant_r == gate.lease_grant_r) && (gold.use_r == gate.use_r)
+                     && (gold.mlast_r == gate.mlast_r) && (gold.lease_bank_r == gate.lease_bank_r)
+                     && (gold.lag_r == gate.lag_r) && same_arrays;
 
   // LEMMA
   // The mutant sets chk_ok_r at reset. Until the first take both copies stay idle with no
