@@ -1124,8 +1124,10 @@ bus time.
 Member data-outs on a channel
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A member asks for the accumulator only while its channel runs no data-out
-program. From its ask to the last beat of its data-out, no job or re-read
+A data-out program runs on a channel from the cycle its first step is
+issued to the cycle its ``END`` step is taken, and a sector's data-out runs
+from the issue of its ``DOUT`` step to its last stream beat. A member asks for
+the accumulator only while its channel runs no data-out program. From its ask to the last beat of its data-out, no job or re-read
 data-out program starts on the channel, and once it is granted its data-out
 program is the next program the channel starts. A data-out program that is
 already running is never cut. A job's data-out on the member's channel
@@ -1149,7 +1151,9 @@ from the wait list to the cycle its slot is released, the bank is leased:
   A soft read that does not fill its slot needs no lease, and neither do the
   bank's own channel, a member's decode corrections and the check.
 * The block gives the bank either to one granted member for its data-out or
-  in leases to any number of data-outs, never both at once.
+  in leases to any number of data-outs, never both at once, so the stream
+  beats of a member's sector and of a leased sector never go to the bank in
+  overlapping windows (each from its ``DOUT`` step to its last beat).
 * A data-out that was already running into the bank when the rebuild was
   taken counts as leased until its last beat, so the first grant of the
   rebuild waits for it.
