@@ -348,5 +348,10 @@ written. The findings and the top-level tests that cover them:
    * - 6
      - At the 4 B/cycle PHY peak, three channels filling shared slots in the accumulator's bank plus the XOR fill's extra read need 1.25 bank accesses a cycle, and the fill FIFOs overflow.
      - minor
-     - While a rebuild is in flight, no shared slot in the accumulator's bank goes to another channel.
-     - ``top.xor_peak`` (every PHY beat at 4 bytes, a rebuild beside traffic on every channel); the buffer unit test is not part of this work
+     - The first fix kept shared slots of the accumulator's bank from other channels, which the allocator's in-order free list and its holds that must be granted do not allow. The allocator stays bank-blind, and ``ilc_xor`` leases the bank instead: while a rebuild is in flight, another channel's data-out into that bank waits for a lease, and the accumulator and leases are never out at once, first asked first served.
+     - ``top.xor_lease_peak`` (4 B/cycle peak, other channels holding shared slots in the accumulator's bank during rebuilds, fill queue depth checked, data against the model), ``top.xor_peak``, the testbench's bank-exclusivity check in every top-level test, ``unit.xor.lease*``, ``unit.seq.lease*``
+   * - 7
+     - Found while the lease was designed. A job data-out on channel c stops between sectors for a lease that waits for the accumulator, which was granted to a member on channel c, and that member waits for channel c's bus, which the job holds. Channel c and the rebuild hang.
+     - serious
+     - A member asks for the accumulator only while its channel runs no data-out program, and from its ask to its last beat no other data-out program starts on the channel, so a granted member never waits for its own bus behind a job that waits for a lease.
+     - ``top.xor_member_prio`` (member order and the job and lease waits against their bounds), ``unit.seq.lease_xor``, ``unit.seq.lease_rr``
