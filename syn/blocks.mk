@@ -16,7 +16,7 @@ ILC_BLOCKS = ilc_synd ilc_seq ilc_wr ilc_csr \
              ilc_rcv_list ilc_rcv_rr ilc_rcv_step \
              ilc_buf_alloc ilc_buf_fill ilc_buf_banks ilc_buf_stores \
              ilc_buf_soft_alloc ilc_buf_soft \
-             ilc_chase ilc_bm ilc_chien
+             ilc_chase ilc_bm ilc_chien ilc_xor
 
 # SETTINGS
 # A block takes the default of a flow variable unless it sets its own as
@@ -52,6 +52,12 @@ ilc_rcv_rr.CORE_UTILIZATION    = 5
 ilc_chase.CORE_UTILIZATION     = 20
 ilc_chase.IO_PLACER_H          = M4 M6
 ilc_chase.IO_PLACER_V          = M5 M7
+
+# The XOR rebuild reads the context of every slot, 7,493 pins against 6,436
+# cells, so it takes Chase's pin layers.
+ilc_xor.CORE_UTILIZATION = 20
+ilc_xor.IO_PLACER_H      = M4 M6
+ilc_xor.IO_PLACER_V      = M5 M7
 
 # Macro halo in um. The placer puts the x value on the pin side alone, and
 # blocks with many register files keep 10 um there for the M4 stubs of their
