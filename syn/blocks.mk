@@ -1,6 +1,7 @@
 # BLOCKS
 # Units of up to 40,000 cells after synthesis are laid out whole: the
-# syndrome unit, one sequencer channel, the writer and the register block.
+# syndrome unit, one sequencer channel, the writer, the register block and
+# the XOR rebuild unit (6,436 cells).
 # The job manager (63,920 cells), the soft lanes (48,212), the mailbox
 # (49,795), the recovery controller (109,907), the buffer (123,198) and the
 # pool (373,108) have no size parameter that brings them below that, so they
