@@ -44,3 +44,20 @@ synth-ram-check:
 	  > $(SYN_RAM_CHECK_OUT)/macros.log 2>&1
 	cmp $(SYN_RAM_CHECK_OUT)/flops.txt $(SYN_RAM_CHECK_OUT)/macros.txt
 	@echo "RAM wrappers: macros match flops"
+
+# Paths across the ports of one unit (SYN_EDGE), with the unit kept in place
+# in the whole design. Each port gets the most gates between it and the
+# registers it meets, and the paths through it.
+SYN_EDGE     ?= ilc_xor
+SYN_EDGE_OUT  = $(BUILD)/synth_edge/$(SYN_EDGE)
+
+.PHONY: synth-edges
+synth-edges:
+	SYN_KEEP=$(SYN_EDGE) $(MAKE) --no-print-directory synth SYN_OUT=$(SYN_EDGE_OUT)
+	python3 tools/edge_paths.py --out $(SYN_EDGE_OUT) --module $(SYN_EDGE) --top $(SYN_TOP) \
+	  --netlist $(SYN_EDGE_OUT)/$(SYN_TOP).v --skip i_clk i_rst_n \
+	  $(foreach lib,$(SYN_CELL_LIBS),--lib $(lib))
+	$(SYN_CMD) $(SYN_EDGE_OUT)/edge_time.tcl $(SYN_EDGE_OUT)/$(SYN_TOP).v $(SYN_SDC) \
+	  $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) > $(SYN_EDGE_OUT)/edge_time.log 2>&1
+	python3 tools/edge_paths.py --out $(SYN_EDGE_OUT) --log $(SYN_EDGE_OUT)/edge_time.log \
+	  | tee $(SYN_EDGE_OUT)/edges.txt

@@ -49,6 +49,12 @@ set_thread_count $threads
 read_liberty {*}$libraries
 set_dont_use -quiet $dont_use
 
+# A module kept in place has its own ports in the netlist and the times of
+# the whole design, so the paths across its ports can be traced.
+if {[info exists ::env(SYN_KEEP)] && $::env(SYN_KEEP) ne ""} {
+  set_keep_hierarchy -in_place $::env(SYN_KEEP)
+}
+
 set rtl_options [list -top $top -ignore_assertions]
 foreach define $defines { lappend rtl_options -define $define }
 foreach folder $includes { lappend rtl_options -include $folder }
