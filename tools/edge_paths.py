@@ -191,13 +191,28 @@ def prepare(args):
         script.write("read_verilog $netlist\n")
         script.write(f"link_design -as_written {args.top}\n")
         script.write("read_sdc $sdc\n")
+        # A net at a port also holds the wires on the other side, so an input
+        # is timed into the module's registers, and an output from them. An
+        # output's own endpoints inside are fewer than the module's registers,
+        # so a path count above that keeps its worst endpoints outside.
+        script.write(f"set inside [get_cells {{{instance}.*}}]\n")
+        script.write(f"set inside_data [get_pins {{{instance}.*/D}}]\n")
         for port, record in ports.items():
             if not record["nets"]:
                 continue
             through = " ".join(record["nets"])
+            ends = "-to $inside_data" if record["direction"] == "input" else "-from $inside"
             script.write(f'puts "=== {port}"\n')
-            script.write(f"report_checks -through [get_nets {{{through}}}] "
+            script.write(f"report_checks -through [get_nets {{{through}}}] {ends} "
                          f"-group_path_count {args.paths} -format end -digits 1\n")
+
+        # A path that enters by an input and leaves by an output neither
+        # starts nor ends in the module.
+        for way in ("input", "output"):
+            script.write(f"set {way}_nets {{{' '.join(net for record in ports.values() if record['direction'] == way for net in record['nets'])}}}\n")
+        script.write('puts "=== across"\n')
+        script.write(f"report_checks -through [get_nets $input_nets] -through [get_nets $output_nets] "
+                     f"-group_path_count {args.paths} -format end -digits 1\n")
 
 
 def summarize(args):
@@ -214,16 +229,25 @@ def summarize(args):
             if port and match:
                 timed[port].append((float(match.group(2)), match.group(3), match.group(1)))
 
+    # Only paths with their other end outside the module cross its edge.
+    inside = edge["instance"] + "."
     print(f"Ports of {edge['module']} ({edge['instance']}): gates between the port and the "
-          "registers it meets, leaving out buffers and inverters, and the paths through it")
+          "registers it meets, leaving out buffers and inverters, and the paths through it "
+          "from outside (inputs) or to outside (outputs)")
     print(f"{'port':20} {'dir':6} {'bits':>5} {'gates':>5} {'over 1':>6} {'paths':>6} "
           f"{'below 0':>7} {'worst':>8}  worst path")
     for name, port in edge["ports"].items():
-        paths = sorted(timed.get(name, []))
+        outer = 1 if port["direction"] == "input" else 2
+        paths = sorted(path for path in timed.get(name, []) if not path[outer].startswith(inside))
         worst = paths[0] if paths else None
         print(f"{name:20} {port['direction']:6} {port['bits']:5} {port['gates']:5} "
               f"{port['bits_over_one']:6} {len(paths):6} {sum(1 for path in paths if path[0] < 0):7} "
               + (f"{worst[0]:8.1f}  {worst[1]} -> {worst[2]}" if worst else f"{'none':>8}"))
+    across = sorted(timed.get("across", []))
+    print(f"From an input to an output: {len(across)} paths, "
+          f"{sum(1 for path in across if path[0] < 0)} below 0")
+    for slack, start, end in across[:10]:
+        print(f"  {slack:8.1f}  {start} -> {end}")
 
 
 def main():
@@ -233,7 +257,7 @@ def main():
     parser.add_argument("--top")
     parser.add_argument("--netlist")
     parser.add_argument("--skip", nargs="*", default=[])
-    parser.add_argument("--paths", type=int, default=3000)
+    parser.add_argument("--paths", type=int, default=8000)
     parser.add_argument("--log", help="log of the timing script, to summarize")
     parser.add_argument("--lib", action="append", default=[], help="a cell library, once a file")
     args = parser.parse_args()
