@@ -218,10 +218,25 @@ def prepare(args):
 def summarize(args):
     with open(os.path.join(args.out, "edge_ports.json")) as record:
         edge = json.load(record)
+    # A net at an output that nothing outside reads is not in the netlist as
+    # linked, and the timing script names it without a path.
+    script_port = {}
+    port = None
+    with open(os.path.join(args.out, "edge_time.tcl")) as script:
+        for number, line in enumerate(script, 1):
+            if line.startswith('puts "=== '):
+                port = line[10:].strip().rstrip('"')
+            script_port[number] = port
+    unlinked = collections.Counter()
+
     timed = collections.defaultdict(list)
     port = None
     with open(args.log) as log:
         for line in log:
+            missing = re.search(r"edge_time\.tcl:(\d+): get_nets: nothing is named", line)
+            if missing:
+                unlinked[script_port.get(int(missing.group(1)))] += 1
+                continue
             if line.startswith("=== "):
                 port = line[4:].strip()
                 continue
@@ -234,16 +249,17 @@ def summarize(args):
     print(f"Ports of {edge['module']} ({edge['instance']}): gates between the port and the "
           "registers it meets, leaving out buffers and inverters, and the paths through it "
           "from outside (inputs) or to outside (outputs)")
-    print(f"{'port':20} {'dir':6} {'bits':>5} {'gates':>5} {'over 1':>6} {'paths':>6} "
-          f"{'below 0':>7} {'worst':>8}  worst path")
+    print(f"{'port':20} {'dir':6} {'bits':>5} {'unread':>6} {'gates':>5} {'over 1':>6} "
+          f"{'paths':>6} {'below 0':>7} {'worst':>8}  worst path")
     for name, port in edge["ports"].items():
         outer = 1 if port["direction"] == "input" else 2
         paths = sorted(path for path in timed.get(name, []) if not path[outer].startswith(inside))
         worst = paths[0] if paths else None
-        print(f"{name:20} {port['direction']:6} {port['bits']:5} {port['gates']:5} "
+        print(f"{name:20} {port['direction']:6} {port['bits']:5} {unlinked[name]:6} {port['gates']:5} "
               f"{port['bits_over_one']:6} {len(paths):6} {sum(1 for path in paths if path[0] < 0):7} "
               + (f"{worst[0]:8.1f}  {worst[1]} -> {worst[2]}" if worst else f"{'none':>8}"))
-    across = sorted(timed.get("across", []))
+    across = sorted(path for path in timed.get("across", [])
+                    if not path[1].startswith(inside) and not path[2].startswith(inside))
     print(f"From an input to an output: {len(across)} paths, "
           f"{sum(1 for path in across if path[0] < 0)} below 0")
     for slack, start, end in across[:10]:
