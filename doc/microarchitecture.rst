@@ -60,7 +60,11 @@ Units
 Shared helpers: ``ilc_fifo`` (flop FIFO), ``ilc_ram_1p`` and
 ``ilc_ram_1r1w`` (RAM wrappers with behavioural models, which share the flop
 array's read mux ``ilc_ram_rdmux``), ``ilc_synd_core`` (odd syndromes of a
-W-bit-parallel stream) and ``ilc_wdrr`` (weighted deficit round-robin). The
+W-bit-parallel stream) and ``ilc_wdrr`` (weighted deficit round-robin). With
+``DATA_REG`` set, ``ilc_synd_core`` registers each word's contribution before
+it is added to the accumulators, so its syndromes are ready one cycle later.
+The Chien engines' recompute readers set it, which splits their 64-bit XOR
+tree, and the channel syndrome units leave it clear. The
 one-hot round-robin pick and its after-mask (``rr_onehot`` and ``rr_after``)
 are functions of ``ilc_pkg``, used by the job manager, the sequencers and the
 recovery controller's re-read offers.

@@ -2,7 +2,8 @@
 module ilc_synd_core
   import ilc_pkg::*;
 #(
-  parameter int W = 32
+  parameter int W = 32,
+  parameter bit DATA_REG = 1'b0  // register the word's products one cycle ahead of the accumulators
 ) (
   input  logic                 i_clk,
   input  logic                 i_rst_n,
@@ -17,6 +18,10 @@ module ilc_synd_core
 
   logic [SYND_BITS-1:0] synd_r;
   logic [SYND_BITS-1:0] synd_nxt;
+  logic [SYND_BITS-1:0] prod;
+  logic [SYND_BITS-1:0] prod_add;
+  logic                 acc_clear;
+  logic                 acc_valid;
 
   // CONSTANT MATRICES
   // Accumulator times alpha^(jW), one column per accumulator bit.
@@ -53,18 +58,48 @@ module ilc_synd_core
 
     logic [GF_M-1:0] acc;
 
-    assign acc = i_clear ? '0 : synd_r[GF_M*i+:GF_M];
+    assign acc = acc_clear ? '0 : synd_r[GF_M*i+:GF_M];
 
     for (genvar b = 0; b < GF_M; b++) begin : g_bit
-      assign synd_nxt[GF_M*i+b] = (^(acc & ACC_M[b])) ^ (^(i_data & DATA_M[b]));
+      assign prod[GF_M*i+b] = ^(i_data & DATA_M[b]);
+      assign synd_nxt[GF_M*i+b] = (^(acc & ACC_M[b])) ^ prod_add[GF_M*i+b];
     end
+  end
+
+  // PRODUCT STAGE
+  if (DATA_REG) begin : g_prod_reg
+    logic [SYND_BITS-1:0] prod_r;
+    logic                 clear_r;
+    logic                 valid_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        valid_r <= 1'b0;
+        clear_r <= 1'b0;
+      end else begin
+        valid_r <= i_valid;
+        if (i_valid) clear_r <= i_clear;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_valid) prod_r <= prod;
+    end
+
+    assign prod_add = prod_r;
+    assign acc_clear = clear_r;
+    assign acc_valid = valid_r;
+  end else begin : g_prod_comb
+    assign prod_add = prod;
+    assign acc_clear = i_clear;
+    assign acc_valid = i_valid;
   end
 
   // ACCUMULATORS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       synd_r <= '0;
-    end else if (i_valid) begin
+    end else if (acc_valid) begin
       synd_r <= synd_nxt;
     end
   end

@@ -124,6 +124,7 @@ module ilc_chien_rc
   logic                beat_first_r;
   logic                beat_last_r;
   logic [BEAT_W-1:0]   beat_r;
+  logic                synd_last_r;  // last beat in the core's product stage
 
   assign src_valid = i_rc_rvalid || hold_valid_r;
   assign src = i_rc_rvalid ? i_rc_rdata[BEAT_W-1:0] : hold_r;
@@ -141,12 +142,14 @@ module ilc_chien_rc
       beat_valid_r <= 1'b0;
       beat_first_r <= 1'b0;
       beat_last_r <= 1'b0;
+      synd_last_r <= 1'b0;
       synd_done_r <= 1'b0;
       half_r <= '0;
     end else begin
       hold_valid_r <= i_rc_rvalid && (half_r != last_half_r);
       beat_valid_r <= src_valid;
-      synd_done_r <= beat_valid_r && beat_last_r;
+      synd_last_r <= beat_valid_r && beat_last_r;
+      synd_done_r <= synd_last_r;
       if (src_valid) begin
         beat_first_r <= (half_r == '0);
         beat_last_r <= (half_r == last_half_r);
@@ -170,10 +173,13 @@ module ilc_chien_rc
   end
 
   // SYNDROMES
+  // The core registers the beat's products before it adds them in, which
+  // splits the XOR tree and delays the syndromes by one cycle.
   logic [SYND_BITS-1:0] synd;
 
   ilc_synd_core #(
-    .W(BEAT_W)
+    .W       (BEAT_W),
+    .DATA_REG(1'b1)
   ) u_synd (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
