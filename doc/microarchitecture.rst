@@ -275,9 +275,12 @@ Word port p (0 writer, 1 and 2 the correction stages of Chien engines 0 and 1,
 3 and 4 their recompute readers) takes ``word_req_t`` with valid/ready. A read
 returns its word with ``o_wp_rvalid[p]`` exactly two cycles after the request
 is taken. A write returns nothing. The ready of a word port is decided by
-the bank arbitration in the same cycle, so a correction stage keeps a
-refused request in a register of its own and shows it again, and the ready
-reaches nothing else there. The correction stage ends a job only once the
+the bank arbitration in the same cycle, so the writer and each correction
+stage keep a refused request in a register of their own and show it again,
+and the ready reaches nothing else there. The writer's slot reader advances
+its word count and descrambler state when it loads its request register,
+not when the buffer takes the request, and each request carries its own
+descrambler state and ring place to the read data. The correction stage ends a job only once the
 buffer has taken its last write. The syndrome store read port works the
 same way. The syndrome store has a second read port for Chase with the same
 timing. The two readers alternate when both wait, and snapshots go first. The metadata read port always takes its request, and answers two

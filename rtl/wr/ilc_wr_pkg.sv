@@ -68,6 +68,14 @@ package ilc_wr_pkg;
     logic [31:0]       seed;
   } rd_sect_t;
 
+  // Word read on offer to the buffer, with its descrambler state and ring place.
+  typedef struct packed {
+    logic [SLOT_W-1:0]     slot;
+    logic [WORD_W-1:0]     word;
+    logic [31:0]           lfsr;
+    logic [RING_IDX_W-1:0] idx;
+  } rd_issue_t;
+
   typedef struct packed {
     sect_end_t         send;
     logic [SLOT_W-1:0] slot;

@@ -41,9 +41,17 @@ module ilc_wr_rd
   logic [G_W-1:0]        g_issue_r;
   logic [G_W-1:0]        g_fill_r;
   logic                  room;
+  logic                  issue;
+  logic                  out_free;
   logic                  accept;
   logic                  sect_end;
   logic [31:0]           lfsr_jump;
+
+  logic                  rq_valid_r;
+  rd_issue_t             rq_r;
+  logic                  held_r;  // request refused by the buffer, shown again
+  rd_issue_t             held_req_r;
+  rd_issue_t             out;
 
   logic                  p1_valid_r;
   logic [31:0]           p1_lfsr_r;
@@ -77,19 +85,14 @@ module ilc_wr_rd
   // A read is issued only when the ring has a place for its word, counting
   // the reads still in flight.
   assign room = (G_W'(g_issue_r - i_g_ret) < G_W'(RING));
-  assign accept = o_rd_valid && i_rd_ready;
-  assign sect_end = accept && (word_r == word_last_r);
+  assign out_free = !rq_valid_r || !held_r;
+  assign issue = act_r && room && out_free;
+  assign sect_end = issue && (word_r == word_last_r);
   assign sect_pop = !sect_empty && (!act_r || sect_end);
 
   always_comb begin
     for (int b = 0; b < 32; b++) lfsr_jump[b] = ^(JUMP[b] & lfsr_r);
   end
-
-  assign o_rd_valid = act_r && room && i_rst_n;
-  assign o_rd_req.slot = slot_r;
-  assign o_rd_req.word = word_r;
-  assign o_rd_req.we = 1'b0;
-  assign o_rd_req.wdata = '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -101,7 +104,7 @@ module ilc_wr_rd
       end else if (sect_end) begin
         act_r <= 1'b0;
       end
-      if (accept) g_issue_r <= g_issue_r + G_W'(1);
+      if (issue) g_issue_r <= g_issue_r + G_W'(1);
     end
   end
 
@@ -111,11 +114,50 @@ module ilc_wr_rd
       word_r <= '0;
       word_last_r <= sect_head.sect_1k ? WORD_W'(63) : WORD_W'(31);
       lfsr_r <= sect_head.seed;
-    end else if (accept) begin
+    end else if (issue) begin
       word_r <= word_r + WORD_W'(1);
       lfsr_r <= lfsr_jump;
     end
   end
+
+  // REQUEST REGISTER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_valid_r <= 1'b0;
+    end else if (out_free) begin
+      rq_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      rq_r.slot <= slot_r;
+      rq_r.word <= word_r;
+      rq_r.lfsr <= lfsr_r;
+      rq_r.idx <= g_issue_r[RING_IDX_W-1:0];
+    end
+  end
+
+  // BUFFER EDGE
+  // The buffer decides its ready in the same cycle, so the ready only sets
+  // whether the request on offer is held for the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_r <= 1'b0;
+    else held_r <= o_rd_valid && !i_rd_ready;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!held_r) held_req_r <= rq_r;
+  end
+
+  assign out = held_r ? held_req_r : rq_r;
+  assign accept = o_rd_valid && i_rd_ready;
+
+  assign o_rd_valid = (held_r || rq_valid_r) && i_rst_n;
+  assign o_rd_req.slot = out.slot;
+  assign o_rd_req.word = out.word;
+  assign o_rd_req.we = 1'b0;
+  assign o_rd_req.wdata = '0;
 
   // RETURN
   always_ff @(posedge i_clk) begin
@@ -131,8 +173,8 @@ module ilc_wr_rd
   end
 
   always_ff @(posedge i_clk) begin
-    p1_lfsr_r <= lfsr_r;
-    p1_idx_r <= g_issue_r[RING_IDX_W-1:0];
+    p1_lfsr_r <= out.lfsr;
+    p1_idx_r <= out.idx;
     p2_lfsr_r <= p1_lfsr_r;
     p2_idx_r <= p1_idx_r;
   end
