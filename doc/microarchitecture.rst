@@ -66,8 +66,9 @@ it is added to the accumulators, so its syndromes are ready one cycle later.
 The Chien engines' recompute readers set it, which splits their 64-bit XOR
 tree, and the channel syndrome units leave it clear. The
 one-hot round-robin pick and its after-mask (``rr_onehot`` and ``rr_after``)
-are functions of ``ilc_pkg``, used by the job manager, the sequencers and the
-recovery controller's re-read offers.
+are functions of ``ilc_pkg``, used by the job manager, the sequencers, the
+recovery controller's re-read offers and the queue picks of Chase, the
+mailbox and the XOR rebuild.
 
 Inside ``ilc_pool``, ``ilc_pool_grant`` holds the foreground arbiter and the
 syndrome fetch, ``ilc_pool_share`` the background grant and the share credit,

@@ -120,30 +120,30 @@ module ilc_chase
   // SECTOR INTAKE
   // Round-robin from the queue after the last one served. A new grant waits
   // for the idle state, long after the popped list could have dropped.
-  logic [QUEUE_W-1:0] rr_r;
-  logic               take;
-  logic [QUEUE_W-1:0] take_q;
+  logic [RR_W-1:0]       take_after_r;
+  logic                  take;
+  logic [NUM_QUEUES-1:0] take_hot;
+  logic [QUEUE_W-1:0]    take_q;
+
+  assign take_hot = NUM_QUEUES'(rr_onehot(RR_W'(i_chase_req), take_after_r));
+  assign take = (i_chase_req != '0) && (state_r == CS_IDLE) && i_rst_n;
 
   always_comb begin
-    take   = 1'b0;
-    take_q = rr_r;
-    for (int k = NUM_QUEUES - 1; k >= 0; k--) begin
-      logic [QUEUE_W-1:0] q;
-      q = rr_r + QUEUE_W'(k);
-      if (i_chase_req[q]) begin
-        take   = 1'b1;
-        take_q = q;
-      end
+    take_q = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (take_hot[q]) take_q = take_q | QUEUE_W'(q);
     end
-    take = take && (state_r == CS_IDLE) && i_rst_n;
   end
 
   assign o_chase_grant   = take;
   assign o_chase_grant_q = take_q;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rr_r <= '0;
-    else if (take) rr_r <= take_q + QUEUE_W'(1);
+    if (!i_rst_n) begin
+      take_after_r <= '0;
+    end else if (take) begin
+      take_after_r <= rr_after(RR_W'(take_hot));
+    end
   end
 
   always_ff @(posedge i_clk) begin

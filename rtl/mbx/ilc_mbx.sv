@@ -96,7 +96,7 @@ module ilc_mbx
   logic [NUM_MBX-1:0] grantable;
   logic [MBX_W-1:0] free_mslot;
   logic [NUM_QUEUES-1:0] eligible;
-  logic [QUEUE_W-1:0] rr_r;
+  logic [RR_W-1:0] pick_after_r;  // queues after the last one granted
   logic grant;
   logic [QUEUE_W-1:0] grant_q;
   logic grant_ok;
@@ -106,10 +106,12 @@ module ilc_mbx
   logic [NUM_QUEUES-1:0] no_cap_r;
   logic grant_r;
   logic pick;
+  logic [NUM_QUEUES-1:0] pick_hot;
   logic [QUEUE_W-1:0] pick_q;
   logic cand_r;  // queue picked last cycle, granted now if it still asks
   logic [QUEUE_W-1:0] cand_q_r;
   logic cand_ok_r;
+  logic [RR_W-1:0] cand_after_r;
 
   always_comb begin
     free_mslot = '0;
@@ -148,6 +150,7 @@ module ilc_mbx
     if (pick) begin
       cand_q_r  <= pick_q;
       cand_ok_r <= !no_cap_r[pick_q];
+      cand_after_r <= rr_after(RR_W'(pick_hot));
     end
   end
 
@@ -155,18 +158,14 @@ module ilc_mbx
     for (int q = 0; q < NUM_QUEUES; q++) no_cap_r[q] <= (i_mbx_cap[q] == '0);
   end
 
+  assign pick_hot = NUM_QUEUES'(rr_onehot(RR_W'(eligible), pick_after_r));
+  assign pick = (eligible != '0) && i_rst_n;
+
   always_comb begin
-    pick   = 1'b0;
-    pick_q = rr_r;
-    for (int k = NUM_QUEUES - 1; k >= 0; k--) begin
-      logic [QUEUE_W-1:0] q;
-      q = rr_r + QUEUE_W'(k);
-      if (eligible[q]) begin
-        pick   = 1'b1;
-        pick_q = q;
-      end
+    pick_q = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (pick_hot[q]) pick_q = pick_q | QUEUE_W'(q);
     end
-    pick = pick && i_rst_n;
   end
 
   assign grant = cand_r && i_mw_req[cand_q_r] && i_rst_n;
@@ -178,8 +177,8 @@ module ilc_mbx
   assign o_mw_grant_ok = grant_ok;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rr_r <= '0;
-    else if (grant) rr_r <= grant_q + QUEUE_W'(1);
+    if (!i_rst_n) pick_after_r <= '0;
+    else if (grant) pick_after_r <= cand_after_r;
   end
 
   // SECTOR IDENTITY
