@@ -61,10 +61,11 @@ Shared helpers: ``ilc_fifo`` (flop FIFO), ``ilc_ram_1p`` and
 ``ilc_ram_1r1w`` (RAM wrappers with behavioural models, which share the flop
 array's read mux ``ilc_ram_rdmux``), ``ilc_synd_core`` (odd syndromes of a
 W-bit-parallel stream) and ``ilc_wdrr`` (weighted deficit round-robin). With
-``DATA_REG`` set, ``ilc_synd_core`` registers each word's contribution before
-it is added to the accumulators, so its syndromes are ready one cycle later.
-The Chien engines' recompute readers set it, which splits their 64-bit XOR
-tree, and the channel syndrome units leave it clear. The
+``DATA_REG`` set, ``ilc_synd_core`` registers the XOR sums of every nonzero
+bit pattern of each nibble of the word (15 a nibble, 240 at 64 bits) and
+forms the syndromes from these a cycle later. The word's fan-out then ends
+in those sums. The Chien engines' recompute readers set it, and the channel
+syndrome units leave it clear. The
 one-hot round-robin pick and its after-mask (``rr_onehot`` and ``rr_after``)
 are functions of ``ilc_pkg``, used by the job manager, the sequencers, the
 recovery controller's re-read offers and the queue picks of Chase, the

@@ -3,7 +3,7 @@ module ilc_synd_core
   import ilc_pkg::*;
 #(
   parameter int W = 32,
-  parameter bit DATA_REG = 1'b0  // register the word's products one cycle ahead of the accumulators
+  parameter bit DATA_REG = 1'b0  // register the word's nibble sums one cycle ahead of the accumulators
 ) (
   input  logic                 i_clk,
   input  logic                 i_rst_n,
@@ -17,11 +17,6 @@ module ilc_synd_core
   typedef logic [GF_M-1:0][W-1:0]    data_mat_t;  // [out bit] mask over word bits
 
   logic [SYND_BITS-1:0] synd_r;
-  logic [SYND_BITS-1:0] synd_nxt;
-  logic [SYND_BITS-1:0] prod;
-  logic [SYND_BITS-1:0] prod_add;
-  logic                 acc_clear;
-  logic                 acc_valid;
 
   // CONSTANT MATRICES
   // Accumulator times alpha^(jW), one column per accumulator bit.
@@ -51,26 +46,51 @@ module ilc_synd_core
     return m;
   endfunction
 
-  // ONE SYNDROME PER ODD J
-  for (genvar i = 0; i < NUM_SYND; i++) begin : g_synd
-    localparam acc_mat_t  ACC_M = acc_matrix(2 * i + 1);
-    localparam data_mat_t DATA_M = data_matrix(2 * i + 1);
+  // Each nibble of the word has a sum for every nonzero pattern of its bits,
+  // sum g * 15 + p - 1 for nibble g and pattern p.
+  localparam int NIBBLES = (W + 3) / 4;
+  localparam int SUMS = NIBBLES * 15;
 
-    logic [GF_M-1:0] acc;
+  typedef logic [GF_M-1:0][SUMS-1:0] sum_mat_t;  // [out bit] mask over nibble sums
 
-    assign acc = acc_clear ? '0 : synd_r[GF_M*i+:GF_M];
-
-    for (genvar b = 0; b < GF_M; b++) begin : g_bit
-      assign prod[GF_M*i+b] = ^(i_data & DATA_M[b]);
-      assign synd_nxt[GF_M*i+b] = (^(acc & ACC_M[b])) ^ prod_add[GF_M*i+b];
+  function automatic sum_mat_t sum_matrix(int j);
+    sum_mat_t             m;
+    data_mat_t            d;
+    logic [4*NIBBLES-1:0] row;
+    logic [3:0]           pattern;
+    d = data_matrix(j);
+    m = '0;
+    for (int b = 0; b < GF_M; b++) begin
+      row = (4 * NIBBLES)'(d[b]);
+      for (int g = 0; g < NIBBLES; g++) begin
+        pattern = row[4*g+:4];
+        if (pattern != '0) m[b][g*15+int'(pattern)-1] = 1'b1;
+      end
     end
-  end
+    return m;
+  endfunction
+
+  logic [SYND_BITS-1:0] synd_nxt;
+  logic [SYND_BITS-1:0] prod_add;
+  logic                 acc_clear;
+  logic                 acc_valid;
 
   // PRODUCT STAGE
+  // With DATA_REG the word's fan-out ends in the nibble sums, and the wide
+  // XOR trees start at their register.
   if (DATA_REG) begin : g_prod_reg
-    logic [SYND_BITS-1:0] prod_r;
+    logic [4*NIBBLES-1:0] data;
+    logic [SUMS-1:0]      sum;
+    logic [SUMS-1:0]      sum_r;
     logic                 clear_r;
     logic                 valid_r;
+
+    always_comb begin
+      data = (4 * NIBBLES)'(i_data);
+      for (int g = 0; g < NIBBLES; g++) begin
+        for (int p = 1; p < 16; p++) sum[g*15+p-1] = ^(data[4*g+:4] & 4'(p));
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -83,16 +103,43 @@ module ilc_synd_core
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_valid) prod_r <= prod;
+      if (i_valid) sum_r <= sum;
     end
 
-    assign prod_add = prod_r;
+    for (genvar i = 0; i < NUM_SYND; i++) begin : g_sum
+      localparam sum_mat_t SUM_M = sum_matrix(2 * i + 1);
+
+      for (genvar b = 0; b < GF_M; b++) begin : g_bit
+        assign prod_add[GF_M*i+b] = ^(sum_r & SUM_M[b]);
+      end
+    end
+
     assign acc_clear = clear_r;
     assign acc_valid = valid_r;
   end else begin : g_prod_comb
-    assign prod_add = prod;
+    for (genvar i = 0; i < NUM_SYND; i++) begin : g_word
+      localparam data_mat_t DATA_M = data_matrix(2 * i + 1);
+
+      for (genvar b = 0; b < GF_M; b++) begin : g_bit
+        assign prod_add[GF_M*i+b] = ^(i_data & DATA_M[b]);
+      end
+    end
+
     assign acc_clear = i_clear;
     assign acc_valid = i_valid;
+  end
+
+  // ONE SYNDROME PER ODD J
+  for (genvar i = 0; i < NUM_SYND; i++) begin : g_synd
+    localparam acc_mat_t ACC_M = acc_matrix(2 * i + 1);
+
+    logic [GF_M-1:0] acc;
+
+    assign acc = acc_clear ? '0 : synd_r[GF_M*i+:GF_M];
+
+    for (genvar b = 0; b < GF_M; b++) begin : g_bit
+      assign synd_nxt[GF_M*i+b] = (^(acc & ACC_M[b])) ^ prod_add[GF_M*i+b];
+    end
   end
 
   // ACCUMULATORS
