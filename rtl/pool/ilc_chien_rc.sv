@@ -173,8 +173,8 @@ module ilc_chien_rc
   end
 
   // SYNDROMES
-  // The core registers the beat's products before it adds them in, which
-  // splits the XOR tree and delays the syndromes by one cycle.
+  // The core registers the beat's nibble sums before it forms the syndromes,
+  // which splits the XOR tree and delays the syndromes by one cycle.
   logic [SYND_BITS-1:0] synd;
 
   ilc_synd_core #(
