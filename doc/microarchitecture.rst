@@ -60,10 +60,16 @@ Units
 Shared helpers: ``ilc_fifo`` (flop FIFO), ``ilc_ram_1p`` and
 ``ilc_ram_1r1w`` (RAM wrappers with behavioural models, which share the flop
 array's read mux ``ilc_ram_rdmux``), ``ilc_synd_core`` (odd syndromes of a
-W-bit-parallel stream) and ``ilc_wdrr`` (weighted deficit round-robin). The
+W-bit-parallel stream) and ``ilc_wdrr`` (weighted deficit round-robin). With
+``DATA_REG`` set, ``ilc_synd_core`` registers the XOR sums of every nonzero
+bit pattern of each nibble of the word (15 a nibble, 240 at 64 bits) and
+forms the syndromes from these a cycle later. The word's fan-out then ends
+in those sums. The Chien engines' recompute readers set it, and the channel
+syndrome units leave it clear. The
 one-hot round-robin pick and its after-mask (``rr_onehot`` and ``rr_after``)
-are functions of ``ilc_pkg``, used by the job manager, the sequencers and the
-recovery controller's re-read offers.
+are functions of ``ilc_pkg``, used by the job manager, the sequencers, the
+recovery controller's re-read offers and the queue picks of Chase, the
+mailbox and the XOR rebuild.
 
 Inside ``ilc_pool``, ``ilc_pool_grant`` holds the foreground arbiter and the
 syndrome fetch, ``ilc_pool_share`` the background grant and the share credit,
@@ -271,9 +277,12 @@ Word port p (0 writer, 1 and 2 the correction stages of Chien engines 0 and 1,
 3 and 4 their recompute readers) takes ``word_req_t`` with valid/ready. A read
 returns its word with ``o_wp_rvalid[p]`` exactly two cycles after the request
 is taken. A write returns nothing. The ready of a word port is decided by
-the bank arbitration in the same cycle, so a correction stage keeps a
-refused request in a register of its own and shows it again, and the ready
-reaches nothing else there. The correction stage ends a job only once the
+the bank arbitration in the same cycle, so the writer and each correction
+stage keep a refused request in a register of their own and show it again,
+and the ready reaches nothing else there. The writer's slot reader advances
+its word count and descrambler state when it loads its request register,
+not when the buffer takes the request, and each request carries its own
+descrambler state and ring place to the read data. The correction stage ends a job only once the
 buffer has taken its last write. The syndrome store read port works the
 same way. The syndrome store has a second read port for Chase with the same
 timing. The two readers alternate when both wait, and snapshots go first. The metadata read port always takes its request, and answers two
