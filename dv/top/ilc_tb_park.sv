@@ -26,7 +26,8 @@ package ilc_tb_park_pkg;
   localparam int V_NO_READ = 2;        // granted again without an array read
   localparam int V_NO_PARK_END = 3;    // no park job-end after a refusal
   localparam int V_BAD_PARK_END = 4;   // park job-end with the wrong fields
-  localparam int V_KINDS = 5;
+  localparam int V_PARK_END_LATE = 5;  // refused while its die and queue's parked job has not ended
+  localparam int V_KINDS = 6;
 
   bit probe_on;                  // set by the bound probe
   bit trace;
@@ -47,6 +48,7 @@ package ilc_tb_park_pkg;
     int row;
     int column;
     bit own;                     // the job's own read, not a re-read of a streamed sector
+    bit member;                  // a member read of the XOR rebuild
     longint unsigned start;      // 00h taken
     phy_step prior;             // the channel's step before the 00h
   endclass
@@ -86,6 +88,12 @@ package ilc_tb_park_pkg;
     longint unsigned shared_cap_write[NUM_QUEUES];
     longint unsigned rcv_cap_write;
 
+    // Member reads of the XOR rebuild, by page: sectors sent and not yet read, and array
+    // reads made per sector
+    int member_pending[int unsigned][$];
+    int member_reads[int unsigned][int];
+    int member_total;
+
     // Violations by kind, each counted and the first few printed
     int count[V_KINDS];
     string notes[$];
@@ -96,9 +104,12 @@ package ilc_tb_park_pkg;
 
     function automatic void violation(int kind, string msg);
       count[kind]++;
-      if (notes.size() >= 24) return;
+      if (notes.size() >= 24) begin
+        errors++;
+        return;
+      end
       notes.push_back($sformatf("%0d: %s", cycle, msg));
-      $display("%0d: park: %s", cycle, msg);
+      tb_error($sformatf("%0d: park: %s", cycle, msg));
     endfunction
 
     function automatic string page_name(int chan, int die, int row);
@@ -169,10 +180,18 @@ package ilc_tb_park_pkg;
 
     // JOB ENDS
     function automatic void job_end(int chan, jobend_t e);
+      int unsigned ended[$];
       foreach (open[k]) begin
         refusal r;
         r = open[k];
         if (r.chan != chan || r.job != int'(e.job) || r.handed_back) continue;
+        // A refusal met by an abort or a channel reset ends the job instead of parking it
+        if (e.park !== 1'b1 && e.status inside {ilc_pkg::ST_ABORTED, ilc_pkg::ST_CHANNEL_RESET} &&
+            r.rel < MAX_SECTORS && e.unread[r.rel] === 1'b1) begin
+          r.handed_back = 1;
+          ended.push_back(k);
+          continue;
+        end
         if (e.park !== 1'b1) begin
           violation(V_NO_PARK_END,
                     $sformatf("%s queue %0d refused at %0d, job-end of job %0d with park %b status %0d",
@@ -184,6 +203,7 @@ package ilc_tb_park_pkg;
         end
         r.handed_back = 1;
       end
+      foreach (ended[i]) open.delete(ended[i]);
     endfunction
 
     // FREES AND CAP WRITES
@@ -201,6 +221,36 @@ package ilc_tb_park_pkg;
         shared_cap_write[(addr - 'h100) / 'h40] = cycle;
     endfunction
 
+    // MEMBER READS
+    // A member read is no job. Its array read is matched to its send by die, row and
+    // sector, and neither it nor its data-out makes a later read of the page a re-read.
+    function automatic void member_sent(int chan, int die, int row, int sector);
+      member_pending[key(chan, die, row)].push_back(sector);
+    endfunction
+
+    function automatic int member_count(int unsigned k, int sector);
+      if (!member_reads.exists(k) || !member_reads[k].exists(sector)) return 0;
+      return member_reads[k][sector];
+    endfunction
+
+    function automatic bit member_match(int unsigned k, int sector);
+      if (!member_pending.exists(k)) return 0;
+      foreach (member_pending[k][i])
+        if (member_pending[k][i] == sector) begin
+          member_pending[k].delete(i);
+          if (member_pending[k].size() == 0) member_pending.delete(k);
+          return 1;
+        end
+      return 0;
+    endfunction
+
+    // Member reads of a channel in reset that never read are forgotten
+    function automatic void chan_reset(int chan);
+      int unsigned gone[$];
+      foreach (member_pending[k]) if (int'(k >> 27) == chan) gone.push_back(k);
+      foreach (gone[i]) member_pending.delete(gone[i]);
+    endfunction
+
     // ARRAY READS
     // A read is the job's own when no data-out of its sector has been seen, because a re-read
     // is always of a sector that was streamed. Tests give every job a fresh page.
@@ -210,8 +260,18 @@ package ilc_tb_park_pkg;
       sector_read found[$];
       k = key(a.chan, a.die, a.row);
       sector = sector_bytes > 0 ? a.column / sector_bytes : -1;
+      if (sector >= 0 && member_match(k, sector)) begin
+        a.member = 1;
+        member_reads[k][sector]++;
+        member_total++;
+        reads.push_back(a);
+        if (trace)
+          $display("%0d: park trace: member array read of %s sector %0d", cycle,
+                   page_name(a.chan, a.die, a.row), sector);
+        return;
+      end
       if (sector >= 0) store.reads_of(a.chan, a.die, a.row, sector, 0, found);
-      a.own = sector >= 0 && sector < MAX_SECTORS && found.size() == 0;
+      a.own = sector >= 0 && sector < MAX_SECTORS && found.size() <= member_count(k, sector);
       reads.push_back(a);
       if (!a.own) return;
       own_reads[k].push_back(a);
@@ -269,13 +329,25 @@ package ilc_tb_park_pkg;
       int read_again;
       read_again = 0;
       foreach (refusals[i]) read_again += refusals[i].read_again;
-      $display("%s: %0d refusals on %0d pages (%0d with the channel's reserved slots all held), %0d followed by an own array read, %0d grants, %0d array reads (%0d own)",
+      $display("%s: %0d refusals on %0d pages (%0d with the channel's reserved slots all held), %0d followed by an own array read, %0d grants, %0d array reads (%0d own, %0d member reads)",
                what, refusals.size(), refusals_of.num(), full_refusals, read_again, grants, reads.size(),
-               own_total());
-      $display("%s: refused again after an offer without a hold %0d, no event before the read %0d, refused a fourth time %0d, granted without a read %0d, no park job-end %0d, wrong park job-end %0d",
+               own_total(), member_total);
+      $display("%s: refused again after an offer without a hold %0d, no event before the read %0d, refused a fourth time %0d, granted without a read %0d, no park job-end %0d, wrong park job-end %0d, refused before the parked job's final end %0d",
                what, repeat_refusals, count[V_NO_EVENT], count[V_REFUSED_AGAIN], count[V_NO_READ], count[V_NO_PARK_END],
-               count[V_BAD_PARK_END]);
+               count[V_BAD_PARK_END], count[V_PARK_END_LATE]);
       foreach (notes[i]) $display("  %s", notes[i]);
+    endfunction
+
+    // END OF THE RUN
+    // Every refused job is answered by a job-end, so a refusal still waiting for one is a
+    // violation once the run is over.
+    function automatic void finish();
+      foreach (open[k])
+        if (!open[k].handed_back)
+          violation(V_NO_PARK_END,
+                    $sformatf("%s queue %0d refused at %0d and no job-end by the end of the run",
+                              page_name(open[k].chan, open[k].die, open[k].row), open[k].queue, open[k].cycle));
+      if (refusals.size() != 0 || violations() != 0) report("park probe");
     endfunction
 
     function automatic int own_total();
@@ -349,7 +421,8 @@ module ilc_tb_park_probe
   input logic                                  awready,
   input logic [CSR_AW-1:0]                     awaddr,
   input logic                                  wvalid,
-  input logic                                  wready
+  input logic                                  wready,
+  input logic [CSR_DW-1:0]                     wdata
 );
   import ilc_tb_env_pkg::*;
   import ilc_tb_park_pkg::*;
@@ -366,6 +439,33 @@ module ilc_tb_park_probe
   bit aw_seen;
   bit w_seen;
   logic [CSR_AW-1:0] write_addr;
+  logic [CSR_DW-1:0] write_data;
+
+  // PARKED JOBS BY DIE AND QUEUE
+  // A job is parked from its park job-end until its final job-end, or until an abort of
+  // its queue or a reset of its channel kills it in the job table without one.
+  localparam int NUM_PAIRS = NUM_DIES * NUM_QUEUES;
+
+  logic [NUM_PAIRS-1:0] parked_r;
+  logic [JOB_W-1:0]     parked_job_r [NUM_PAIRS];
+  logic [DIE_W-1:0]     refused_die_r [NUM_JOBS];
+  logic [QUEUE_W-1:0]   refused_queue_r [NUM_JOBS];
+  longint unsigned      refused_at_r [NUM_JOBS];
+  longint unsigned      abort_at_r [NUM_QUEUES];
+  longint unsigned      reset_at_r [NUM_CHAN];
+  logic [NUM_CHAN-1:0]  refused_behind;
+
+  function automatic int pair_of(int chan, int die, int queue);
+    return (chan * DIES_PER_CHAN + die) * NUM_QUEUES + queue;
+  endfunction
+
+  always_comb
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      int p;
+      p = pair_of(c, int'(alloc_ctx[c].die), int'(alloc_ctx[c].queue));
+      refused_behind[c] = alloc_req[c] === 1'b1 && alloc_ack[c] === 1'b1 && alloc_ok[c] === 1'b0 &&
+                          parked_r[p] && parked_job_r[p] != alloc_ctx[c].job;
+    end
 
   initial begin
     probe_on = 1;
@@ -376,6 +476,7 @@ module ilc_tb_park_probe
     if (rst_n !== 1'b1) begin
       aw_seen = 0;
       w_seen = 0;
+      parked_r <= '0;
       for (int c = 0; c < NUM_CHAN; c++) begin
         open_step[c] = null;
         building[c] = null;
@@ -427,20 +528,104 @@ module ilc_tb_park_probe
       for (int c = 0; c < NUM_CHAN; c++)
         if (jobend_valid[c] === 1'b1 && jobend_ready[c] === 1'b1) plog.job_end(c, jobend[c]);
 
+      // PARKED JOBS
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (alloc_req[c] === 1'b1 && alloc_ack[c] === 1'b1 && alloc_ok[c] === 1'b0) begin
+          refused_die_r[alloc_ctx[c].job] <= alloc_ctx[c].die;
+          refused_queue_r[alloc_ctx[c].job] <= alloc_ctx[c].queue;
+          refused_at_r[alloc_ctx[c].job] <= cycle;
+        end
+        if (jobend_valid[c] === 1'b1 && jobend_ready[c] === 1'b1) begin
+          int j;
+          int p;
+          j = int'(jobend[c].job);
+          p = pair_of(c, int'(refused_die_r[j]), int'(refused_queue_r[j]));
+          if (jobend[c].park === 1'b1) begin
+            if (abort_at_r[refused_queue_r[j]] < refused_at_r[j] && reset_at_r[c] < refused_at_r[j]) begin
+              parked_r[p] <= 1'b1;
+              parked_job_r[p] <= jobend[c].job;
+            end
+          end else begin
+            for (int q = 0; q < NUM_PAIRS; q++)
+              if (q / NUM_QUEUES / DIES_PER_CHAN == c && parked_r[q] && parked_job_r[q] == jobend[c].job)
+                parked_r[q] <= 1'b0;
+          end
+        end
+      end
+
       // REGISTER WRITES
       if (awvalid === 1'b1 && awready === 1'b1) begin
         write_addr = awaddr;
         aw_seen = 1;
       end
-      if (wvalid === 1'b1 && wready === 1'b1) w_seen = 1;
+      if (wvalid === 1'b1 && wready === 1'b1) begin
+        write_data = wdata;
+        w_seen = 1;
+      end
       if (aw_seen && w_seen) begin
-        plog.reg_write(int'(write_addr) & ~3);
+        int unsigned a;
+        a = int'(write_addr) & ~3;
+        plog.reg_write(a);
+
+        // Kills of parked jobs
+        if (a == R_CHAN_RESET)
+          for (int c = 0; c < NUM_CHAN; c++)
+            if (write_data[c]) begin
+              reset_at_r[c] <= cycle;
+              plog.chan_reset(c);
+              for (int p = 0; p < NUM_PAIRS; p++) if (p / NUM_QUEUES / DIES_PER_CHAN == c) parked_r[p] <= 1'b0;
+            end
+        if (a >= 'h100 && a < 'h100 + 'h40 * NUM_QUEUES && (a & 'h3F) == Q_CTRL && write_data[1]) begin
+          abort_at_r[(a - 'h100) / 'h40] <= cycle;
+          for (int p = 0; p < NUM_PAIRS; p++) if (p % NUM_QUEUES == (a - 'h100) / 'h40) parked_r[p] <= 1'b0;
+        end
         aw_seen = 0;
         w_seen = 0;
       end
     end
   end
+
+  // ASSERTIONS
+  // The job table takes a parked job's final end before the next job of its die and queue
+  // is refused, because the allocator drops the parked job's hold on that end.
+  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_assert
+    a_park_end_first: assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !refused_behind[c])
+    else begin
+      sect_ctx_t ctx;
+      ctx = $sampled(alloc_ctx[c]);
+      plog.violation(V_PARK_END_LATE,
+                     $sformatf("job %0d on die %0d.%0d queue %0d refused while job %0d, parked there, has no final job-end",
+                               ctx.job, c, ctx.die, ctx.queue,
+                               $sampled(parked_job_r[pair_of(c, int'(ctx.die), int'(ctx.queue))])));
+    end
+  end
 endmodule
+
+// Member reads of the XOR rebuild as ilc_xor sends them, so the park probe can tell them
+// from jobs' array reads.
+module ilc_tb_park_member_probe
+  import ilc_pkg::*;
+(
+  input logic                clk,
+  input logic                rst_n,
+  input logic [NUM_CHAN-1:0] mr_valid,
+  input xor_read_t           mr
+);
+  import ilc_tb_park_pkg::*;
+
+  always @(posedge clk)
+    if (rst_n === 1'b1)
+      for (int c = 0; c < NUM_CHAN; c++)
+        if (mr_valid[c] === 1'b1)
+          plog.member_sent(int'(mr.gdie) / DIES_PER_CHAN, int'(mr.gdie) % DIES_PER_CHAN, int'(mr.row), int'(mr.sector));
+endmodule
+
+bind ilc_xor ilc_tb_park_member_probe u_park_member_probe (
+  .clk      (i_clk),
+  .rst_n    (i_rst_n),
+  .mr_valid (o_mr_valid),
+  .mr       (o_mr)
+);
 
 bind ilc_top ilc_tb_park_probe u_park_probe (
   .clk          (i_clk),
@@ -464,6 +649,7 @@ bind ilc_top ilc_tb_park_probe u_park_probe (
   .awready      (o_csr_awready),
   .awaddr       (i_csr_awaddr),
   .wvalid       (i_csr_wvalid),
-  .wready       (o_csr_wready)
+  .wready       (o_csr_wready),
+  .wdata        (i_csr_wdata)
 );
 `endif

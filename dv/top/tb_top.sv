@@ -336,6 +336,7 @@ module tb;
     repeat (50) @(posedge clk);
     if (sb.open_jobs() != 0) tb_error($sformatf("%0d jobs never completed", sb.open_jobs()));
     sb.age_report();
+    ilc_tb_park_pkg::plog.finish();
     $display("completions %0d, sectors checked %0d, sectors in OK jobs %0d, cycles %0d",
              sb.completions, sb.checked_sectors, sb.delivered_sectors, cycle);
     ilc_tb_cover_pkg::cov.finish();
