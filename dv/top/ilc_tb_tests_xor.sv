@@ -1138,6 +1138,88 @@ package ilc_tb_xor_pkg;
       if (v[19:16] != 0) cov.xor_end(v[19:16]);
     endtask
 
+    // CHECK FAILURE
+    // Every member of a group of four decodes clean, and one bit of the accumulator is
+    // flipped through the RAM model after the first member has written it plainly, as a soft
+    // error would. The check must find non-zero syndromes, so the sector ends UNCORRECTABLE
+    // with its FAIL bit and LAST is 2. The word is found by its contents, a 16-byte run
+    // from the middle of the first member's data-out.
+    static logic [127:0] flip_word;
+    static bit flip_armed;
+    static string flip_where;
+    static int flip_address;
+
+    task automatic t_check_fail();
+      tb_job j;
+      int unsigned mask;
+      int unsigned members;
+      int row;
+      int len;
+      int words;
+      sector_read first;
+      bit flipped;
+      xor_setup();
+      mask = column_mask(3);
+      members = mask & ~die_bit(0, 3);
+      set_group(0, mask, 3, 3);
+      set_group(1, column_mask(4), 2, 4);
+      row = stripe(mask, fw_mode[0][0]);
+      rebuild_job(0, 0, 3, row, 0, 3, '{1}, j);
+      j.xor_cut_ok = 1;
+      len = sector_len(j.t(), j.s_bytes());
+
+      // First member data-out
+      while (member_douts(members, row, 1, j.submit_cycle) == 0 && !j.done && cycle - j.submit_cycle < 400_000)
+        tick();
+      first = null;
+      for (int b = 0; b < 32; b++) begin
+        sector_read found[$];
+        if (!members[b]) continue;
+        store.reads_of(b / 8, b % 8, row, 1, j.submit_cycle, found);
+        foreach (found[f])
+          if (found[f].first == 0 && found[f].last == len - 1 &&
+              (first == null || found[f].last_cycle < first.last_cycle))
+            first = found[f];
+      end
+      if (first == null) begin
+        tb_error("check fail: no member data-out was seen");
+        wait_done();
+        return;
+      end
+      $display("%0d: check fail: first member data-out of die %0d.%0d ended at %0d", cycle, first.chan,
+               first.die, first.last_cycle);
+
+      // Flip one bit of an accumulator word the later members have not reached yet
+      words = len / 16;
+      flipped = 0;
+      for (int step = 0; step < 16 && !flipped; step++) begin
+        int w;
+        w = words / 2 + (step % 2 == 0 ? step / 2 : -(step / 2 + 1));
+        for (int k = 0; k < 16; k++) flip_word[8 * k +: 8] = first.raw[16 * w + k];
+        flip_armed = 1;
+        tick(2);
+        if (!flip_armed) begin
+          flipped = 1;
+          $display("%0d: check fail: bit 0 of accumulator word %0d flipped at %s address %0d", cycle, w,
+                   flip_where, flip_address);
+        end
+        flip_armed = 0;
+      end
+      if (!flipped) tb_error("check fail: no RAM word holds the first member's bytes");
+      if (member_douts(members, row, 1, j.submit_cycle) == 3)
+        tb_error("check fail: every member had ended its data-out before the flip");
+
+      // Check, status and registers
+      wait_done();
+      if (member_douts(members, row, 1, j.submit_cycle) != 3)
+        tb_error($sformatf("check fail: %0d member data-outs, expected 3",
+                           member_douts(members, row, 1, j.submit_cycle)));
+      expect_status(j, ST_UNCORRECTABLE, "check fail");
+      check_xor_regs("check fail", XOR_LAST_CHECK);
+      follow_up("check fail");
+      sb.xor_final();
+    endtask
+
     virtual task automatic run_test(string name);
       case (name)
         "xor_basic": t_basic();
@@ -1154,6 +1236,7 @@ package ilc_tb_xor_pkg;
         "xor_member_hard": t_member(0);
         "xor_member_fail": t_member(1);
         "xor_random": t_random_xor();
+        "xor_check_fail": t_check_fail();
         default: $fatal(1, "unknown test %s", name);
       endcase
       $display("rebuilds: %0d sectors rebuilt, %0d failed by the model, %0d ended by the test",
@@ -1163,3 +1246,36 @@ package ilc_tb_xor_pkg;
   endclass
 
 endpackage
+
+// Flips bit 0 of a RAM word found by its contents, for a test that plants a soft error.
+module ilc_tb_ram_flip #(
+  parameter int WIDTH = 128,
+  parameter int DEPTH = 256
+) (
+  input logic clk
+);
+  import ilc_tb_xor_pkg::tb_tests_xor;
+
+  if (WIDTH % 128 == 0) begin : g_flip
+    always @(posedge clk)
+      if (tb_tests_xor::flip_armed)
+        for (int word = 0; word < DEPTH; word++)
+          for (int lane = 0; lane < WIDTH / 128; lane++)
+            if (tb_tests_xor::flip_armed && ilc_ram_1p.g_flops.mem[word][128 * lane +: 128] === tb_tests_xor::flip_word) begin
+              ilc_ram_1p.g_flops.mem[word][128 * lane] = ~ilc_ram_1p.g_flops.mem[word][128 * lane];
+              tb_tests_xor::flip_armed = 0;
+              tb_tests_xor::flip_where = $sformatf("%m");
+              tb_tests_xor::flip_address = word;
+            end
+  end
+endmodule
+
+// The wrapper's own storage, which the simulation uses when the macros are left out
+`ifndef ILC_MACROS
+bind ilc_ram_1p ilc_tb_ram_flip #(
+  .WIDTH (WIDTH),
+  .DEPTH (DEPTH)
+) u_ram_flip (
+  .clk (i_clk)
+);
+`endif
