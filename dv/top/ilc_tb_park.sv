@@ -454,6 +454,7 @@ module ilc_tb_park_probe
   longint unsigned      abort_at_r [NUM_QUEUES];
   longint unsigned      reset_at_r [NUM_CHAN];
   logic [NUM_CHAN-1:0]  refused_behind;
+  string                behind_note [NUM_CHAN];
 
   function automatic int pair_of(int chan, int die, int queue);
     return (chan * DIES_PER_CHAN + die) * NUM_QUEUES + queue;
@@ -530,6 +531,10 @@ module ilc_tb_park_probe
 
       // PARKED JOBS
       for (int c = 0; c < NUM_CHAN; c++) begin
+        if (refused_behind[c] === 1'b1)
+          behind_note[c] = $sformatf("job %0d on die %0d.%0d queue %0d refused while job %0d, parked there, has no final job-end",
+                                     alloc_ctx[c].job, c, alloc_ctx[c].die, alloc_ctx[c].queue,
+                                     parked_job_r[pair_of(c, int'(alloc_ctx[c].die), int'(alloc_ctx[c].queue))]);
         if (alloc_req[c] === 1'b1 && alloc_ack[c] === 1'b1 && alloc_ok[c] === 1'b0) begin
           refused_die_r[alloc_ctx[c].job] <= alloc_ctx[c].die;
           refused_queue_r[alloc_ctx[c].job] <= alloc_ctx[c].queue;
@@ -590,14 +595,7 @@ module ilc_tb_park_probe
   // is refused, because the allocator drops the parked job's hold on that end.
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_assert
     a_park_end_first: assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !refused_behind[c])
-    else begin
-      sect_ctx_t ctx;
-      ctx = $sampled(alloc_ctx[c]);
-      plog.violation(V_PARK_END_LATE,
-                     $sformatf("job %0d on die %0d.%0d queue %0d refused while job %0d, parked there, has no final job-end",
-                               ctx.job, c, ctx.die, ctx.queue,
-                               $sampled(parked_job_r[pair_of(c, int'(ctx.die), int'(ctx.queue))])));
-    end
+    else plog.violation(V_PARK_END_LATE, behind_note[c]);
   end
 endmodule
 
