@@ -1079,24 +1079,25 @@ package ilc_tb_xor_pkg;
         end
         j = make_job(q, c, d, 0, row, first, count, $urandom_range(1));
         random_segments(j, 1 + $urandom_range(3));
-        // Jobs that a later cut can reach are judged loosely
+        // Jobs that a later cut can reach are judged loosely. A channel reset does not wait for
+        // the jobs it reaches, so one of them may still be open at a later abort of its queue.
+        // An abort waits until its queue is disabled, so no later cut reaches its jobs.
         for (int k = 0; k < 2; k++) begin
-          if (n > cut_at[k] || j.alt_status.size() != 0) continue;
-          if (cut_chan[k] >= 0 && (c == cut_chan[k] ||
-                                   (g >= 0 && ((rnd_groups[g] >> (8 * cut_chan[k])) & 'hFF) != 0))) begin
-            j.alt_status.push_back(ST_CHANNEL_RESET);
+          bit reached;
+          if (n > cut_at[k]) continue;
+          if (cut_chan[k] >= 0)
+            reached = c == cut_chan[k] || (g >= 0 && ((rnd_groups[g] >> (8 * cut_chan[k])) & 'hFF) != 0);
+          else
+            reached = q == cut_queue[k];
+          if (!reached) continue;
+          if (j.alt_status.size() == 0) begin
             j.alt_status.push_back(ST_UNCORRECTABLE);
             j.alt_status.push_back(ST_OK);
             j.timeout_ok = 1;
             loose_jobs++;
           end
-          if (cut_chan[k] < 0 && q == cut_queue[k]) begin
-            j.alt_status.push_back(ST_ABORTED);
-            j.alt_status.push_back(ST_UNCORRECTABLE);
-            j.alt_status.push_back(ST_OK);
-            j.timeout_ok = 1;
-            loose_jobs++;
-          end
+          j.alt_status.push_back(cut_chan[k] >= 0 ? ST_CHANNEL_RESET : ST_ABORTED);
+          if (cut_chan[k] < 0) break;
         end
         submit(j);
         all.push_back(j);
