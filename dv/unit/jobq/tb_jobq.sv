@@ -553,6 +553,8 @@ module tb_jobq;
   int          park_wait_max = 300;
   int          release_extra = 0;                   // added delay of every sector end
   longint      chan_wake [NC];
+  logic [NQ-1:0] q_aborting_was;                    // last cycle's inputs
+  logic [NC-1:0] chan_reset_was;
   int          sect_cycles_min = 2;
   int          sect_cycles_max = 12;
   int          nand_timeout_pct = 0;
@@ -647,7 +649,12 @@ module tb_jobq;
       end
       die_idle <= '0;
       park_wait <= '0;
+      q_aborting_was <= '0;
+      chan_reset_was <= '0;
     end else begin
+      q_aborting_was <= q_aborting;
+      chan_reset_was <= chan_reset;
+
       // Parking job ends taken: the die is idle from the next cycle.
       for (int c = 0; c < NC; c++) begin
         if (jobend_valid[c] && jobend_ready[c] && jobend[c].park) begin
@@ -698,8 +705,11 @@ module tb_jobq;
               fail_msg($sformatf("dispatch fields of tag %0d differ", jd[id].tag));
             if (job2id.exists(int'(disp[c].job)) && !(jd[id].parked && job2id[int'(disp[c].job)] == id))
               fail_msg($sformatf("job entry %0d dispatched while still in use", disp[c].job));
-            if (q_aborting[jd[id].q]) fail_msg("job of an aborting queue dispatched");
-            if (chan_reset[c]) fail_msg("job dispatched to a channel in reset");
+            // The offer sees an abort or a channel reset one cycle late, so a job offered in
+            // its first cycle is still dispatched, and the die then ends it.
+            if (q_aborting[jd[id].q] && q_aborting_was[jd[id].q])
+              fail_msg("job of an aborting queue dispatched");
+            if (chan_reset[c] && chan_reset_was[c]) fail_msg("job dispatched to a channel in reset");
             if (die_id[c][int'(disp[c].die)] != -1) fail_msg("job dispatched to a busy die");
             if (!jd[id].dispatched) begin
               m_open[jd[id].q]++;
