@@ -6,7 +6,7 @@ package ilc_tb_lease_pkg;
   localparam int SLOTS_A_BANK = 12;
   localparam int BANKS = 8;
 
-  // One data-out program, from its 05h command to the last stream beat
+  // One sector's data-out, from the issue of its DOUT step to its last stream beat
   typedef struct {
     int              chan;
     int              die;
@@ -14,8 +14,12 @@ package ilc_tb_lease_pkg;
     int              bank;
     bit              member;     // stream tagged for the accumulator
     bit              soft_read;  // soft read that does not fill its slot
-    longint unsigned prog;       // 05h step, or the DOUT step of a sector that follows on
+    longint unsigned prog;       // 05h step taken, or the DOUT step taken of a sector that follows on
     longint unsigned ready;      // bus idle and die ready, whichever came later
+    longint unsigned start;      // first step of its data-out program issued
+    bit              follow;     // not the first sector of its program
+    longint unsigned die_ready;  // die ready at its program start
+    longint unsigned issue;      // its DOUT step issued
     longint unsigned first;      // first stream beat
     longint unsigned last;       // last stream beat
     bit              rebuild;    // a rebuild was in flight at its first beat
@@ -38,8 +42,17 @@ package ilc_tb_lease_pkg;
     longint unsigned last;       // last beat of its data-out, 0 until seen
   } member_t;
 
+  // One data-out program, from its first step issued to its END taken
+  typedef struct {
+    int              chan;
+    int              die;
+    longint unsigned start;
+    longint unsigned ended;      // 0 while it runs
+  } prog_t;
+
   dout_t           douts[$];
   member_t         members[$];
+  prog_t           progs[$];
   int              conflicts;
   longint unsigned lease_bytes;          // other channels' fill bytes into the accumulator's bank
   longint unsigned lease_beats;
@@ -58,6 +71,7 @@ package ilc_tb_lease_pkg;
   function automatic void clear();
     douts.delete();
     members.delete();
+    progs.delete();
     conflicts = 0;
     lease_bytes = 0;
     lease_beats = 0;
@@ -68,8 +82,10 @@ package ilc_tb_lease_pkg;
 endpackage
 
 // Watches the PHY steps, the streams into the buffer and the rebuild unit's asks and
-// grants. The check holds a leased fill and a member's XOR fill apart by whole data-out
-// windows, from the 05h step of each program to its last beat.
+// grants. A step counts as issued in the first cycle it is shown on the step port. The
+// check holds a leased fill and a member's XOR fill apart by sector windows, from the
+// issue of each DOUT step to its last beat. A data-out program runs from the issue of its
+// first step to the cycle its END is taken, which only the engine's run flag shows.
 module ilc_tb_lease_mon
   import ilc_pkg::*;
 (
@@ -81,6 +97,7 @@ module ilc_tb_lease_mon
   input logic [3:0][2:0]       step_ce,
   input logic [3:0][15:0]      step_arg,
   input logic [3:0][7:0]       rb_n,
+  input logic [3:0]            prog_run,
   input stream_t               strm          [NUM_CHAN],
   input xor_tag_t              strm_xor      [NUM_CHAN],
   input soft_tag_t             strm_soft     [NUM_CHAN],
@@ -119,6 +136,16 @@ module ilc_tb_lease_mon
   bit              busy_at_ask [4];
   dout_t           win         [4];
   bit              sof_seen    [4];
+  dout_t           next_win    [4];   // DOUT step issued and not yet taken
+  bit              step_shown  [4];   // step port showed a step not yet taken
+  bit              run_prev    [4];
+  bit              first_due   [4];   // program running, its first step not yet issued
+  bit              dprog_on    [4];   // data-out program running
+  int              dprog_die   [4];
+  longint unsigned dprog_start [4];
+  int              dprog_index [4];
+  int              dprog_sect  [4];
+  longint unsigned dprog_rdy   [4];
   int              after_grant [4];   // member waiting for the channel's next program, else -1
   bit              ask_open    [4];
   longint unsigned ask_at      [4];
@@ -131,6 +158,8 @@ module ilc_tb_lease_mon
   longint unsigned member_end_q;      // last end of a granted member
   longint unsigned last_member_q [BANKS];
   longint unsigned last_leased_q [BANKS];
+  bit              member_seen_q [BANKS];
+  bit              leased_seen_q [BANKS];
   bit              conflict_q;
   string           conflict_msg;
 
@@ -147,10 +176,17 @@ module ilc_tb_lease_mon
         pend[c] = 0;
         ask_open[c] = 0;
         after_grant[c] = -1;
+        step_shown[c] = 0;
+        run_prev[c] = 0;
+        first_due[c] = 0;
+        dprog_on[c] = 0;
       end
       rebuild_q = 0;
+      member_seen_q = '{default: 0};
+      leased_seen_q = '{default: 0};
     end else begin
       bit classified [4];
+      bit issued;
 
       for (int c = 0; c < 4; c++) classified[c] = 0;
 
@@ -200,10 +236,10 @@ module ilc_tb_lease_mon
               conflict_msg = $sformatf("member data-out of die %0d.%0d (program at %0d) meets channel %0d's fill of slot %0d (program at %0d) in bank %0d",
                                        c, win[c].die, win[c].prog, o, win[o].slot, win[o].prog, b);
             end
-          if (last_leased_q[b] > win[c].prog) begin
+          if (leased_seen_q[b] && last_leased_q[b] >= win[c].issue) begin
             conflict_q <= 1'b1;
-            conflict_msg = $sformatf("member data-out of die %0d.%0d (program at %0d) starts before a fill of another channel into bank %0d ends at %0d",
-                                     c, win[c].die, win[c].prog, b, last_leased_q[b]);
+            conflict_msg = $sformatf("member data-out of die %0d.%0d (DOUT step at %0d) starts before a fill of another channel into bank %0d ends at %0d",
+                                     c, win[c].die, win[c].issue, b, last_leased_q[b]);
           end
         end else if (!win[c].soft_read && c != win[c].bank / 2) begin
           int b;
@@ -214,10 +250,10 @@ module ilc_tb_lease_mon
               conflict_msg = $sformatf("fill of slot %0d on channel %0d (program at %0d) meets the member data-out of die %0d.%0d (program at %0d) in bank %0d",
                                        win[c].slot, c, win[c].prog, o, win[o].die, win[o].prog, b);
             end
-          if (last_member_q[b] > win[c].prog) begin
+          if (member_seen_q[b] && last_member_q[b] >= win[c].issue) begin
             conflict_q <= 1'b1;
-            conflict_msg = $sformatf("fill of slot %0d on channel %0d (program at %0d) starts before a member data-out into bank %0d ends at %0d",
-                                     win[c].slot, c, win[c].prog, b, last_member_q[b]);
+            conflict_msg = $sformatf("fill of slot %0d on channel %0d (DOUT step at %0d) starts before a member data-out into bank %0d ends at %0d",
+                                     win[c].slot, c, win[c].issue, b, last_member_q[b]);
           end
         end
       end
@@ -229,6 +265,7 @@ module ilc_tb_lease_mon
         open[c] = 0;
         if (win[c].member) begin
           last_member_q[win[c].bank] = now;
+          member_seen_q[win[c].bank] = 1;
           for (int i = members.size() - 1; i >= 0; i--)
             if (members[i].chan == c && members[i].die == win[c].die && members[i].last == 0) begin
               members[i].last = now;
@@ -236,6 +273,7 @@ module ilc_tb_lease_mon
             end
         end else if (!win[c].soft_read && c != win[c].bank / 2) begin
           last_leased_q[win[c].bank] = now;
+          leased_seen_q[win[c].bank] = 1;
         end
         die_ready[c][win[c].die] = now;
         douts.push_back(win[c]);
@@ -249,6 +287,50 @@ module ilc_tb_lease_mon
           if (rb_n[c][d] === 1'b1 && rb_prev[c][d] === 1'b0 && now > die_ready[c][d])
             die_ready[c][d] = now;
         rb_prev[c] = rb_n[c];
+
+        // Data-out programs, from the first step issued to the END taken, which is the
+        // last cycle of the engine's run
+        if (prog_run[c] !== 1'b1 && run_prev[c]) begin
+          if (dprog_on[c]) progs[dprog_index[c]].ended = now - 1;
+          dprog_on[c] = 0;
+          first_due[c] = 0;
+        end
+        if (prog_run[c] === 1'b1 && !run_prev[c]) first_due[c] = 1;
+        run_prev[c] = prog_run[c] === 1'b1;
+        issued = step_valid[c] === 1'b1 && !step_shown[c];
+        step_shown[c] = step_valid[c] === 1'b1 && step_ready[c] !== 1'b1;
+        if (issued && first_due[c]) begin
+          first_due[c] = 0;
+          if (step_op[c] == 3'(OP_CMD) && step_arg[c][7:0] == 8'h05) begin
+            prog_t p;
+            p.chan = c;
+            p.die = int'(step_ce[c]);
+            p.start = now;
+            p.ended = 0;
+            progs.push_back(p);
+            dprog_on[c] = 1;
+            dprog_die[c] = p.die;
+            dprog_start[c] = now;
+            dprog_rdy[c] = die_ready[c][p.die];
+            dprog_index[c] = progs.size() - 1;
+            dprog_sect[c] = 0;
+          end
+        end
+        if (issued && step_op[c] == 3'(OP_DOUT)) begin
+          next_win[c].die = int'(step_ce[c]);
+          next_win[c].issue = now;
+          if (dprog_on[c] && dprog_die[c] == int'(step_ce[c])) begin
+            next_win[c].start = dprog_start[c];
+            next_win[c].die_ready = dprog_rdy[c];
+            next_win[c].follow = dprog_sect[c] != 0;
+            dprog_sect[c]++;
+          end else begin
+            next_win[c].start = now;
+            next_win[c].die_ready = die_ready[c][int'(step_ce[c])];
+            next_win[c].follow = 0;
+          end
+        end
+
         if (step_valid[c] === 1'b1 && step_ready[c] === 1'b1 && step_op[c] == 3'(OP_CMD) &&
             program_start(int'(step_arg[c][7:0]))) begin
           // A program started in the two cycles after the grant was decided before the
@@ -270,6 +352,7 @@ module ilc_tb_lease_mon
         end
         if (step_valid[c] === 1'b1 && step_ready[c] === 1'b1 && step_op[c] == 3'(OP_DOUT)) begin
           dout_t w;
+          w = next_win[c];
           w.chan = c;
           w.die = int'(step_ce[c]);
           w.slot = -1;
@@ -301,7 +384,7 @@ module ilc_tb_lease_mon
         if (ask_valid[c] === 1'b1 && !ask_open[c]) begin
           ask_open[c] = 1;
           ask_at[c] = now;
-          busy_at_ask[c] = open[c] || pend[c];
+          busy_at_ask[c] = dprog_on[c];
         end
         if (ask_valid[c] === 1'b1 && ask_ready[c] === 1'b1) begin
           asked[c][int'(ask[c].die)] = ask_at[c];

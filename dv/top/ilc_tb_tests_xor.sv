@@ -1188,7 +1188,7 @@ package ilc_tb_xor_pkg;
       found = 0;
       foreach (ilc_tb_lease_pkg::douts[i])
         if (ilc_tb_lease_pkg::leased_into(ilc_tb_lease_pkg::douts[i], acc_slot) &&
-            ilc_tb_lease_pkg::douts[i].prog <= by && ilc_tb_lease_pkg::douts[i].last >= from &&
+            ilc_tb_lease_pkg::douts[i].issue <= by && ilc_tb_lease_pkg::douts[i].last >= from &&
             ilc_tb_lease_pkg::douts[i].last > found)
           found = ilc_tb_lease_pkg::douts[i].last;
       return found;
@@ -1198,8 +1198,30 @@ package ilc_tb_xor_pkg;
     // other data-out program starts on its channel, its data-out is the next program the
     // channel starts after the grant, and the grant comes within 32 cycles of the later of
     // the ask's count start and the end of every leased data-out asked by then (one whose
-    // program started within 32 cycles of it). A job data-out's wait inside the member's
-    // window is bounded by that grant bound plus the member's own data-out and 32.
+    // DOUT step was issued within 32 cycles of it). A job data-out program's wait inside the
+    // member's window, from the later of its die's ready and the END of the channel's last
+    // data-out program that was not a member's, is bounded by that grant bound plus the
+    // member's own data-out and 32.
+    function automatic bit member_prog(ilc_tb_lease_pkg::prog_t p);
+      foreach (ilc_tb_lease_pkg::members[k])
+        if (ilc_tb_lease_pkg::members[k].chan == p.chan && ilc_tb_lease_pkg::members[k].die == p.die &&
+            p.start >= ilc_tb_lease_pkg::members[k].grant &&
+            (ilc_tb_lease_pkg::members[k].last == 0 || p.start <= ilc_tb_lease_pkg::members[k].last))
+          return 1;
+      return 0;
+    endfunction
+
+    function automatic longint unsigned channel_free(int chan, longint unsigned by);
+      longint unsigned found;
+      found = 0;
+      foreach (ilc_tb_lease_pkg::progs[i])
+        if (ilc_tb_lease_pkg::progs[i].chan == chan && ilc_tb_lease_pkg::progs[i].ended != 0 &&
+            ilc_tb_lease_pkg::progs[i].ended < by && ilc_tb_lease_pkg::progs[i].ended > found &&
+            !member_prog(ilc_tb_lease_pkg::progs[i]))
+          found = ilc_tb_lease_pkg::progs[i].ended;
+      return found;
+    endfunction
+
     task automatic member_order(string what, int chan_of_interest, output int job_douts,
                                 output longint unsigned worst, output longint unsigned worst_bound);
       job_douts = 0;
@@ -1226,20 +1248,26 @@ package ilc_tb_xor_pkg;
                              what, m.chan, m.die, m.ask, m.counted, m.grant, lease_end, grant_bound));
         crossing = 0;
         first_crossing = -1;
+        foreach (ilc_tb_lease_pkg::progs[i]) begin
+          ilc_tb_lease_pkg::prog_t p;
+          p = ilc_tb_lease_pkg::progs[i];
+          if (p.chan != m.chan || p.start < m.ask || p.start > m.last || member_prog(p)) continue;
+          if (crossing == 0) first_crossing = i;
+          crossing++;
+        end
         foreach (ilc_tb_lease_pkg::douts[i]) begin
           ilc_tb_lease_pkg::dout_t d;
           longint unsigned from;
           longint unsigned to;
           longint unsigned bound;
+          longint unsigned free;
           d = ilc_tb_lease_pkg::douts[i];
-          if (d.chan != m.chan || d.member) continue;
-          if (d.prog > m.ask && d.prog < m.last) begin
-            if (crossing == 0) first_crossing = i;
-            crossing++;
-          end
-          if (d.prog < m.ask) continue;
-          from = d.ready > m.ask ? d.ready : m.ask;
-          to = d.prog < m.last ? d.prog : m.last;
+          if (d.chan != m.chan || d.member || d.follow) continue;
+          if (d.start < m.ask) continue;
+          free = channel_free(d.chan, d.start);
+          if (d.die_ready > free) free = d.die_ready;
+          from = free > m.ask ? free : m.ask;
+          to = d.start < m.last ? d.start : m.last;
           if (to <= from) continue;
           bound = (grant_bound - m.ask) + (m.last - m.grant) + 32;
           if (m.chan == chan_of_interest) job_douts++;
@@ -1252,10 +1280,10 @@ package ilc_tb_xor_pkg;
                                what, d.chan, d.die, to - from, m.chan, m.die, bound));
         end
         if (crossing != 0)
-          tb_error($sformatf("%s: %0d data-outs started on channel %0d inside member die %0d.%0d's window %0d to %0d (granted at %0d), the first of die %0d at %0d",
+          tb_error($sformatf("%s: %0d data-out programs started on channel %0d inside member die %0d.%0d's window %0d to %0d (granted at %0d), the first of die %0d at %0d",
                              what, crossing, m.chan, m.chan, m.die, m.ask, m.last, m.grant,
-                             ilc_tb_lease_pkg::douts[first_crossing].die,
-                             ilc_tb_lease_pkg::douts[first_crossing].prog));
+                             ilc_tb_lease_pkg::progs[first_crossing].die,
+                             ilc_tb_lease_pkg::progs[first_crossing].start));
       end
     endtask
 

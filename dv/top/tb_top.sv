@@ -278,6 +278,8 @@ module tb;
     .step_ce        (phy_step_ce),
     .step_arg       (phy_step_arg),
     .rb_n           (phy_rb_n),
+    .prog_run       ({u_top.g_chan[3].u_seq.u_eng.o_run, u_top.g_chan[2].u_seq.u_eng.o_run,
+                      u_top.g_chan[1].u_seq.u_eng.o_run, u_top.g_chan[0].u_seq.u_eng.o_run}),
     .strm           (u_top.u_buf.i_strm),
     .strm_xor       (u_top.u_buf.i_strm_xor),
     .strm_soft      (u_top.u_soft.i_strm_soft),
