@@ -157,14 +157,15 @@ module ilc_seq_xor
   // MEMBER CONDITIONS
   // A member read is cancelled until it has raised its ask. One enters its
   // die only when the die is idle, no re-read waits, and the die's debt is
-  // paid or nothing else waits there.
+  // paid or nothing else waits there. It never enters in the cycle of a
+  // re-read take on any die, because both start through one column unit.
   always_comb begin
     for (int d = 0; d < NDIE; d++) begin
       raised[d] = asked_r[d] || granted_r[d] || (ask_valid_r && int'(ask_die_r) == d);
       cancel_hit[d] = cancel_r && cancel_num_r == rec_r[d].num && !raised[d];
       enter_ok[d] = pend_r[d] && !cancel_hit[d] && !i_chan_rst && i_phase[d] == PH_IDLE
                     && !i_rr_act[d] && !i_rr_pend[d] && !i_hold_valid[d] && !i_pass[d] && !i_end_pend[d]
-                    && !i_disp_hot[d] && !i_rr_hot[d] && !i_alloc_hot[d]
+                    && !i_disp_hot[d] && (i_rr_hot == '0) && !i_alloc_hot[d]
                     && (die_debt_r[d] == '0 || !die_busy[d]);
       o_cancel[d] = i_mr_act[d] && cancel_hit[d] && i_phase[d] inside {PH_READ, PH_DOUT};
       grant_hit[d] = grant_valid_r && int'(grant_r.die) == d && asked_r[d] && grant_r.num == rec_r[d].num;
