@@ -220,6 +220,11 @@ Global registers
      - RO
      - 0
      - [0] ``BUSY``, a rebuild is in flight, [3:1] its queue, [8:4] its target die 8 c + d, [15:12] its rebuild number, [19:16] ``LAST``, how the last rebuild ended
+   * - 0x0044
+     - ``RSV_CAP``
+     - RW
+     - 8
+     - [3:0] reserved buffer slots of each channel that one queue may hold; a write of 0 stores 1 and a write above 11 stores 11
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -977,7 +982,7 @@ when all of the following hold in the cycle of that decision:
 
 A sector that ends ``MBX_TIMEOUT``, and every sector of a scrub or
 metadata-only read, never joins. A waiting sector keeps its buffer slot and
-still counts against ``DIE_RCV_CAP``.
+still counts against ``DIE_RCV_CAP`` and its queue's slot caps.
 
 The block rebuilds one sector at a time. It takes the head of a wait list
 round-robin over the queues, from the queue after the one last served, and
@@ -1231,11 +1236,11 @@ Sharing rules
   admission order within a queue and round-robin over queues, and a parked
   job that may be offered goes before the other queues' jobs of its die.
 * A parked job is offered to its die again only when the allocator would now
-  give it a slot: a reserved slot of its channel is free, or a shared slot
-  is free while its queue is under ``SHARED_CAP``, and its queue is under
-  ``DIE_RCV_CAP`` on the die. Only a free, a recovery end of its queue on
-  that die, or a write of ``SHARED_CAP`` or ``DIE_RCV_CAP`` can bring that
-  about, so a parked job never repeats an array read while nothing has
+  give it a slot: a reserved slot of its channel is free while its queue is
+  under ``RSV_CAP`` on the channel, or a shared slot is free while its queue
+  is under ``SHARED_CAP``, and its queue is under ``DIE_RCV_CAP`` on the die.
+  Only a free, a recovery end of its queue on that die, or a write of
+  ``SHARED_CAP``, ``RSV_CAP`` or ``DIE_RCV_CAP`` can bring that about, so a parked job never repeats an array read while nothing has
   changed. The first two offers after the job's last grant hold no slot, so
   no slot stays idle through the job's array read, and its next slot
   request is decided like any other. A job that is refused again after two
@@ -1268,24 +1273,32 @@ Sharing rules
   boundary. It keeps its die and later resumes with an array read at row 0.
 * There are 96 buffer slots in eight banks of 12. Channel c owns the first
   six slots of banks 2c and 2c+1 as its reserved slots, and the other 48
-  slots are shared. A sector takes a free reserved slot of its channel
-  first, otherwise a shared one while its queue holds fewer shared slots
-  than ``SHARED_CAP``. A slot held for a parked job counts as taken for
-  every other request, and a held shared slot counts against the parked
-  job's queue. A request of a die and queue that holds a slot is always
-  granted a slot of the held kind. Any other refusal that the
-  ``DIE_RCV_CAP`` rule does not cause, answered in cycle n, is allowed only
-  when the channel has no free reserved slot beyond its reserved holds and
-  either no shared slot is free beyond the shared holds or the queue's
-  shared slots and shared holds reach its cap. For this rule a slot freed in
-  cycle n-3 or later still counts as held, a shared slot freed in cycle n-4
-  still counts against its queue's cap, and a hold dropped in cycle n-3 or
-  later still counts as held. Frees are registered where they enter the
-  buffer, and the count lags further because the freed slot's queue is
-  looked up and registered before the count moves. A request answered in
-  cycle n is judged, for its grant and for this rule, against the
-  ``SHARED_CAP`` that the register held in cycle n-2, so a cap write applies
-  to answers from the second cycle after the register takes the new value.
+  slots are shared. A sector takes a free reserved slot of its channel while
+  its queue holds fewer of that channel's reserved slots than ``RSV_CAP``,
+  otherwise a shared one while its queue holds fewer shared slots than
+  ``SHARED_CAP``. A slot counts against its queue's caps from its grant to
+  its free, in every state of its sector, recovery, the mailbox and the
+  rebuild wait list included. ``RSV_CAP`` is at most 11, so at least one
+  reserved slot of every channel stays open to the other queues however
+  long one queue's sectors wait, and 12 - ``RSV_CAP`` of them at the reset
+  value of 8 leave a page of another queue streaming. A slot held for a
+  parked job counts as taken for every other request, and counts against
+  the parked job's queue under the cap of its kind. A request of a die and
+  queue that holds a slot is always granted a slot of the held kind. Any
+  other refusal that the ``DIE_RCV_CAP`` rule does not cause, answered in
+  cycle n, is allowed only when the channel has no free reserved slot beyond
+  its reserved holds or the queue's reserved slots and reserved holds of
+  that channel reach ``RSV_CAP``, and either no shared slot is free beyond
+  the shared holds or the queue's shared slots and shared holds reach
+  ``SHARED_CAP``. For this rule a slot freed in cycle n-3 or later still
+  counts as held, a slot freed in cycle n-4 still counts against its queue's
+  cap of its kind, and a hold dropped in cycle n-3 or later still counts as
+  held. Frees are registered where they enter the buffer, and the counts lag
+  further because the freed slot's queue is looked up and registered before
+  a count moves. A request answered in cycle n is judged, for its grant and
+  for this rule, against the ``SHARED_CAP`` and ``RSV_CAP`` that the
+  registers held in cycle n-2, so a cap write applies to answers from the
+  second cycle after the register takes the new value.
 * There are eight soft slots. Soft slot c is reserved for channel c, and the
   other four are shared. A sector takes its channel's reserved soft slot when
   it is free, otherwise a shared one while its queue holds fewer shared soft
@@ -1306,7 +1319,7 @@ Sharing rules
   locator run are back, and one in ``APPLYING`` when its correction has
   finished. Neither is delivered.
 * A sector in the mailbox keeps its buffer slot and still counts against
-  ``DIE_RCV_CAP`` for its die and queue. Mailbox locator runs are
+  ``DIE_RCV_CAP`` for its die and queue and against its queue's slot caps. Mailbox locator runs are
   foreground decodes of the sector's queue.
 
 Decoder pool

@@ -18,6 +18,7 @@ package ilc_tb_env_pkg;
   localparam int unsigned R_XOR_SHARE   = 'h002C;
   localparam int unsigned R_XOR_GROUP   = 'h0030;
   localparam int unsigned R_XOR_STATUS  = 'h0040;
+  localparam int unsigned R_RSV_CAP     = 'h0044;
 
   localparam int unsigned Q_SQ_BASE    = 'h00;
   localparam int unsigned Q_SQ_SIZE    = 'h04;

@@ -43,6 +43,8 @@ package ilc_pkg;
   localparam int RSV_PER_BANK = 6;
 `endif
   localparam int SHARED_SLOTS = NUM_SLOTS - NUM_CHAN * RSV_PER_CHAN;
+  localparam int RSV_CAP_W = 4;
+  localparam int RSV_CAP_MAX = RSV_PER_CHAN - 1;  // one reserved slot always left to other queues
   localparam int SLOT_BYTES = 1152;
   localparam int SLOT_WORDS = 72;
   localparam int NUM_SOFT_SLOTS = 8;
@@ -192,6 +194,7 @@ package ilc_pkg;
   typedef struct packed {
     logic [31:0]        die_timeout;
     logic [4:0]         die_rcv_cap;
+    logic [RSV_CAP_W-1:0] rsv_cap;
     logic [4:0]         chase_share;
     logic [31:0]        mbx_timeout;
     logic [NUM_CHAN-1:0] chan_reset;
