@@ -19,6 +19,7 @@
 #define ILC_XOR_GROUP_BASE        0x0030u
 #define ILC_XOR_GROUP(k)          (ILC_XOR_GROUP_BASE + 4u * (uint32_t)(k))
 #define ILC_XOR_STATUS            0x0040u
+#define ILC_RSV_CAP               0x0044u
 
 #define ILC_ID_VALUE              0x494C4301u
 
@@ -56,6 +57,10 @@
 #define ILC_DIE_TIMEOUT_RESET     0x000FFFFFu
 #define ILC_DIE_RCV_CAP_MASK      0x0000001Fu
 #define ILC_DIE_RCV_CAP_RESET     8u
+#define ILC_RSV_CAP_MASK          0x0000000Fu
+#define ILC_RSV_CAP_RESET         8u
+#define ILC_RSV_CAP_MIN           1u
+#define ILC_RSV_CAP_MAX           11u
 #define ILC_CHASE_SHARE_MASK      0x0000001Fu
 #define ILC_CHASE_SHARE_RESET     4u
 #define ILC_CHASE_SHARE_MAX       16u

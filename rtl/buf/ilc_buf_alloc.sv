@@ -10,6 +10,7 @@ module ilc_buf_alloc
   input  logic                              i_rst_n,
   input  logic [NUM_QUEUES-1:0][5:0]        i_shared_cap,
   input  logic [4:0]                        i_die_rcv_cap,
+  input  logic [RSV_CAP_W-1:0]              i_rsv_cap,
   input  logic [NUM_QUEUES-1:0]             i_q_aborting,
   input  logic [NUM_CHAN-1:0]               i_chan_rst,
   input  logic [NUM_CHAN-1:0]               i_alloc_req,

@@ -91,10 +91,11 @@ module ilc_csr
   localparam int G_XOR_SHARE = 11;
   localparam int G_XOR_GROUP = 12;                    // four registers
 
-  // XOR_STATUS is the one register at 0x0040. XOR_COUNT is the last queue
+  // XOR_STATUS and RSV_CAP are the registers at 0x0040 and 0x0044. XOR_COUNT is the last queue
   // register and is kept here, beside the status it counts.
   localparam int Q_XOR_COUNT = 15;
   localparam logic [XSHARE_W-1:0] XOR_SHARE_RESET = 5'd1;
+  localparam logic [RSV_CAP_W-1:0] RSV_CAP_RESET = RSV_CAP_W'(8);
 
   typedef enum logic [2:0] {
     REG_NONE,
@@ -102,7 +103,8 @@ module ilc_csr
     REG_QUEUE,
     REG_TABLE,
     REG_MBX,
-    REG_XSTAT
+    REG_XSTAT,
+    REG_RSV
   } region_e;
 
   typedef struct packed {
@@ -164,6 +166,8 @@ module ilc_csr
   logic                  irq_r;
   logic [XSHARE_W-1:0]   xor_share_r;
   logic [XSHARE_W-1:0]   xor_share_nxt;
+  logic [RSV_CAP_W-1:0]  rsv_cap_r;
+  logic [RSV_CAP_W-1:0]  rsv_cap_nxt;
   logic [NUM_DIES-1:0]   xor_group_r [NUM_XOR_GROUPS];
   logic [NUM_DIES-1:0]   xor_group_nxt [NUM_XOR_GROUPS];
 
@@ -227,6 +231,8 @@ module ilc_csr
       if (int'(addr[5:2]) < NUM_GLOB) d.region = REG_GLOB;
     end else if (addr[15:2] == 14'h0010) begin
       d.region = REG_XSTAT;
+    end else if (addr[15:2] == 14'h0011) begin
+      d.region = REG_RSV;
     end else if (addr[15:10] == '0 && (addr[9:8] == 2'b01 || addr[9:8] == 2'b10)) begin
       if (int'(addr[5:2]) < NUM_QREG) d.region = REG_QUEUE;
     end else if (addr[15:7] == 9'h008) begin
@@ -441,6 +447,7 @@ module ilc_csr
         endcase
       end
       REG_XSTAT: rd_value = xor_status_word(xor_status_r);
+      REG_RSV: rd_value = 32'(rsv_cap_r);
       REG_QUEUE: begin
         if (int'(rdec_r.index) == Q_XOR_COUNT) rd_value = {xor_fail_r[rdec_r.qidx], xor_pass_r[rdec_r.qidx]};
         else rd_value = queue_rd_value;
@@ -476,6 +483,7 @@ module ilc_csr
     entry_nxt = entry_r;
     xor_share_nxt = xor_share_r;
     xor_group_nxt = xor_group_r;
+    rsv_cap_nxt = rsv_cap_r;
 
     if (glob_wr) begin
       case (int'(wdec_r.index))
@@ -517,6 +525,14 @@ module ilc_csr
           end
         end
       endcase
+    end
+
+    // The stored cap always leaves a reserved slot to the other queues
+    if (wr_do && wdec_r.region == REG_RSV) begin
+      value = merge(32'(rsv_cap_r), w_data_r, w_strb_r);
+      if (value[RSV_CAP_W-1:0] == '0) rsv_cap_nxt = RSV_CAP_W'(1);
+      else if (value[RSV_CAP_W-1:0] > RSV_CAP_W'(RSV_CAP_MAX)) rsv_cap_nxt = RSV_CAP_W'(RSV_CAP_MAX);
+      else rsv_cap_nxt = value[RSV_CAP_W-1:0];
     end
 
     // Hardware sets win over a clear in the same cycle
@@ -564,6 +580,7 @@ module ilc_csr
       irq_r <= 1'b0;
       ucode_we_r <= 1'b0;
       xor_share_r <= XOR_SHARE_RESET;
+      rsv_cap_r <= RSV_CAP_RESET;
       for (int k = 0; k < NUM_XOR_GROUPS; k++) xor_group_r[k] <= '0;
     end else begin
       irq_status_r <= irq_status_nxt;
@@ -578,6 +595,7 @@ module ilc_csr
       irq_r <= |(irq_status_nxt & irq_mask_nxt);
       ucode_we_r <= wr_do && wr_ucode;
       xor_share_r <= xor_share_nxt;
+      rsv_cap_r <= rsv_cap_nxt;
       xor_group_r <= xor_group_nxt;
     end
   end
@@ -643,6 +661,7 @@ module ilc_csr
     end
     o_gcfg.die_timeout = die_timeout_r;
     o_gcfg.die_rcv_cap = die_rcv_cap_r;
+    o_gcfg.rsv_cap = rsv_cap_r;
     o_gcfg.chase_share = chase_share_r;
     o_gcfg.mbx_timeout = mbx_timeout_r;
     o_gcfg.chan_reset = chan_reset_r;

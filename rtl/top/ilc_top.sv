@@ -604,6 +604,7 @@ module ilc_top
     .i_q_aborting   (q_aborting),
     .i_shared_cap   (shared_caps),
     .i_die_rcv_cap  (gcfg.die_rcv_cap),
+    .i_rsv_cap      (gcfg.rsv_cap),
     .i_alloc_req    (alloc_req),
     .i_alloc_ctx    (alloc_ctx),
     .o_alloc_ack    (alloc_ack),
