@@ -4,6 +4,7 @@ module tb_csr;
   import ilc_pkg::*;
 
   localparam int WATCHDOG = 400000;
+  localparam int RSV_CAP_LIMIT = 11;  // largest stored RSV_CAP
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -113,6 +114,7 @@ module tb_csr;
   logic [31:0] m_irq_mask;
   logic [31:0] m_err_status;
   logic [31:0] m_glob [16];
+  logic [31:0] m_rsv_cap;
   logic [31:0] m_q [NUM_QUEUES][16];
   logic [31:0] m_mode [NUM_QUEUES][NUM_PTYPES];
   logic [31:0] m_retry [NUM_PTYPES][RETRY_ROWS];
@@ -141,8 +143,8 @@ module tb_csr;
   int          errors;
   int          seed;
   int          cycle;
-  logic [15:0] check_holes [10] = '{16'h0044, 16'h00FC, 16'h0300, 16'h0480, 16'h0500, 16'h0700,
-                                    16'h0A00, 16'h1000, 16'h7FFC, 16'h0300};
+  logic [15:0] check_holes [12] = '{16'h0048, 16'h004C, 16'h0080, 16'h00FC, 16'h0300, 16'h0480,
+                                    16'h0500, 16'h0700, 16'h0A00, 16'h1000, 16'h7FFC, 16'h0300};
 
   function automatic void fail(string msg);
     errors++;
@@ -179,6 +181,7 @@ module tb_csr;
     m_glob[6] = 4;
     m_glob[7] = 32'h0010_0000;
     m_glob[11] = 1;
+    m_rsv_cap = 8;
     foreach (m_xor_pass[q]) begin
       m_xor_pass[q] = 0;
       m_xor_fail[q] = 0;
@@ -218,6 +221,7 @@ module tb_csr;
     int q;
     int k;
     if (a == 16'h0040) return xor_status_word();
+    if (a == 16'h0044) return m_rsv_cap;
     if (a < 16'h0040) begin
       case (a[5:2])
         0: return 32'h494C_4301;
@@ -267,6 +271,11 @@ module tb_csr;
         9: m_glob[k] = ((m_glob[k] & ~mask) | (d & mask)) & 32'h7F7F_7F7F;
         default: ;
       endcase
+    end else if (a == 16'h0044) begin
+      v = ((m_rsv_cap & ~mask) | (d & mask)) & 32'hF;
+      if (v == 0) m_rsv_cap = 1;
+      else if (v > RSV_CAP_LIMIT) m_rsv_cap = RSV_CAP_LIMIT;
+      else m_rsv_cap = v;
     end else if (a >= 16'h0100 && a < 16'h0300) begin
       q = (int'(a) - 'h100) / 'h40;
       k = a[5:2];
@@ -408,6 +417,7 @@ module tb_csr;
     for (int a = 'h800; a < 'hA00; a += 4) check_reg(16'(a));
     foreach (check_holes[i]) check_reg(check_holes[i]);
     check_reg(16'h0040);
+    check_reg(16'h0044);
     check_outputs();
   endtask
 
@@ -437,6 +447,8 @@ module tb_csr;
         || 32'(gcfg.chase_share) !== m_glob[6] || gcfg.mbx_timeout !== m_glob[7]
         || 32'(gcfg.chan_reset) !== m_glob[8])
       fail("global configuration output differs from the model");
+    if (32'(gcfg.rsv_cap) !== m_rsv_cap)
+      fail($sformatf("RSV_CAP output %0d, expected %0d", gcfg.rsv_cap, m_rsv_cap));
     if (32'(uentry.read) !== 32'(m_glob[9][6:0]) || 32'(uentry.dout) !== 32'(m_glob[9][14:8])
         || 32'(uentry.set_offset) !== 32'(m_glob[9][22:16]) || 32'(uentry.reset) !== 32'(m_glob[9][30:24]))
       fail("microcode entry output differs from the model");
@@ -1175,11 +1187,61 @@ module tb_csr;
     check_all();
   endtask
 
+  // RSV_CAP: every field value with and without upper bits, partial
+  // strobes, reset, and the reserved gap above it
+  task automatic test_rsv_cap();
+    logic [31:0] got;
+    check_reg(16'h0044);
+    for (int v = 0; v < 16; v++) begin
+      wr(16'h0044, 32'(v));
+      check_reg(16'h0044);
+      check_outputs();
+      wr(16'h0044, 32'hFFFF_FFF0 | 32'(v));
+      check_reg(16'h0044);
+      check_outputs();
+    end
+
+    // a byte 0 strobe of zero leaves the cap as it was
+    wr(16'h0044, 32'h5);
+    wr(16'h0044, 32'h0, 4'hE);
+    check_reg(16'h0044);
+    wr(16'h0044, 32'hFFFF_FFFF, 4'hE);
+    check_reg(16'h0044);
+    wr(16'h0044, 32'h0, 4'h0);
+    check_reg(16'h0044);
+    check_outputs();
+    wr(16'h0044, 32'hFFFF_FF03, 4'h1);
+    check_reg(16'h0044);
+    wr(16'h0044, 32'h0000_0000, 4'h1);
+    check_reg(16'h0044);
+    wr(16'h0044, 32'h0000_000C, 4'h1);
+    check_reg(16'h0044);
+    check_outputs();
+    for (int i = 0; i < 40; i++) begin
+      wr(16'h0044, $urandom, 4'($urandom));
+      check_reg(16'h0044);
+      check_outputs();
+    end
+
+    // the gap up to the queue registers reads zero and keeps no write
+    for (int a = 'h48; a < 'h100; a += 4) wr(16'(a), $urandom, 4'($urandom));
+    for (int a = 'h48; a < 'h100; a += 4) begin
+      axi_read(16'(a), got);
+      if (got !== 32'h0) fail($sformatf("read 0x%04h in the reserved gap: got 0x%08h", a, got));
+    end
+    check_reg(16'h0044);
+
+    wr(16'h0044, 32'h3);
+    do_reset(2);
+    rst_n = 1;
+    check_all();
+  endtask
+
   task automatic test_random();
     logic [15:0] a;
     for (int i = 0; i < 600; i++) begin
       case ($urandom % 7)
-        0: a = 16'(4 * ($urandom % 16));
+        0: a = 16'(4 * ($urandom % 19));
         1: a = 16'('h100 + 4 * ($urandom % 128));
         2: a = 16'('h400 + 4 * ($urandom % 32));
         3: a = 16'('h600 + 4 * ($urandom % 64));
@@ -1264,6 +1326,8 @@ module tb_csr;
     test_mbx_reset();
     $display("%0t test_xor", $time);
     test_xor();
+    $display("%0t test_rsv_cap", $time);
+    test_rsv_cap();
     $display("%0t test_random", $time);
     test_random();
 
