@@ -14,8 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*i_csr_arprot*"
 lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*i_m_bid*"
 lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*i_m_rid*"
 
-// The mailbox timeout, the Chase share of the background port and the slot
-// busy vector serve the mailbox and Chase, which are not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'gcfg'*"
+// Nothing at the top reads the buffer's slot busy vector, which its unit
+// testbench and proofs check. The net stays because an empty pin would need
+// a waiver of its own.
 lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'slot_busy'*"
-lint_off -rule UNUSEDSIGNAL -file "*/ilc_top.sv" -match "*'bg_*"
