@@ -32,9 +32,10 @@ set_output_delay -clock i_clk -min $port_min {*}$port_reference [all_outputs]
 
 # RESET
 # The synchronous reset fans out unbuffered until placement builds its tree,
-# so it is only timed once ILC_TIME_RESET is set by the layout flow.
+# so it is a false path in synthesis and the floorplan. The time_reset.tcl
+# hooks of the layout lift it at each step from placement on. A timing run
+# that reads this file on its own must lift it too once the reset is buffered,
+# with unset_path_exceptions -from [get_ports i_rst_n].
 set_input_delay -clock i_clk -max $port_max {*}$port_reference [get_ports i_rst_n]
 set_input_delay -clock i_clk -min $port_min {*}$port_reference [get_ports i_rst_n]
-if {![info exists ::env(ILC_TIME_RESET)] || !$::env(ILC_TIME_RESET)} {
-  set_false_path -from [get_ports i_rst_n]
-}
+set_false_path -from [get_ports i_rst_n]
