@@ -101,7 +101,7 @@ burst crosses a 4 KiB boundary. ``AxCACHE``, ``AxPROT``, ``AxLOCK`` and
 
 Reads are descriptor and segment-list fetches. Writes are host data,
 metadata and completion entries. A write burst never starts its W beats
-before its AW has been issued, and W beats follow AW order. At most 16 write
+before its AW handshake, and W beats follow AW order. At most 16 write
 bursts are outstanding. A response of SLVERR or DECERR is an error.
 Byte lanes are little-endian: byte ``k`` of a beat is ``wdata[8k+7:8k]``, at
 address ``(awaddr & ~15) + k``.
@@ -204,7 +204,7 @@ Global registers
      - ``CHAN_STATUS``
      - RO
      - 0
-     - [3:0] channel c has a die running a program, [11:8] channel c is running its die reset pass
+     - [3:0] channel c runs a program or has a die waiting in ``WAIT_RDY`` (the bit falls when the last program ends, which can be while its last ``DOUT`` step still waits at the port and its data streams), [11:8] channel c is running its die reset pass
    * - 0x002C
      - ``XOR_SHARE``
      - RW
@@ -322,7 +322,9 @@ Queue q (0 to 7) has a block at 0x0100 + 0x40 q.
 
 ``SQ_BASE``, ``SQ_SIZE``, ``CQ_BASE`` and ``CQ_SIZE`` can be written only
 while the queue is ``DISABLED``. Other writes to them are ignored. A size
-below 2 acts as 2 and a size above 1,024 acts as 1,024. Setting ``ENABLE``
+below 2 acts as 2 and a size above 1,024 acts as 1,024, and the register
+stores and reads back the size it acts as (a write of 0 reads 2, and one of
+2,047 reads 1,024). Setting ``ENABLE``
 from 0 to 1 clears ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD``, ``CQ_TAIL`` and
 the internal completion issue index, sets the phase to 1, and moves the
 queue to ``ACTIVE``. A doorbell value at or above the ring size is ignored.
@@ -650,6 +652,10 @@ A segment list holds ``SEGS`` entries of 8 bytes: the host address in dword
 0 and the length in bytes in dword 1 [23:0]. The job's data is COUNT x S
 bytes, with sector ``FIRST`` + i at job offset i S, laid into the segments in
 list order. Bytes of the segments past the job's data are not written.
+Where segments of one job overlap, the host keeps the bytes written last. A
+sector's bytes are written in list order, so a later segment's bytes stay,
+and sectors are written as they finish, so between sectors the outcome is
+free.
 
 A descriptor fails its checks and completes with ``DESC_ERROR``, without any
 NAND operation, when:
@@ -710,7 +716,7 @@ which need not be ring order of their descriptors.
      - ``META_DBL``, bit i set for a double metadata error in sector ``FIRST`` + i
    * - 4
      - [15:0]
-     - ``BITS``, BCH bit errors corrected or, for scrub, found, over the job (metadata corrections are not counted)
+     - ``BITS``, BCH bit errors corrected or, for scrub, found, over the job (metadata corrections are not counted, and a corrected sector whose host write had an error response still counts here and in ``MAX_BITS``)
    * - 4
      - [23:16]
      - ``MAX_BITS``, the largest count in one sector
@@ -905,8 +911,9 @@ the codeword, the class (r - 1) / 2 of its reliability r (0 least reliable,
 the centre read at foreground class for the queue. The slot receives
 S_1, S_3, ..., S_(2t-1) of the centre read, the locator coefficients as
 the decoder leaves them (not normalised, Λ_0 not zero) and its degree L.
-When L is at most t, Λ_0 S_j + Λ_1 S_(j-1) + ... + Λ_L S_(j-L) = 0 for
-j = L + 1 to 2t, with the even syndromes taken as squares. The slot then
+When L is at most t, the ``MB_LAMBDA`` entries above L read zero and
+Λ_0 S_j + Λ_1 S_(j-1) + ... + Λ_L S_(j-L) = 0 for j = L + 1 to 2t, with
+the even syndromes taken as squares. The slot then
 becomes ``READY``, sets ``IRQ_STATUS`` bit 16 + m and starts its timer.
 Nothing of the sector is corrected until firmware answers.
 
@@ -926,8 +933,8 @@ A command is rejected, and ``MB_ERR`` bit 0 set, when the slot is not
 ``READY``, when ``GEN`` differs from the slot's ``GEN``, or when the slot
 times out in the cycle the command reaches it. An ``APPLY`` whose ``COUNT``
 is above 128 or whose list holds a position at or above n is rejected with
-``MB_ERR`` bit 2 set, and the slot stays ``READY`` with its timer running.
-A command with neither bit set does nothing.
+``MB_ERR`` bit 2 set but not bit 0, and the slot stays ``READY`` with its
+timer running. A command with neither bit set does nothing.
 
 A ``READY`` slot times out in its ``MBX_TIMEOUT``-th cycle in ``READY``
 (the first one when ``MBX_TIMEOUT`` is 0 or 1), and its sector ends
@@ -1349,7 +1356,10 @@ mailbox apply of the queue waits and the apply stage will be free.
   and keeps its grants.
 
 Under four saturating queues weighted 4:2:1:1, the grants stay within 5% of
-the weights in every window of 4,096 grants.
+the weights in every window of 4,096 grants. A queue saturates when a sector
+of it waits for a decoder grant in every cycle of the window (the test that
+measures it counts a queue with a sector waiting at 99% of the grants as
+saturated).
 
 Chase and the mailbox share one apply stage, which holds one apply until its
 last position. A mailbox apply enters it on its grant. A Chase apply waits at
@@ -1399,7 +1409,9 @@ PHY executes them in order on the channel bus.
      - ``DOUT``, read data out of die ``ce``
      - [15:0] bytes, 1 to 1,168
 
-A step is taken in a cycle with valid and ready both high. ``i_phy_step_ready``
+A step is taken in a cycle with valid and ready both high. An offered step
+stays offered, with ``op``, ``ce`` and ``arg`` unchanged, until it is taken,
+unless a channel reset withdraws it. ``i_phy_step_ready``
 is high only while the PHY has finished every earlier step, so a step that
 follows a taken step waits until that one is done on the bus. The bytes of a
 ``DOUT`` step arrive on the read-data port in order, as beats of 1 to 4 bytes
@@ -1473,6 +1485,10 @@ Any other program starts at the earliest one cycle after the change of die
 state that allows it, for example the array read of a job parked beneath a
 re-read two cycles after its slot is granted.
 
+On a channel that runs nothing else, the program that follows an array read
+or a set offset offers its first step 7 cycles after the die's
+``i_phy_rb_n`` rises.
+
 The microcode store is empty after ``i_rst_n``, so the die reset pass that
 follows a block reset runs no step. Firmware loads the programs and then sets
 and clears ``CHAN_RESET`` on each channel to reset its dies before the first
@@ -1530,7 +1546,7 @@ These are the cases where requests meet on one address or resource.
    * - completions of several queues ready in one cycle
      - served round-robin over queues
    * - descriptor fetches of several queues
-     - round-robin over queues with work, one descriptor at a time
+     - round-robin over queues with work, one descriptor at a time. A queue has work while its ring holds a descriptor not yet fetched and fewer than two of its fetched descriptors wait for admission
    * - two sectors of a job finishing in one cycle
      - both are counted; the completion follows the later one
    * - abort and a completion of the same queue in one cycle
