@@ -7,8 +7,9 @@
 # pool (373,108) have no size parameter that brings them below that, so they
 # are laid out as their sub-units. The Berlekamp-Massey engine (70,823 cells
 # at full size) and the Chien search (110,123) are laid out at t up to 16.
-# The data slot allocator (52,701) is laid out at 64 slots, 8 to a bank
-# (36,916).
+# The data slot allocator (50,169 at 64 slots) is laid out at 24 slots, 3 to
+# a bank with 2 of them reserved (33,470). About 21,000 of its cells do not
+# scale with the slots, so 48 slots with 3 reserved a bank still gave 45,484.
 ILC_BLOCKS = ilc_synd ilc_seq ilc_wr ilc_csr \
              ilc_chien_fix ilc_chien_rc \
              ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
@@ -74,7 +75,7 @@ ilc_jobq_seg.CORE_UTILIZATION = 20
 # equivalence reference take the same values.
 ilc_bm.VERILOG_TOP_PARAMS        = TMAX 16
 ilc_chien.VERILOG_TOP_PARAMS     = TMAX 16
-ilc_buf_alloc.VERILOG_TOP_PARAMS = SLOTS 64
+ilc_buf_alloc.VERILOG_TOP_PARAMS = SLOTS 24 RSV_BANK 2
 
 # block_setting(BLOCK, VARIABLE) gives the block's value or the default.
 block_setting = $(or $($(1).$(2)),$(default.$(2)))
