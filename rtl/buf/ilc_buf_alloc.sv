@@ -42,6 +42,7 @@ module ilc_buf_alloc
   localparam int RCNT_W = $clog2(RSV_CHAN + SHARED + 1);  // slots one channel can hold
   localparam int FCNT_W = $clog2(NUM_FREE + 1);
   localparam int HCNT_W = $clog2(RSV_CHAN + 1);           // reserved slots of one channel
+  localparam int RCMP_W = (HCNT_W > RSV_CAP_W) ? HCNT_W : RSV_CAP_W;
   localparam int DQ_CHAN = DIES_PER_CHAN * NUM_QUEUES;     // die and queue pairs of one channel
   localparam int MEMBER_W = DQ_W / 2;                      // pairs of one group in the offer pick
   localparam int MEMBERS = 1 << MEMBER_W;
@@ -121,6 +122,7 @@ module ilc_buf_alloc
   logic [SLOTS-1:0]                   mark_r;
   sect_ctx_t                          ctx_r [SLOTS];
   logic [NUM_QUEUES-1:0][SCNT_W-1:0]  shared_cnt_r;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][HCNT_W-1:0] rsv_cnt_r;  // reserved slots and holds
 
   assign o_slot_busy = busy_r;
   assign o_slot_ctx = ctx_r;
@@ -311,13 +313,19 @@ module ilc_buf_alloc
   end
 
   // CAP REGISTER
-  // The shared caps are registered at the edge because they come from the
-  // register block. A cap write therefore reaches the decision a cycle later.
+  // The caps are registered at the edge because they come from the register
+  // block. A cap write therefore reaches the decision a cycle later.
   logic [NUM_QUEUES-1:0][5:0]          shared_cap_r;
+  logic [RSV_CAP_W-1:0]                rsv_cap_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) shared_cap_r <= '0;
-    else shared_cap_r <= i_shared_cap;
+    if (!i_rst_n) begin
+      shared_cap_r <= '0;
+      rsv_cap_r <= '0;
+    end else begin
+      shared_cap_r <= i_shared_cap;
+      rsv_cap_r <= i_rsv_cap;
+    end
   end
 
   // DECISION
@@ -331,12 +339,15 @@ module ilc_buf_alloc
   logic                                give;
   logic                                want_hold;
   logic [NUM_CHAN-1:0]                 take_rsv;
+  logic [NUM_CHAN-1:0]                 take_free_rsv;  // reserved takes without a hold
   logic [NUM_CHAN-1:0]                 take_held_sh;   // shared holds taken
   logic [NUM_CHAN-1:0]                 take_free_sh;   // shared takes without a hold
   logic [NUM_CHAN-1:0]                 take;
   logic [SLOT_W-1:0]                   take_slot [NUM_CHAN];
   logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] under_r;        // by lower takes, queues under their cap
   logic [NUM_CHAN-1:0][NUM_CHAN-1:0]   req_under;      // by channel and lower takes of its queue
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] rsv_under_r;    // queues under RSV_CAP, by channel
+  logic [NUM_CHAN-1:0]                 rsv_open;       // reserved room for the request's queue
   logic [NUM_CHAN-1:0]                 rcv_block;
   logic [NUM_CHAN-1:0]                 holder;
   logic [NUM_CHAN-1:0]                 holder_sh;
@@ -364,6 +375,7 @@ module ilc_buf_alloc
   always_comb begin
     for (int c = 0; c < NUM_CHAN; c++) begin
       for (int j = 0; j < NUM_CHAN; j++) req_under[c][j] = (req_queue_r[c] & under_r[j]) != '0;
+      rsv_open[c] = rsv_room_r[c] && (req_queue_r[c] & rsv_under_r[c]) != '0;
       rcv_block[c] = (req_hot[c] & rcv_full_r) != '0;
       holder[c] = alloc_req[c] && (req_hot[c] & hold_r) != '0;
       holder_sh[c] = (req_hot[c] & hold_sh_r) != '0;
@@ -371,7 +383,8 @@ module ilc_buf_alloc
   end
 
   // A request that holds a slot takes it whatever the caps, because the hold
-  // was given under them. Other requests see held slots as taken.
+  // was given under them. Other requests see held slots as taken, and a
+  // queue at RSV_CAP on the channel goes to the shared slots.
   always_comb begin
     logic [$clog2(SH_CANDS)-1:0] next_cand;
     logic [$clog2(SH_CANDS)-1:0] next_room;
@@ -384,12 +397,12 @@ module ilc_buf_alloc
     take_free_sh = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       take_rsv[c] = decide && alloc_req[c]
-                    && (holder[c] ? !holder_sh[c] : (!rcv_block[c] && rsv_room_r[c]));
+                    && (holder[c] ? !holder_sh[c] : (!rcv_block[c] && rsv_open[c]));
       lower = '0;
       for (int p = 0; p < c; p++) begin
         if (take_free_sh[p] && (req_queue_r[p] & req_queue_r[c]) != '0) lower = lower + 1'b1;
       end
-      take_free_sh[c] = decide && alloc_req[c] && !holder[c] && !rcv_block[c] && !rsv_room_r[c]
+      take_free_sh[c] = decide && alloc_req[c] && !holder[c] && !rcv_block[c] && !rsv_open[c]
                         && req_under[c][lower] && sh_room_r[next_room];
       taken[c] = take_free_sh[c] || (decide && holder[c] && holder_sh[c]);
       take_slot[c] = taken[c] ? sh_slot_r[next_cand] : rsv_slot_r[c];
@@ -402,10 +415,13 @@ module ilc_buf_alloc
     end
   end
 
-  // Formed apart from the shared takes, so the hold count stays off the
-  // shared candidates' chain.
+  // Formed apart from the shared takes, so the hold and reserved counts stay
+  // off the shared candidates' chain.
   always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) take_held_sh[c] = decide && holder[c] && holder_sh[c];
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      take_held_sh[c] = decide && holder[c] && holder_sh[c];
+      take_free_rsv[c] = decide && alloc_req[c] && !holder[c] && !rcv_block[c] && rsv_open[c];
+    end
   end
 
   // ANSWERS
@@ -453,6 +469,8 @@ module ilc_buf_alloc
   logic [DQ_W-1:0]                     hold_ptr_r;
   logic [NUM_QUEUES-1:0]               queue_room;
   logic [NUM_QUEUES-1:0]               queue_room_r;
+  logic [NUM_DQ-1:0]                   pair_rsv;       // reserved room for the pair's queue
+  logic [NUM_DQ-1:0]                   pair_rsv_r;
   logic                                sh_room;
   logic [NUM_DQ-1:0]                   cand_r;         // one-hot pick of the eligible pairs
   logic [DQ_W-1:0]                     cand_idx_r;
@@ -461,8 +479,10 @@ module ilc_buf_alloc
   logic                                cand_rsv;
   logic                                give_sh;
   logic [NUM_CHAN-1:0]                 give_rsv_chan;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] give_rsv_queue;
   logic [NUM_QUEUES-1:0]               give_sh_queue;
   logic [NUM_CHAN-1:0][HCNT_W-1:0]     drop_rsv_cnt;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][HCNT_W-1:0] drop_rsv_queue;
   logic [NUM_QUEUES-1:0][SCNT_W-1:0]   drop_sh_cnt;
   logic [LCNT_W-1:0]                   drop_sh_total;
 
@@ -492,8 +512,10 @@ module ilc_buf_alloc
     for (int i = 0; i < NUM_DQ; i++) begin
       drop[i] = i_q_aborting[queue_of_dq(i)] || i_chan_rst[chan_of_dq(i)]
                 || (i_park_end && i_park_end_dq == (GDIE_W + QUEUE_W)'(i));
+      pair_rsv[i] = rsv_room[chan_of_dq(i)]
+                    && RCMP_W'(rsv_cnt_r[chan_of_dq(i)][queue_of_dq(i)]) < RCMP_W'(rsv_cap_r);
       elig[i] = wait_r[i] && !drop[i] && !rcv_full_r[i]
-                && (rsv_room[chan_of_dq(i)] || (sh_room && queue_room[queue_of_dq(i)]));
+                && (pair_rsv[i] || (sh_room && queue_room[queue_of_dq(i)]));
     end
   end
 
@@ -562,29 +584,39 @@ module ilc_buf_alloc
   assign cand_live = ((cand_r & wait_r & ~rcv_full_r) != '0) && !cand_drop;
   assign cand_woken = (cand_r & woken_r) != '0;
   assign cand_woken_twice = (cand_r & woken_twice_r) != '0;
-  assign cand_rsv = rsv_room_r[cand_chan];
+  assign cand_rsv = (cand_r & pair_rsv_r) != '0;
   assign offer_ok = cand_live && (cand_rsv || (sh_room_r[0] && queue_room_r[cand_queue]));
 
   always_comb begin
     give_rsv_chan = '0;
+    give_rsv_queue = '0;
     give_sh_queue = '0;
     if (give && cand_rsv) give_rsv_chan[cand_chan] = 1'b1;
+    if (give && cand_rsv) give_rsv_queue[cand_chan][cand_queue] = 1'b1;
     if (give && !cand_rsv) give_sh_queue[cand_queue] = 1'b1;
     give_sh = give && !cand_rsv;
   end
 
-  // The shared drops are counted as one population count per queue rather
-  // than by a chain of increments, because the count feeds the cap flags.
+  // The drops are counted as one population count per queue rather than by
+  // a chain of increments, because the counts feed the cap flags.
   always_comb begin
     logic [NUM_QUEUES-1:0][NUM_DIES-1:0] drop_sh_pairs;
+    logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][DIES_PER_CHAN-1:0] drop_rsv_pairs;
     drop_rsv_cnt = '0;
     for (int i = 0; i < NUM_DQ; i++) begin
       if (drop_r[i] && !hold_sh_r[i]) begin
         drop_rsv_cnt[chan_of_dq(i)] = drop_rsv_cnt[chan_of_dq(i)] + 1'b1;
       end
       drop_sh_pairs[queue_of_dq(i)][i/NUM_QUEUES] = drop_r[i] && hold_sh_r[i];
+      drop_rsv_pairs[chan_of_dq(i)][queue_of_dq(i)][(i/NUM_QUEUES)%DIES_PER_CHAN] =
+        drop_r[i] && !hold_sh_r[i];
     end
     for (int q = 0; q < NUM_QUEUES; q++) drop_sh_cnt[q] = SCNT_W'($countones(drop_sh_pairs[q]));
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        drop_rsv_queue[c][q] = HCNT_W'($countones(drop_rsv_pairs[c][q]));
+      end
+    end
     drop_sh_total = LCNT_W'($countones(drop_r & hold_sh_r));
   end
 
@@ -602,6 +634,7 @@ module ilc_buf_alloc
       cand_idx_r <= '0;
       cand_any_r <= 1'b0;
       queue_room_r <= '0;
+      pair_rsv_r <= '0;
       hold_ptr_r <= '0;
       rsv_hold_r <= '0;
       sh_hold_r <= '0;
@@ -619,6 +652,7 @@ module ilc_buf_alloc
       cand_idx_r <= pick_idx;
       cand_any_r <= elig_r != '0;
       queue_room_r <= queue_room;
+      pair_rsv_r <= pair_rsv;
       if (offer_turn) hold_ptr_r <= cand_idx_r + 1'b1;
       for (int c = 0; c < NUM_CHAN; c++) begin
         rsv_hold_r[c] <= rsv_hold_r[c] + HCNT_W'(give_rsv_chan[c])
@@ -769,6 +803,43 @@ module ilc_buf_alloc
     end
   end
 
+  // RESERVED COUNTS
+  // Reserved slots and reserved holds are counted per channel and queue with
+  // the lags of the shared counts. The channel and queue of a free come from
+  // rel_dq_r, which registers the lookup of every free. Each channel has at
+  // most one take a decision, so the flags need no steps for lower takes.
+  logic [NUM_FREE-1:0]                rsv_rel_r;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][FCNT_W-1:0] rsv_dec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsv_rel_r <= '0;
+      rsv_dec_r <= '0;
+      rsv_cnt_r <= '0;
+      rsv_under_r <= '0;
+    end else begin
+      rsv_rel_r <= free_valid_r & ~free_push_r;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          logic [FCNT_W-1:0] dec;
+          logic [HCNT_W-1:0] cnt;
+          dec = '0;
+          for (int k = 0; k < NUM_FREE; k++) begin
+            if (rsv_rel_r[k] && rel_dq_r[k][DQ_W-1-:CHAN_W] == CHAN_W'(c)
+                && rel_dq_r[k][QUEUE_W-1:0] == QUEUE_W'(q))
+              dec = dec + 1'b1;
+          end
+          rsv_dec_r[c][q] <= dec;
+          cnt = rsv_cnt_r[c][q] - HCNT_W'(rsv_dec_r[c][q]) - drop_rsv_queue[c][q];
+          rsv_under_r[c][q] <= RCMP_W'(cnt) < RCMP_W'(i_rsv_cap);
+          cnt = cnt + HCNT_W'(give_rsv_queue[c][q])
+                + HCNT_W'(take_free_rsv[c] && req_queue_r[c][q]);
+          rsv_cnt_r[c][q] <= cnt;
+        end
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   localparam int CODES = 1 << SLOT_W;
@@ -820,6 +891,31 @@ module ilc_buf_alloc
       int'(rsv_hold_r[c]) == $countones((hold_r | drop_r) & ~hold_sh_r
                                         & (NUM_DQ'({DQ_CHAN{1'b1}}) << (c * DQ_CHAN))))
       else $error("ilc_buf_alloc: reserved hold count disagrees with the holds");
+
+    // Frees still on their way to the counts are counted as held, and so are
+    // reserved holds and holds dropped in the cycle before.
+    logic [SLOTS-1:0] own_rsv;
+    int               rsv_total;
+    int               rsv_late;
+
+    always_comb begin
+      for (int s = 0; s < SLOTS; s++) own_rsv[s] = !SHARED_MAP[s] && OWNER_MAP[s] == CHAN_W'(c);
+      rsv_total = 0;
+      rsv_late = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        rsv_total += int'(rsv_cnt_r[c][q]);
+        rsv_late += int'(rsv_dec_r[c][q]);
+      end
+      for (int k = 0; k < NUM_FREE; k++) begin
+        if (rsv_rel_r[k] && rel_dq_r[k][DQ_W-1-:CHAN_W] == CHAN_W'(c)) rsv_late++;
+      end
+    end
+
+    a_rsv_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $countones(busy_r & own_rsv) + rsv_late
+        + $countones((hold_r | drop_r) & ~hold_sh_r & (NUM_DQ'({DQ_CHAN{1'b1}}) << (c * DQ_CHAN)))
+        == rsv_total)
+      else $error("ilc_buf_alloc: reserved counts disagree with the busy slots and holds");
     for (genvar p = 0; p < c; p++) begin : g_pair
       a_distinct: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (take[c] && take[p]) |-> (take_slot[c] != take_slot[p]))
@@ -874,6 +970,20 @@ module ilc_buf_alloc
   a_under_ahead: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decide |-> (under_r == under_now))
     else $error("ilc_buf_alloc: cap flags formed ahead differ from the decision's counts and caps");
+
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0] rsv_under_now;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        rsv_under_now[c][q] = RCMP_W'(rsv_cnt_r[c][q]) < RCMP_W'(rsv_cap_r);
+      end
+    end
+  end
+
+  a_rsv_under_ahead: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide |-> (rsv_under_r == rsv_under_now))
+    else $error("ilc_buf_alloc: reserved cap flags formed ahead differ from the counts and cap");
   a_hold_count_sh: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(sh_hold_r) == $countones((hold_r | drop_r) & hold_sh_r))
     else $error("ilc_buf_alloc: shared hold count disagrees with the holds");

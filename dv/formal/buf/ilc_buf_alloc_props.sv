@@ -12,11 +12,13 @@ module ilc_buf_alloc_props
   localparam int FCNT_W = $clog2(NUM_FREE + 1),
   localparam int HCNT_W = $clog2(2 * RSV_BANK + 1),
   localparam int NUM_DQ = NUM_DIES * NUM_QUEUES,
+  localparam int DQ_W = $clog2(NUM_DQ),
   localparam int PAIRS = NUM_DQ / NUM_CHAN
 ) (
   input logic                              i_clk,
   input logic                              i_rst_n,
   input logic [NUM_QUEUES-1:0][5:0]        i_shared_cap,
+  input logic [RSV_CAP_W-1:0]              i_rsv_cap,
   input logic [NUM_QUEUES-1:0]             i_q_aborting,
   input logic [NUM_CHAN-1:0]               i_chan_rst,
   input logic                              i_park_end,
@@ -40,6 +42,10 @@ module ilc_buf_alloc_props
   input logic [NUM_FREE-1:0]               rtl_sh_rel,
   input logic [NUM_FREE-1:0][QUEUE_W-1:0]  rtl_sh_rel_queue,
   input logic [NUM_QUEUES-1:0][FCNT_W-1:0] rtl_sh_dec,
+  input logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][HCNT_W-1:0] rtl_rsv_cnt,
+  input logic [NUM_FREE-1:0]               rtl_rsv_rel,
+  input logic [NUM_FREE-1:0][DQ_W-1:0]     rtl_rel_dq,
+  input logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][FCNT_W-1:0] rtl_rsv_dec,
   input logic [SLOT_W-1:0]                 rtl_list [LIST_DEPTH],
   input logic [LIST_W-1:0]                 rtl_head,
   input logic [LIST_W-1:0]                 rtl_tail,
@@ -177,6 +183,8 @@ module ilc_buf_alloc_props
   logic [CNT_W-1:0]                 sh_holds_late;
   logic [NUM_QUEUES-1:0][CNT_W-1:0] queue_holds;
   logic [NUM_QUEUES-1:0][CNT_W-1:0] queue_holds_late;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] rsv_queue_holds;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] rsv_queue_holds_late;
   logic [NUM_DQ-1:0]                drop_cond;
   logic [NUM_DQ-1:0]                refused;
   logic [NUM_DQ-1:0]                granted;
@@ -188,11 +196,19 @@ module ilc_buf_alloc_props
     sh_holds_late = '0;
     queue_holds = '0;
     queue_holds_late = '0;
+    rsv_queue_holds = '0;
+    rsv_queue_holds_late = '0;
     for (int i = 0; i < NUM_DQ; i++) begin
       drop_cond[i] = i_q_aborting[dq_queue(i)] || i_chan_rst[dq_chan(i)]
                      || (i_park_end && i_park_end_dq == (GDIE_W + QUEUE_W)'(i));
-      if (rtl_hold[i] && !rtl_hold_sh[i]) rsv_holds[dq_chan(i)] += CNT_W'(1);
-      if ((rtl_hold[i] || rtl_drop[i]) && !rtl_hold_sh[i]) rsv_holds_late[dq_chan(i)] += CNT_W'(1);
+      if (rtl_hold[i] && !rtl_hold_sh[i]) begin
+        rsv_holds[dq_chan(i)] += CNT_W'(1);
+        rsv_queue_holds[dq_chan(i)][dq_queue(i)] += CNT_W'(1);
+      end
+      if ((rtl_hold[i] || rtl_drop[i]) && !rtl_hold_sh[i]) begin
+        rsv_holds_late[dq_chan(i)] += CNT_W'(1);
+        rsv_queue_holds_late[dq_chan(i)][dq_queue(i)] += CNT_W'(1);
+      end
       if (rtl_hold[i] && rtl_hold_sh[i]) begin
         sh_holds += CNT_W'(1);
         queue_holds[dq_queue(i)] += CNT_W'(1);
@@ -288,6 +304,48 @@ module ilc_buf_alloc_props
     end
   end
 
+  // RESERVED SLOTS PER CHANNEL AND QUEUE
+  // Counted against RSV_CAP with the same lags as the shared slots.
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] held_rsv;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] holds_rsv;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] freed_rsv;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] freed_rsv_1_r;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] freed_rsv_2_r;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] late_rsv;
+
+  always_comb begin
+    held_rsv = '0;
+    holds_rsv = '0;
+    freed_rsv = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (is_reserved(SLOT_W'(s))) begin
+        if (held_r[s]) held_rsv[chan_of(SLOT_W'(s))][held_queue_r[s]] += CNT_W'(1);
+        if (holds[s]) holds_rsv[chan_of(SLOT_W'(s))][holds_queue[s]] += CNT_W'(1);
+      end
+    end
+    for (int k = 0; k < NUM_FREE; k++) begin
+      if (i_free_valid[k] && int'(i_free_slot[k]) < SLOTS && is_reserved(i_free_slot[k])) begin
+        freed_rsv[chan_of(i_free_slot[k])][held_queue_r[i_free_slot[k]]] += CNT_W'(1);
+      end
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        late_rsv[c][q] = holds_rsv[c][q] + freed_rsv_1_r[c][q] + freed_rsv_2_r[c][q]
+                         + rsv_queue_holds_late[c][q];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freed_rsv_1_r <= '0;
+      freed_rsv_2_r <= '0;
+    end else begin
+      freed_rsv_1_r <= freed_rsv;
+      freed_rsv_2_r <= freed_rsv_1_r;
+    end
+  end
+
   // DECISION CYCLE
   // Candidates and caps are registered, so a decision sees the slots held
   // and the caps of one cycle before it. The answer arrives in the cycle
@@ -303,6 +361,10 @@ module ilc_buf_alloc_props
   logic [CNT_W-1:0]                 sh_holds_prev_r;
   logic [CNT_W-1:0]                 sh_holds_seen_r;
   logic [NUM_QUEUES-1:0][CNT_W-1:0] queue_holds_r;     // true shared holds at the decision
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] rsv_count_r;  // reserved slots and holds at the decision
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] rsv_queue_holds_r;
+  logic [RSV_CAP_W-1:0]             rsv_cap_prev_r;
+  logic [RSV_CAP_W-1:0]             rsv_cap_r;
 
   // Candidates are cleared by reset, so the first decision after it sees
   // every slot held.
@@ -318,6 +380,10 @@ module ilc_buf_alloc_props
     sh_holds_prev_r <= sh_holds_late;
     sh_holds_seen_r <= sh_holds_prev_r;
     queue_holds_r <= queue_holds;
+    rsv_count_r <= late_rsv;
+    rsv_queue_holds_r <= rsv_queue_holds;
+    rsv_cap_prev_r <= i_rsv_cap;
+    rsv_cap_r <= rsv_cap_prev_r;
   end
 
   // ANSWER CHECKS
@@ -339,6 +405,9 @@ module ilc_buf_alloc_props
       logic [CNT_W-1:0]  lower_shared;
       logic [CNT_W-1:0]  lower_queue;
       logic              at_cap;
+      logic              rsv_at_cap;
+      int                q;
+      q = int'(i_alloc_ctx[c].queue);
       rsv_own[c] = !o_alloc_ok[c] || !is_reserved(o_alloc_slot[c]) || chan_of(o_alloc_slot[c]) == (CHAN_W + 1)'(c);
       slot_free[c] = !o_alloc_ok[c] || (int'(o_alloc_slot[c]) < SLOTS && !held_r[o_alloc_slot[c]]);
       distinct[c] = 1'b1;
@@ -359,9 +428,10 @@ module ilc_buf_alloc_props
       end
       any_rsv = free_rsv > rsv_holds_seen_r[c];
       at_cap = count_r[i_alloc_ctx[c].queue] + lower_queue >= CNT_W'(cap_r[i_alloc_ctx[c].queue]);
-      rsv_first[c] = !o_alloc_ok[c] || is_reserved(o_alloc_slot[c]) || holder_r[c] || !any_rsv;
+      rsv_at_cap = rsv_count_r[c][q] >= CNT_W'(rsv_cap_r);
+      rsv_first[c] = !o_alloc_ok[c] || is_reserved(o_alloc_slot[c]) || holder_r[c] || !any_rsv || rsv_at_cap;
       refuse_ok[c] = !(o_alloc_ack[c] && !o_alloc_ok[c] && open_r[c])
-                     || (!any_rsv && (at_cap || free_shared <= sh_holds_seen_r + lower_shared));
+                     || ((!any_rsv || rsv_at_cap) && (at_cap || free_shared <= sh_holds_seen_r + lower_shared));
       hold_grant[c] = !(o_alloc_ack[c] && holder_r[c])
                       || (o_alloc_ok[c] && is_reserved(o_alloc_slot[c]) == !holder_sh_r[c]);
       if (o_alloc_ok[c] && !holder_r[c] && !is_reserved(o_alloc_slot[c])) begin
@@ -455,6 +525,22 @@ module ilc_buf_alloc_props
     end
     for (int s = 0; s < SLOTS; s++) begin
       if (held_r[s] && o_slot_ctx[s].queue != held_queue_r[s]) state_ok = 1'b0;
+      if (held_r[s] && is_reserved(SLOT_W'(s)) && (CHAN_W + 1)'(o_slot_ctx[s].chan) != chan_of(SLOT_W'(s)))
+        state_ok = 1'b0;
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic [CNT_W-1:0] rel;
+        rel = '0;
+        for (int k = 0; k < NUM_FREE; k++) begin
+          if (rtl_rsv_rel[k] && rtl_rel_dq[k][DQ_W-1-:CHAN_W] == CHAN_W'(c)
+              && rtl_rel_dq[k][QUEUE_W-1:0] == QUEUE_W'(q))
+            rel += CNT_W'(1);
+        end
+        if (CNT_W'(rtl_rsv_cnt[c][q]) != late_rsv[c][q] || rel != freed_rsv_1_r[c][q]
+            || CNT_W'(rtl_rsv_dec[c][q]) != freed_rsv_2_r[c][q])
+          state_ok = 1'b0;
+      end
     end
     if ((rtl_hold & rtl_drop) != '0 || CNT_W'(rtl_sh_hold) != sh_holds_late) state_ok = 1'b0;
     if (rtl_woken != woken || rtl_woken_twice != woken_twice || (woken_twice & ~woken) != '0) state_ok = 1'b0;
@@ -648,6 +734,7 @@ bind ilc_buf_alloc ilc_buf_alloc_props #(
   .i_clk            (i_clk),
   .i_rst_n          (i_rst_n),
   .i_shared_cap     (i_shared_cap),
+  .i_rsv_cap        (i_rsv_cap),
   .i_q_aborting     (i_q_aborting),
   .i_chan_rst       (i_chan_rst),
   .i_park_end       (i_park_end),
@@ -669,6 +756,10 @@ bind ilc_buf_alloc ilc_buf_alloc_props #(
   .rtl_sh_rel       (sh_rel_r),
   .rtl_sh_rel_queue (sh_rel_queue_r),
   .rtl_sh_dec       (sh_dec_r),
+  .rtl_rsv_cnt      (rsv_cnt_r),
+  .rtl_rsv_rel      (rsv_rel_r),
+  .rtl_rel_dq       (rel_dq_r),
+  .rtl_rsv_dec      (rsv_dec_r),
   .rtl_list         (list_r),
   .rtl_head         (head_r),
   .rtl_tail         (tail_r),

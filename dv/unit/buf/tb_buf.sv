@@ -54,6 +54,7 @@ module tb_buf;
   bit fill_stress = 1'b0;
   bit tight_caps = 1'b0;
   bit xor_fill = 1'b0;
+  bit rsv_hog = 1'b0;
   int errors = 0;
 
   // DUT
@@ -62,6 +63,7 @@ module tb_buf;
   logic [NUM_DIES-1:0][NUM_QUEUES-1:0] park_wait;
   logic [NUM_QUEUES-1:0][5:0]         shared_cap;
   logic [4:0]                         die_rcv_cap;
+  logic [RSV_CAP_W-1:0]               rsv_cap;
   logic [NUM_CHAN-1:0]                alloc_req;
   sect_ctx_t                          alloc_ctx [NUM_CHAN];
   logic [NUM_CHAN-1:0]                alloc_ack;
@@ -130,6 +132,7 @@ module tb_buf;
     .i_q_aborting   (q_aborting),
     .i_shared_cap   (shared_cap),
     .i_die_rcv_cap  (die_rcv_cap),
+    .i_rsv_cap      (rsv_cap),
     .i_alloc_req    (alloc_req),
     .i_alloc_ctx    (alloc_ctx),
     .o_alloc_ack    (alloc_ack),
@@ -221,6 +224,8 @@ module tb_buf;
   bit                mark_m [NUM_SLOTS];
   int                qcnt_m [NUM_QUEUES];
   int                qfree_m [NUM_QUEUES];           // shared frees at this edge
+  int                rcnt_m [NUM_CHAN][NUM_QUEUES];  // reserved slots by channel and queue
+  int                rfree_m [NUM_CHAN][NUM_QUEUES]; // reserved frees at this edge
   int                dq_m [NUM_DQ];
   logic [NUM_FREE-1:0] free_valid_d = '0;             // frees in the allocator's input register
   logic [SLOT_W-1:0] free_slot_d [NUM_FREE];
@@ -229,9 +234,12 @@ module tb_buf;
   bit                busy_h [HIST][NUM_SLOTS];
   int                qcnt_h [HIST][NUM_QUEUES];
   int                qfree_h [HIST][NUM_QUEUES];
+  int                rcnt_h [HIST][NUM_CHAN][NUM_QUEUES];
+  int                rfree_h [HIST][NUM_CHAN][NUM_QUEUES];
   int                dq_h [HIST][NUM_DQ];
   logic [NUM_QUEUES-1:0][5:0] cap_h [HIST];
   logic [4:0]        rcap_h [HIST];
+  logic [RSV_CAP_W-1:0] rsv_cap_h [HIST];
 
   // Slot table entries to check on the next edge, when the context shows.
   typedef struct {
@@ -305,6 +313,8 @@ module tb_buf;
   int                sh_hold_late_h [HIST];
   int                q_hold_h [HIST][NUM_QUEUES];
   int                q_hold_late_h [HIST][NUM_QUEUES];
+  int                rq_hold_h [HIST][NUM_CHAN][NUM_QUEUES];  // reserved holds
+  int                rq_hold_late_h [HIST][NUM_CHAN][NUM_QUEUES];
   logic [NUM_DQ-1:0] refused_now;
   int                woken_m [NUM_DQ];                // offers without a hold since the last grant
   int                waits_set = 0;
@@ -317,6 +327,12 @@ module tb_buf;
 
   // Recovery allowance coverage
   int                grants_beside_cap = 0;           // grants beside a queue at its cap
+
+  // Reserved cap coverage
+  int                rsv_cap_answers = 0;             // answers at RSV_CAP with a reserved slot free
+  int                rsv_cap_refusals = 0;
+  int                rsv_beside_cap = 0;              // reserved grants beside a queue at RSV_CAP
+  int                rsv_cap_writes = 0;
 
   // Soft slot allocator model
   int                ss_list [NUM_QUEUES][$];         // channels of each queue's waiting heads
@@ -384,7 +400,9 @@ module tb_buf;
   // cycles before it. Both caps are those of the cycle before the decision. A
   // shared slot freed in the two cycles before the decision may still count
   // against its queue's cap, so a refusal is checked against that count and
-  // a grant against the true one. Slots held for parked jobs count as taken
+  // a grant against the true one. Reserved slots are counted against
+  // RSV_CAP per channel and queue in the same way, and a queue at that cap
+  // goes on to the shared slots. Slots held for parked jobs count as taken
   // for every request but the holder's, which must be granted a slot of the
   // held kind.
   task automatic check_acks();
@@ -406,6 +424,8 @@ module tb_buf;
         int        sh_free;
         bit        room;
         bit        room_late;
+        bit        rsv_room;
+        bit        rsv_room_late;
         int        slot;
         ctx = alloc_ctx[c];
         dq = dq_of(ctx);
@@ -425,6 +445,10 @@ module tb_buf;
         room = qcnt_h[1][q] + q_hold_h[0][q] + q_taken[q] < int'(cap_h[1][q]);
         room_late = qcnt_h[1][q] + q_hold_late_h[0][q] + qfree_h[1][q] + qfree_h[2][q] + q_taken[q]
                     < int'(cap_h[1][q]);
+        rsv_room = rcnt_h[1][c][q] + rq_hold_h[0][c][q] < int'(rsv_cap_h[1]);
+        rsv_room_late = rcnt_h[1][c][q] + rq_hold_late_h[0][c][q] + rfree_h[1][c][q] + rfree_h[2][c][q]
+                        < int'(rsv_cap_h[1]);
+        if (!holder && !blocked && rsv_free && !rsv_room_late) rsv_cap_answers++;
         slot = int'(alloc_slot[c]);
         if (!alloc_req[c]) begin
           $error("alloc ch%0d: ack without a request", c);
@@ -452,10 +476,22 @@ module tb_buf;
               $error("alloc ch%0d: reserved slot %0d of channel %0d granted", c, slot, owner_of(slot));
               errors++;
             end
+            if (!holder && !rsv_room) begin
+              $error("alloc ch%0d: queue %0d given a reserved slot past its reserved cap %0d", c, q,
+                     rsv_cap_h[1]);
+              errors++;
+            end
+            for (int o = 0; o < NUM_QUEUES; o++) begin
+              if (o != q && rcnt_h[1][c][o] >= int'(rsv_cap_h[1])) begin
+                rsv_beside_cap++;
+                break;
+              end
+            end
+            rcnt_m[c][q]++;
             grants_rsv++;
           end else begin
             if (!holder) begin
-              if (rsv_free) begin
+              if (rsv_free && rsv_room_late) begin
                 $error("alloc ch%0d: shared slot %0d granted while a reserved slot was free", c, slot);
                 errors++;
               end
@@ -496,9 +532,11 @@ module tb_buf;
             $error("alloc ch%0d: refused while die %0d queue %0d holds a slot", c, dq / NUM_QUEUES, q);
             errors++;
           end
-          if (!holder && !blocked && (rsv_free || (sh_free > sh_hold_late_h[1] && room_late))) begin
-            $error("alloc ch%0d: refused with reserved free %0b, shared free %0d, room %0b", c,
-                   rsv_free, sh_free, room_late);
+          if (!holder && !blocked && rsv_free && !rsv_room_late) rsv_cap_refusals++;
+          if (!holder && !blocked && ((rsv_free && rsv_room_late) || (sh_free > sh_hold_late_h[1] && room_late)))
+          begin
+            $error("alloc ch%0d: refused with reserved free %0b, reserved room %0b, shared free %0d, room %0b",
+                   c, rsv_free, rsv_room_late, sh_free, room_late);
             errors++;
           end
         end
@@ -535,6 +573,19 @@ module tb_buf;
         if (!wait_h[0][i]) begin
           $error("hold given to die %0d queue %0d, which did not wait", i / NUM_QUEUES, i % NUM_QUEUES);
           errors++;
+        end
+        // The offer saw counts of the cycle before it, which hold at least
+        // the slots busy then or in the offer cycle.
+        if (!hold_sh[i]) begin
+          int q;
+          int held;
+          q = i % NUM_QUEUES;
+          held = (rcnt_h[1][c][q] > rcnt_h[2][c][q]) ? rcnt_h[1][c][q] : rcnt_h[2][c][q];
+          if (held + rq_hold_h[1][c][q] >= int'(rsv_cap_h[2])) begin
+            $error("reserved hold given to die %0d queue %0d with %0d reserved slots and holds, cap %0d",
+                   i / NUM_QUEUES, q, held + rq_hold_h[1][c][q], rsv_cap_h[2]);
+            errors++;
+          end
         end
       end
       if (!hold[i] && hold_h[0][i] && !taken) begin
@@ -633,6 +684,8 @@ module tb_buf;
       sh_hold_late_h[h] = sh_hold_late_h[h-1];
       q_hold_h[h] = q_hold_h[h-1];
       q_hold_late_h[h] = q_hold_late_h[h-1];
+      rq_hold_h[h] = rq_hold_h[h-1];
+      rq_hold_late_h[h] = rq_hold_late_h[h-1];
     end
     hold = u_dut.u_alloc.hold_r;
     kind = u_dut.u_alloc.hold_sh_r;
@@ -648,8 +701,18 @@ module tb_buf;
       q_hold_late_h[0][q] = 0;
     end
     sh_hold_late_h[0] = 0;
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        rq_hold_h[0][c][q] = 0;
+        rq_hold_late_h[0][c][q] = 0;
+      end
+    end
     for (int i = 0; i < NUM_DQ; i++) begin
-      if (late[i] && !kind[i]) rsv_hold_late_h[0][i/(DIES_PER_CHAN*NUM_QUEUES)]++;
+      int c;
+      c = i / (DIES_PER_CHAN * NUM_QUEUES);
+      if (late[i] && !kind[i]) rsv_hold_late_h[0][c]++;
+      if (late[i] && !kind[i]) rq_hold_late_h[0][c][i%NUM_QUEUES]++;
+      if (hold[i] && !kind[i]) rq_hold_h[0][c][i%NUM_QUEUES]++;
       if (late[i] && kind[i]) begin
         sh_hold_late_h[0]++;
         q_hold_late_h[0][i%NUM_QUEUES]++;
@@ -1185,6 +1248,9 @@ module tb_buf;
           if (!is_reserved(s)) begin
             qcnt_m[ctx_model[s].queue]--;
             qfree_m[ctx_model[s].queue]++;
+          end else begin
+            rcnt_m[owner_of(s)][ctx_model[s].queue]--;
+            rfree_m[owner_of(s)][ctx_model[s].queue]++;
           end
           if (mark_m[s]) dq_m[dq_of(ctx_model[s])]--;
           busy_m[s] = 1'b0;
@@ -1353,17 +1419,24 @@ module tb_buf;
         busy_h[h] = busy_h[h-1];
         qcnt_h[h] = qcnt_h[h-1];
         qfree_h[h] = qfree_h[h-1];
+        rcnt_h[h] = rcnt_h[h-1];
+        rfree_h[h] = rfree_h[h-1];
         dq_h[h] = dq_h[h-1];
         cap_h[h] = cap_h[h-1];
         rcap_h[h] = rcap_h[h-1];
+        rsv_cap_h[h] = rsv_cap_h[h-1];
       end
       busy_h[0] = busy_m;
       qcnt_h[0] = qcnt_m;
       qfree_h[0] = qfree_m;
       foreach (qfree_m[q]) qfree_m[q] = 0;
+      rcnt_h[0] = rcnt_m;
+      rfree_h[0] = rfree_m;
+      foreach (rfree_m[c, q]) rfree_m[c][q] = 0;
       dq_h[0] = dq_m;
       cap_h[0] = shared_cap;
       rcap_h[0] = die_rcv_cap;
+      rsv_cap_h[0] = rsv_cap;
       record_holds();
 
       drive_next();
@@ -1416,13 +1489,15 @@ module tb_buf;
       end
     end
 
-    // Frees of idle slots on random ports.
+    // Frees of idle slots on random ports. With rsv_hog, queue 0's sectors
+    // keep their slots for long, as sectors waiting for firmware do.
     freeing = '0;
     for (int k = 0; k < NUM_FREE; k++) begin
       free_valid[k] <= 1'b0;
       if (!fill_stress && $urandom_range(99) < (tight_caps ? 6 : 12)) begin
         int s;
         s = int'($urandom_range(NUM_SLOTS - 1));
+        if (rsv_hog && busy_m[s] && ctx_model[s].queue == '0 && $urandom_range(15) != 0) continue;
         if (state[s] == SL_READY && users[s] == 0 && !freeing[s]) begin
           freeing[s] = 1'b1;
           free_valid[k] <= 1'b1;
@@ -1457,6 +1532,17 @@ module tb_buf;
         shared_cap[q] <= 6'(tight_caps ? $urandom_range(4) : $urandom_range(16));
       end
       die_rcv_cap <= 5'(tight_caps ? $urandom_range(3) : $urandom_range(8));
+    end
+
+    // RSV_CAP as the register block stores it, 1 to RSV_CAP_MAX, with the
+    // ends often.
+    if ($urandom_range(299) == 0) begin
+      case ($urandom_range(3))
+        0: rsv_cap <= RSV_CAP_W'(1);
+        1: rsv_cap <= RSV_CAP_W'(RSV_CAP_MAX);
+        default: rsv_cap <= RSV_CAP_W'(tight_caps ? $urandom_range(3, 1) : $urandom_range(RSV_CAP_MAX, 1));
+      endcase
+      rsv_cap_writes++;
     end
 
     // Word ports.
@@ -1542,6 +1628,7 @@ module tb_buf;
     fill_stress = $test$plusargs("fill_stress");
     tight_caps = $test$plusargs("tight_caps");
     xor_fill = $test$plusargs("xor_fill");
+    rsv_hog = $test$plusargs("rsv_hog");
     void'($urandom(seed));
 
     chan_rst = '0;
@@ -1549,6 +1636,7 @@ module tb_buf;
     refused_now = '0;
     for (int q = 0; q < NUM_QUEUES; q++) shared_cap[q] = tight_caps ? 6'd2 : 6'd12;
     die_rcv_cap = tight_caps ? 5'd1 : 5'd8;
+    rsv_cap = tight_caps ? RSV_CAP_W'(2) : RSV_CAP_W'(8);
     alloc_req = '0;
     free_valid = '0;
     rcvmark_valid = 1'b0;
@@ -1615,6 +1703,10 @@ module tb_buf;
     end
     foreach (qcnt_m[q]) qcnt_m[q] = 0;
     foreach (qfree_m[q]) qfree_m[q] = 0;
+    foreach (rcnt_m[c, q]) begin
+      rcnt_m[c][q] = 0;
+      rfree_m[c][q] = 0;
+    end
     foreach (dq_m[d]) dq_m[d] = 0;
     for (int h = 0; h < HIST; h++) begin
       hold_h[h] = '0;
@@ -1628,12 +1720,21 @@ module tb_buf;
         q_hold_h[h][q] = 0;
         q_hold_late_h[h][q] = 0;
       end
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          rq_hold_h[h][c][q] = 0;
+          rq_hold_late_h[h][c][q] = 0;
+        end
+      end
       busy_h[h] = busy_m;
       qcnt_h[h] = qcnt_m;
       qfree_h[h] = qfree_m;
       dq_h[h] = dq_m;
       cap_h[h] = shared_cap;
       rcap_h[h] = die_rcv_cap;
+      rsv_cap_h[h] = rsv_cap;
+      rcnt_h[h] = rcnt_m;
+      rfree_h[h] = rfree_m;
     end
 
     repeat (4) @(posedge clk);
@@ -1654,6 +1755,8 @@ module tb_buf;
     $display("allocation: %0d reserved, %0d shared, %0d refused (%0d at the recovery cap)",
              grants_rsv, grants_sh, refusals, refusals_die);
     $display("grants on a die where another queue is at its recovery cap: %0d", grants_beside_cap);
+    $display("reserved cap: %0d writes, %0d answers at the cap with a reserved slot free, %0d of them refused, %0d reserved grants beside a queue at the cap",
+             rsv_cap_writes, rsv_cap_answers, rsv_cap_refusals, rsv_beside_cap);
     $display("park waits set %0d, offers without a hold %0d, holds given %0d, taken %0d, dropped %0d",
              waits_set, wakes, holds_given,
              holds_taken, holds_dropped);
@@ -1685,6 +1788,10 @@ module tb_buf;
     end
     if (!fill_stress && (refusals_die == 0 || grants_beside_cap == 0)) begin
       $error("the recovery allowance was not exercised");
+      errors++;
+    end
+    if (!fill_stress && (rsv_cap_writes == 0 || rsv_cap_answers == 0 || rsv_beside_cap == 0)) begin
+      $error("the reserved cap was not exercised");
       errors++;
     end
     if (!fill_stress && (waits_set == 0 || wakes == 0 || holds_given == 0 || holds_taken == 0)) begin
