@@ -393,6 +393,7 @@ module ilc_buf_alloc_props
   logic [NUM_CHAN-1:0] rsv_first;
   logic [NUM_CHAN-1:0] refuse_ok;
   logic [NUM_CHAN-1:0] hold_grant;
+  logic [NUM_CHAN-1:0] rsv_cap_ok;
   logic [NUM_QUEUES-1:0] cap_ok;
   logic [NUM_QUEUES-1:0][CNT_W-1:0] new_free_shared;  // shared answers without a hold
 
@@ -432,6 +433,8 @@ module ilc_buf_alloc_props
       rsv_first[c] = !o_alloc_ok[c] || is_reserved(o_alloc_slot[c]) || holder_r[c] || !any_rsv || rsv_at_cap;
       refuse_ok[c] = !(o_alloc_ack[c] && !o_alloc_ok[c] && open_r[c])
                      || ((!any_rsv || rsv_at_cap) && (at_cap || free_shared <= sh_holds_seen_r + lower_shared));
+      rsv_cap_ok[c] = !o_alloc_ok[c] || holder_r[c] || !is_reserved(o_alloc_slot[c])
+                      || held_rsv[c][q] + rsv_queue_holds_r[c][q] < CNT_W'(rsv_cap_r);
       hold_grant[c] = !(o_alloc_ack[c] && holder_r[c])
                       || (o_alloc_ok[c] && is_reserved(o_alloc_slot[c]) == !holder_sh_r[c]);
       if (o_alloc_ok[c] && !holder_r[c] && !is_reserved(o_alloc_slot[c])) begin
@@ -452,8 +455,21 @@ module ilc_buf_alloc_props
   // queue, and never while the pair holds a slot.
   logic hold_kept;
   logic hold_taken;
+  logic hold_cap;
   logic wait_ok;
   logic offer_ok;
+
+  // A reserved hold is given from the counts of the cycle before the offer
+  // and RSV_CAP of the cycle before that, and only below that cap.
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] late_rsv_1_r;
+  logic [NUM_CHAN-1:0][NUM_QUEUES-1:0][CNT_W-1:0] late_rsv_2_r;
+  logic [RSV_CAP_W-1:0]                           rsv_cap_3_r;
+
+  always_ff @(posedge i_clk) begin
+    late_rsv_1_r <= late_rsv;
+    late_rsv_2_r <= late_rsv_1_r;
+    rsv_cap_3_r <= rsv_cap_r;
+  end
 
   always_comb begin
     logic [CNT_W-1:0] free_sh;
@@ -470,6 +486,13 @@ module ilc_buf_alloc_props
         if (!holds[s] && is_reserved(SLOT_W'(s)) && chan_of(SLOT_W'(s)) == (CHAN_W + 1)'(c)) free_rsv += CNT_W'(1);
       end
       if (rsv_holds[c] > free_rsv) hold_kept = 1'b0;
+    end
+
+    hold_cap = 1'b1;
+    for (int i = 0; i < NUM_DQ; i++) begin
+      if (rtl_hold[i] && !hold_prev_r[i] && !rtl_hold_sh[i]
+          && late_rsv_2_r[dq_chan(i)][dq_queue(i)] >= CNT_W'(rsv_cap_3_r))
+        hold_cap = 1'b0;
     end
 
     hold_taken = 1'b1;
@@ -650,6 +673,7 @@ module ilc_buf_alloc_props
     always_comb if (checking) a_distinct: assert (distinct[c]);
     always_comb if (checking) a_rsv_first: assert (rsv_first[c]);
     always_comb if (checking) a_refuse: assert (refuse_ok[c]);
+    always_comb if (checking) a_rsv_cap: assert (rsv_cap_ok[c]);
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
@@ -662,6 +686,7 @@ module ilc_buf_alloc_props
 
   always_comb if (checking) a_hold_kept: assert (hold_kept);
   always_comb if (checking) a_hold_taken: assert (hold_taken);
+  always_comb if (checking) a_hold_cap: assert (hold_cap);
   always_comb if (checking) a_wait: assert (wait_ok);
   always_comb if (checking) a_offer: assert (offer_ok);
   always_comb if (checking) a_busy: assert (o_slot_busy == holds);
@@ -692,6 +717,8 @@ module ilc_buf_alloc_props
     a_refuse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_alloc_ack[c] && !o_alloc_ok[c] && open_r[c]) |-> refuse_ok[c])
       else $error("ilc_buf_alloc_props: channel %0d refused with a slot free", c);
+    a_rsv_cap: assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ok[c] |-> rsv_cap_ok[c])
+      else $error("ilc_buf_alloc_props: channel %0d gave reserved slot %0d past RSV_CAP", c, o_alloc_slot[c]);
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
@@ -708,6 +735,8 @@ module ilc_buf_alloc_props
     else $error("ilc_buf_alloc_props: a held slot was given to another request");
   a_hold_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> hold_taken)
     else $error("ilc_buf_alloc_props: a hold ended without its own grant or a drop");
+  a_hold_cap: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n, 3) |-> hold_cap)
+    else $error("ilc_buf_alloc_props: reserved hold given to a queue at RSV_CAP");
   a_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> wait_ok)
     else $error("ilc_buf_alloc_props: park wait bit set or kept against its refusals and holds");
   a_offer: assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> offer_ok)
