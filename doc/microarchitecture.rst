@@ -171,9 +171,10 @@ Slot allocation (``ilc_seq`` to ``ilc_buf``)
 In the ack cycle ``i_alloc_ok`` says whether a slot was given and
 ``i_alloc_slot`` names it. A refusal parks the job at that sector and hands
 it back to ``ilc_jobq``. The
-allocator takes a free reserved slot of the channel first, then a shared slot
-while the queue holds fewer shared slots than its ``SHARED_CAP``. It refuses
-when the queue's slots marked in recovery on the sector's die number
+allocator takes a free reserved slot of the channel while the queue holds
+fewer of that channel's reserved slots than ``RSV_CAP``, otherwise a shared
+slot while the queue holds fewer shared slots than its ``SHARED_CAP``. It
+refuses when the queue's slots marked in recovery on the sector's die number
 ``DIE_RCV_CAP`` or more (non-zero). A mark reaches that count from the
 third cycle after it, and a free from the fourth. The slot table shows a new slot's context from the
 cycle after the answer.
@@ -181,24 +182,36 @@ cycle after the answer.
 The allocator registers each request and its context where they enter. It
 decides in the cycle before the answer, from the registered request and
 from candidates registered in the cycle before the decision. The
-``SHARED_CAP`` fields are registered at the allocator's input as well, so a
-decision and the offers of a cycle use the caps of the cycle before. The registered
-copy of a request in the cycle after its answer is ignored. The allocator
+``SHARED_CAP`` fields and ``RSV_CAP`` are registered at the allocator's
+input as well, so a decision and the offers of a cycle use the caps of the
+cycle before. The registered copy of a request in the cycle after its answer is ignored. The allocator
 makes a decision or gives a hold only in a cycle that follows one with
 neither, and when requests and an offer both wait in such a cycle, the one
 that did not act last goes first. A request first held in cycle n is
 therefore answered at the latest in cycle n + 5.
+
+We count reserved slots and reserved holds per channel and queue, next to
+the shared counts per queue, and both move in the same steps. A free is
+registered at the port, its queue (and for a reserved slot its channel) is
+looked up in the slot table and registered, and the count drops in the
+cycle after that. The flags that compare the counts with the caps are
+formed a cycle ahead, which is exact because a decision never follows a
+decision or a hold. A request picks its queue's reserved flag with its
+one-hot queue, so the reserved cap adds one gate to the reserved take and
+to the shared take and nothing to the chain of shared takes across the
+channels. A queue at ``RSV_CAP`` on the channel goes on to the shared slots.
 
 A refusal answered in cycle n sets the allocator's ``o_park_wait[g][q]``
 bit, from flops, for the sector's die g (channel times dies per channel
 plus die) and queue q. The bit is high from cycle n + 1. A die and queue is
 eligible in cycle m when its bit is high, its queue is not aborting, its
 channel is not in reset, the queue is under ``DIE_RCV_CAP`` on the die, and
-either the channel has more free reserved slots than reserved holds or the
-shared pool has more free slots than shared holds while the queue's shared
-slots and shared holds together are fewer than its ``SHARED_CAP``. Free
-slots and a queue's shared slots are counted with the lags of the refusal
-rule (Sharing rules in the interface specification). In every cycle the
+either the channel has more free reserved slots than reserved holds while
+the queue's reserved slots and reserved holds there are fewer than
+``RSV_CAP``, or the shared pool has more free slots than shared holds while
+the queue's shared slots and shared holds together are fewer than its
+``SHARED_CAP``. Free slots and a queue's slots of either kind are counted
+with the lags of the refusal rule (Sharing rules in the interface specification). In every cycle the
 allocator picks one pair that was eligible in the cycle before,
 round-robin in the order of g times the number of queues plus q, starting
 after the pair of the last offer, and registers the pick.
@@ -209,16 +222,16 @@ is not aborting, its channel is not in reset and its job has not ended in
 cycle m, and the counts of cycle m - 1 still leave it a slot. The first two
 offers after the pair's last grant only clear the bit. A pair refused again
 after two such offers gets a hold with its next offer. The hold is of the
-reserved kind when the channel had a reserved slot to spare in cycle m - 1,
-and shared otherwise. An offer in cycle m clears the bit from cycle m + 1,
-so a bit set from cycle n + 1 is offered at the earliest in cycle n + 3 and
+reserved kind when the channel had a reserved slot to spare in cycle m - 1
+and the queue was under ``RSV_CAP`` there, and shared otherwise. An offer
+in cycle m clears the bit from cycle m + 1, so a bit set from cycle n + 1 is offered at the earliest in cycle n + 3 and
 falls in cycle n + 4. The count of offers without a hold is cleared by a
 grant to the pair or by a drop.
 
 A hold is a count, not a slot number. Every other request sees one slot of
-that kind as taken, and a shared hold counts against its queue's
-``SHARED_CAP``. The next request of that die and queue is granted a slot of
-the held kind whatever the caps and the recovery count are, and the hold
+that kind as taken, and the hold counts against its queue's cap of that
+kind (``RSV_CAP`` on the channel or ``SHARED_CAP``). The next request of
+that die and queue is granted a slot of the held kind whatever the caps and the recovery count are, and the hold
 ends with that decision. A wait bit or a hold whose queue is aborting or
 whose channel is in reset in cycle m is cleared from cycle m + 1. The
 allocator's counts still include a dropped hold in cycle m + 1. A hold
