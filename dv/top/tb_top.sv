@@ -339,6 +339,10 @@ module tb;
       ilc_tb_mbx_pkg::tb_tests_mbx mbx_env;
       mbx_env = new(u_ctl);
       env = mbx_env;
+    end else if (test_name.substr(0, 4) == "slot_") begin
+      ilc_tb_slot_pkg::tb_tests_slot slot_env;
+      slot_env = new(u_ctl);
+      env = slot_env;
     end else if (test_name.substr(0, 4) == "park_") begin
       ilc_tb_park_test_pkg::tb_tests_park park_env;
       park_env = new(u_ctl);
