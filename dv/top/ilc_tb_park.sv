@@ -8,6 +8,7 @@ package ilc_tb_park_pkg;
   import ilc_pkg::RSV_PER_BANK;
   import ilc_pkg::RSV_PER_CHAN;
   import ilc_pkg::NUM_SLOTS;
+  import ilc_pkg::RSV_CAP_MAX;
   import ilc_pkg::sect_ctx_t;
   import ilc_pkg::jobend_t;
   import ilc_tb_env_pkg::*;
@@ -21,13 +22,16 @@ package ilc_tb_park_pkg;
   // another queue's job on the idle die
   localparam int HANDOVER_BOUND = 64;
 
+  localparam int RSV_CAP_RESET = 8;
+
   localparam int V_NO_EVENT = 0;       // array read with no free or cap write since the refusal
   localparam int V_REFUSED_AGAIN = 1;  // parked job refused after its offer with a hold
   localparam int V_NO_READ = 2;        // granted again without an array read
   localparam int V_NO_PARK_END = 3;    // no park job-end after a refusal
   localparam int V_BAD_PARK_END = 4;   // park job-end with the wrong fields
   localparam int V_PARK_END_LATE = 5;  // refused while its die and queue's parked job has not ended
-  localparam int V_KINDS = 6;
+  localparam int V_RSV_CAP = 6;        // reserved slot granted to a queue already at RSV_CAP
+  localparam int V_KINDS = 7;
 
   bit probe_on;                  // set by the bound probe
   bit trace;
@@ -67,6 +71,8 @@ package ilc_tb_park_pkg;
     bit read_again;              // own array read seen since
     int repeats;                 // refusals of the same request since
     bit channel_full;            // every reserved slot of the channel held
+    bit at_rsv_cap;              // queue at RSV_CAP on the channel with a reserved slot free
+    int rsv_cap_max;             // highest RSV_CAP since the refusal
     longint unsigned resume_read;
     string event_seen;
   endclass
@@ -79,7 +85,12 @@ package ilc_tb_park_pkg;
     int refusals_of[int unsigned];
     int grants;
     bit held[NUM_SLOTS];
+    int owner[NUM_SLOTS];        // queue of each held slot
+    int rsv_held[NUM_QUEUES][NUM_CHAN];
+    int frees;
+    int regrants;                // grants of a slot still held, by the probe's count
     int full_refusals;           // refused with the channel's reserved slots all held
+    int cap_refusals;            // refused at RSV_CAP with a reserved slot of the channel free
     int repeat_refusals;         // parked jobs refused again after an offer without a hold
 
     // Latest events that can let a parked job take a slot
@@ -87,6 +98,11 @@ package ilc_tb_park_pkg;
     longint unsigned shared_free;
     longint unsigned shared_cap_write[NUM_QUEUES];
     longint unsigned rcv_cap_write;
+    longint unsigned rsv_cap_write;
+
+    // RSV_CAP as stored, and the one before it while a grant may still be judged against it
+    int rsv_cap = RSV_CAP_RESET;
+    int rsv_cap_old = RSV_CAP_RESET;
 
     // Member reads of the XOR rebuild, by page: sectors sent and not yet read, and array
     // reads made per sector
@@ -117,12 +133,49 @@ package ilc_tb_park_pkg;
     endfunction
 
     // SLOT ANSWERS
+    function automatic bit reserved(int slot);
+      return slot % SLOTS_PER_BANK < RSV_PER_BANK;
+    endfunction
+
+    function automatic int slot_chan(int slot);
+      return slot / SLOTS_PER_BANK / 2;
+    endfunction
+
     function automatic bit channel_full(int chan);
       int n;
       n = 0;
-      for (int s = 0; s < NUM_SLOTS; s++)
-        if (held[s] && s % SLOTS_PER_BANK < RSV_PER_BANK && s / SLOTS_PER_BANK / 2 == chan) n++;
+      foreach (rsv_held[q]) n += rsv_held[q][chan];
       return n == RSV_PER_CHAN;
+    endfunction
+
+    function automatic int rsv_count(int queue, int chan);
+      return rsv_held[queue][chan];
+    endfunction
+
+    // A grant answered within EVENT_SLACK cycles of a cap write may still be judged against
+    // the value before it. A held slot may be granted above a cap lowered after the refusal.
+    function automatic int rsv_cap_allowed(int unsigned k);
+      int allowed;
+      allowed = rsv_cap;
+      if (cycle - rsv_cap_write <= EVENT_SLACK && rsv_cap_old > allowed) allowed = rsv_cap_old;
+      if (open.exists(k) && open[k].repeats >= 2 && open[k].rsv_cap_max > allowed) allowed = open[k].rsv_cap_max;
+      return allowed;
+    endfunction
+
+    function automatic void take(int slot, int queue);
+      if (held[slot]) begin
+        regrants++;
+        drop(slot);
+      end
+      held[slot] = 1;
+      owner[slot] = queue;
+      if (reserved(slot)) rsv_held[queue][slot_chan(slot)]++;
+    endfunction
+
+    function automatic void drop(int slot);
+      if (!held[slot]) return;
+      held[slot] = 0;
+      if (reserved(slot)) rsv_held[owner[slot]][slot_chan(slot)]--;
     endfunction
 
     function automatic void answer(sect_ctx_t ctx, bit ok, int slot);
@@ -130,7 +183,19 @@ package ilc_tb_park_pkg;
       k = key(ctx.chan, ctx.die, ctx.row);
       if (ok) begin
         grants++;
-        held[slot] = 1;
+        if (reserved(slot)) begin
+          int holding;
+          int allowed;
+          holding = rsv_held[ctx.queue][slot_chan(slot)];
+          if (held[slot] && owner[slot] == int'(ctx.queue)) holding--;
+          allowed = rsv_cap_allowed(k);
+          if (holding >= allowed)
+            violation(V_RSV_CAP,
+                      $sformatf("%s queue %0d sector %0d granted reserved slot %0d while it holds %0d of channel %0d's, RSV_CAP %0d",
+                                page_name(ctx.chan, ctx.die, ctx.row), ctx.queue, ctx.sector, slot, holding,
+                                slot_chan(slot), allowed));
+        end
+        take(slot, ctx.queue);
         if (open.exists(k)) begin
           if (!open[k].read_again)
             violation(V_NO_READ,
@@ -168,7 +233,10 @@ package ilc_tb_park_pkg;
         r.rel = ctx.rel;
         r.cycle = cycle;
         r.channel_full = channel_full(r.chan);
+        r.at_rsv_cap = !r.channel_full && rsv_held[r.queue][r.chan] >= rsv_cap;
+        r.rsv_cap_max = rsv_cap;
         full_refusals += r.channel_full;
+        cap_refusals += r.at_rsv_cap;
         refusals.push_back(r);
         open[k] = r;
         refusals_of[k]++;
@@ -208,17 +276,35 @@ package ilc_tb_park_pkg;
 
     // FREES AND CAP WRITES
     function automatic void slot_free(int slot);
-      int bank;
-      held[slot] = 0;
-      bank = slot / SLOTS_PER_BANK;
-      if (slot % SLOTS_PER_BANK < RSV_PER_BANK) rsv_free[bank / 2] = cycle;
+      drop(slot);
+      frees++;
+      if (reserved(slot)) rsv_free[slot_chan(slot)] = cycle;
       else shared_free = cycle;
     endfunction
 
-    function automatic void reg_write(int unsigned addr);
+    // The probe sees no write strobes, so a write of RSV_CAP is taken as a whole word.
+    function automatic void reg_write(int unsigned addr, int unsigned data);
       if (addr == R_DIE_RCV_CAP) rcv_cap_write = cycle;
+      if (addr == R_RSV_CAP) begin
+        int value;
+        value = data[3:0];
+        if (value == 0) value = 1;
+        if (value > RSV_CAP_MAX) value = RSV_CAP_MAX;
+        if (cycle - rsv_cap_write > EVENT_SLACK || rsv_cap > rsv_cap_old) rsv_cap_old = rsv_cap;
+        rsv_cap = value;
+        rsv_cap_write = cycle;
+        foreach (open[k]) if (value > open[k].rsv_cap_max) open[k].rsv_cap_max = value;
+      end
       if (addr >= 'h100 && addr < 'h100 + 'h40 * NUM_QUEUES && (addr & 'h3F) == Q_SHARED_CAP)
         shared_cap_write[(addr - 'h100) / 'h40] = cycle;
+    endfunction
+
+    // A block reset frees every slot and sets RSV_CAP back
+    function automatic void block_reset();
+      foreach (held[s]) held[s] = 0;
+      foreach (rsv_held[q, c]) rsv_held[q][c] = 0;
+      rsv_cap = RSV_CAP_RESET;
+      rsv_cap_old = RSV_CAP_RESET;
     endfunction
 
     // MEMBER READS
@@ -289,6 +375,7 @@ package ilc_tb_park_pkg;
         else if (shared_free >= since) r.event_seen = $sformatf("shared free at %0d", shared_free);
         else if (shared_cap_write[r.queue] >= since)
           r.event_seen = $sformatf("SHARED_CAP write at %0d", shared_cap_write[r.queue]);
+        else if (rsv_cap_write >= since) r.event_seen = $sformatf("RSV_CAP write at %0d", rsv_cap_write);
         else if (rcv_cap_write >= since) r.event_seen = $sformatf("DIE_RCV_CAP write at %0d", rcv_cap_write);
         else
           violation(V_NO_EVENT,
@@ -329,12 +416,12 @@ package ilc_tb_park_pkg;
       int read_again;
       read_again = 0;
       foreach (refusals[i]) read_again += refusals[i].read_again;
-      $display("%s: %0d refusals on %0d pages (%0d with the channel's reserved slots all held), %0d followed by an own array read, %0d grants, %0d array reads (%0d own, %0d member reads)",
-               what, refusals.size(), refusals_of.num(), full_refusals, read_again, grants, reads.size(),
-               own_total(), member_total);
-      $display("%s: refused again after an offer without a hold %0d, no event before the read %0d, refused a fourth time %0d, granted without a read %0d, no park job-end %0d, wrong park job-end %0d, refused before the parked job's final end %0d",
+      $display("%s: %0d refusals on %0d pages (%0d with the channel's reserved slots all held, %0d at RSV_CAP with a reserved slot free), %0d followed by an own array read, %0d grants, %0d frees, %0d grants of a slot the probe saw held, %0d array reads (%0d own, %0d member reads)",
+               what, refusals.size(), refusals_of.num(), full_refusals, cap_refusals, read_again, grants, frees,
+               regrants, reads.size(), own_total(), member_total);
+      $display("%s: refused again after an offer without a hold %0d, no event before the read %0d, refused a fourth time %0d, granted without a read %0d, no park job-end %0d, wrong park job-end %0d, refused before the parked job's final end %0d, reserved grant above RSV_CAP %0d",
                what, repeat_refusals, count[V_NO_EVENT], count[V_REFUSED_AGAIN], count[V_NO_READ], count[V_NO_PARK_END],
-               count[V_BAD_PARK_END], count[V_PARK_END_LATE]);
+               count[V_BAD_PARK_END], count[V_PARK_END_LATE], count[V_RSV_CAP]);
       foreach (notes[i]) $display("  %s", notes[i]);
     endfunction
 
@@ -478,6 +565,7 @@ module ilc_tb_park_probe
       aw_seen = 0;
       w_seen = 0;
       parked_r <= '0;
+      plog.block_reset();
       for (int c = 0; c < NUM_CHAN; c++) begin
         open_step[c] = null;
         building[c] = null;
@@ -521,11 +609,11 @@ module ilc_tb_park_probe
         end
       end
 
-      // SLOT ANSWERS, FREES AND JOB ENDS
-      for (int c = 0; c < NUM_CHAN; c++)
-        if (alloc_req[c] === 1'b1 && alloc_ack[c] === 1'b1) plog.answer(alloc_ctx[c], alloc_ok[c] === 1'b1, int'(alloc_slot[c]));
+      // FREES, SLOT ANSWERS AND JOB ENDS
       for (int k = 0; k < NUM_FREE_PORTS; k++)
         if (free_valid[k] === 1'b1) plog.slot_free(int'(free_slot[k]));
+      for (int c = 0; c < NUM_CHAN; c++)
+        if (alloc_req[c] === 1'b1 && alloc_ack[c] === 1'b1) plog.answer(alloc_ctx[c], alloc_ok[c] === 1'b1, int'(alloc_slot[c]));
       for (int c = 0; c < NUM_CHAN; c++)
         if (jobend_valid[c] === 1'b1 && jobend_ready[c] === 1'b1) plog.job_end(c, jobend[c]);
 
@@ -570,7 +658,7 @@ module ilc_tb_park_probe
       if (aw_seen && w_seen) begin
         int unsigned a;
         a = int'(write_addr) & ~3;
-        plog.reg_write(a);
+        plog.reg_write(a, write_data);
 
         // Kills of parked jobs
         if (a == R_CHAN_RESET)
