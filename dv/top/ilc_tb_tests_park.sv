@@ -12,6 +12,9 @@ package ilc_tb_park_test_pkg;
   // Reserved slots of a channel
   localparam int CHAN_RESERVED = 12;
 
+  // A queue's reserved slots of one channel at RSV_CAP's reset value
+  localparam int QUEUE_RESERVED = 8;
+
   class tb_tests_park extends tb_tests_rcv;
     bit stop_threads;
     int stalls;
@@ -54,8 +57,8 @@ package ilc_tb_park_test_pkg;
     endfunction
 
     // SHARED_CAP
-    // Queue 0 holds channel 2's reserved slots and its SHARED_CAP of shared ones with host
-    // writes held, so its 24-sector job on die 2.3 parks. Queue 1's job on the same die must
+    // Queue 0 holds RSV_CAP of channel 2's reserved slots and its SHARED_CAP of shared ones
+    // with host writes held, so its 24-sector job on die 2.3 parks. Queue 1's job on the same die must
     // take the die within the bound. Once the writes go on, the parked job resumes at the
     // refused sector.
     task automatic t_shared_cap();
@@ -86,16 +89,16 @@ package ilc_tb_park_test_pkg;
         tb_error("park_shared_cap: queue 0 job has no array read 20,000 cycles after its submission");
       clean_job(1, 2, 3, 0, other, 4, 1);
 
-      // Refused once the reserved slots and the cap are taken
+      // Refused once RSV_CAP and SHARED_CAP are reached
       wait_refusal(parked, 40_000);
       r = plog.first_refusal(parked.chan, parked.die, parked.row);
       if (r == null) begin
         tb_error("park_shared_cap: queue 0 job never refused a slot");
       end else begin
         $display("park_shared_cap: queue 0 job refused at relative sector %0d, cycle %0d", r.rel, r.cycle);
-        if (r.rel != CHAN_RESERVED + cap)
-          tb_error($sformatf("park_shared_cap: refused at relative sector %0d, expected %0d (reserved slots and SHARED_CAP)",
-                             r.rel, CHAN_RESERVED + cap));
+        if (r.rel != QUEUE_RESERVED + cap)
+          tb_error($sformatf("park_shared_cap: refused at relative sector %0d, expected %0d (RSV_CAP and SHARED_CAP)",
+                             r.rel, QUEUE_RESERVED + cap));
       end
 
       // Queue 1's array read within the bound of the parked job's last data-out
@@ -147,6 +150,126 @@ package ilc_tb_park_test_pkg;
                              resume.column, parked.first + r.rel, (parked.first + r.rel) * len));
       end
       expect_no_violations("park_shared_cap");
+    endtask
+
+    // RSV_CAP
+    // Queue 0 has SHARED_CAP 0, so with host writes held its 16-sector job on die 1.2 parks
+    // at RSV_CAP. Queue 1, also at SHARED_CAP 0, must still get reserved slots of channel 1
+    // for a 2-sector job on die 1.5. Raising RSV_CAP to 9 leaves one reserved slot free
+    // after queue 0 takes its ninth, so the second refusal comes from the cap and not from a
+    // full channel.
+    task automatic t_rsv_cap();
+      tb_job parked;
+      tb_job other;
+      refusal first;
+      refusal second;
+      array_read resume;
+      longint unsigned start;
+      longint unsigned raised;
+      longint unsigned released;
+      int frees;
+      int raise;
+      int len;
+      raise = 9;
+      fw_init();
+      queue_setup(0, 16, 16, 1, 8);
+      queue_setup(1, 16, 16, 1, 8);
+      set_mode(0, 0, make_mode(0, 0, 0));
+      set_mode(1, 0, make_mode(0, 0, 0));
+      reg_write(q_reg(0, Q_SHARED_CAP), 0);
+      reg_write(q_reg(1, Q_SHARED_CAP), 0);
+      reg_expect(R_RSV_CAP, QUEUE_RESERVED, "park_rsv_cap: RSV_CAP reset");
+      if (!probe_on) tb_error("park_rsv_cap: the park probe is not built in");
+      len = sector_len(8, 512);
+
+      // Queue 0 parks at RSV_CAP
+      hold_writes();
+      clean_job(0, 1, 2, 0, parked, 16, 1);
+      wait_refusal(parked, 40_000);
+      first = plog.first_refusal(parked.chan, parked.die, parked.row);
+      if (first == null) begin
+        tb_error("park_rsv_cap: queue 0 job never refused a slot");
+      end else begin
+        $display("park_rsv_cap: queue 0 job refused at relative sector %0d, cycle %0d, holding %0d reserved slots",
+                 first.rel, first.cycle, plog.rsv_count(0, 1));
+        if (first.rel != QUEUE_RESERVED)
+          tb_error($sformatf("park_rsv_cap: refused at relative sector %0d, expected %0d (RSV_CAP with SHARED_CAP 0)",
+                             first.rel, QUEUE_RESERVED));
+      end
+
+      // Queue 1 still gets reserved slots of the channel
+      clean_job(1, 1, 5, 0, other, 2, 1);
+      start = cycle;
+      while (plog.rsv_count(1, 1) < 2 && cycle - start < 20_000) tick(8);
+      tick(200);
+      $display("park_rsv_cap: queue 1 holds %0d reserved slots of channel 1, queue 0 holds %0d",
+               plog.rsv_count(1, 1), plog.rsv_count(0, 1));
+      if (plog.rsv_count(1, 1) != 2)
+        tb_error($sformatf("park_rsv_cap: queue 1 holds %0d reserved slots of channel 1 while queue 0 is at RSV_CAP, expected 2",
+                           plog.rsv_count(1, 1)));
+      if (plog.first_refusal(other.chan, other.die, other.row) != null)
+        tb_error("park_rsv_cap: queue 1 job refused a slot while reserved slots of its channel were free");
+
+      // Nothing changes, so the parked job stays off the die
+      tick(5_000);
+      if (plog.own_count(parked.chan, parked.die, parked.row) != 1)
+        tb_error($sformatf("park_rsv_cap: queue 0 job made %0d array reads before RSV_CAP was written",
+                           plog.own_count(parked.chan, parked.die, parked.row)));
+
+      // The cap write alone lets the parked job go on
+      frees = plog.frees;
+      raised = cycle;
+      reg_write(R_RSV_CAP, raise);
+      reg_expect(R_RSV_CAP, raise, "park_rsv_cap: RSV_CAP after the write");
+      wait_own_reads(parked, 2, 20_000);
+      resume = plog.own_read(parked.chan, parked.die, parked.row, 1);
+      if (resume == null) begin
+        tb_error($sformatf("park_rsv_cap: queue 0 job made no array read in the 20,000 cycles after RSV_CAP went to %0d",
+                           raise));
+      end else begin
+        $display("park_rsv_cap: resume array read %0d cycles after the RSV_CAP write (%s)", resume.start - raised,
+                 first == null ? "no refusal" : first.event_seen);
+        if (resume.start < raised) tb_error("park_rsv_cap: the parked job read again before the RSV_CAP write");
+        if (first != null && resume.column != (parked.first + first.rel) * len)
+          tb_error($sformatf("park_rsv_cap: resume read at column %0d, expected sector %0d (column %0d)",
+                             resume.column, parked.first + first.rel, (parked.first + first.rel) * len));
+      end
+
+      // Refused again at the raised cap, with a reserved slot still free
+      start = cycle;
+      second = null;
+      while (second == null && cycle - start < 20_000) begin
+        tick(8);
+        foreach (plog.refusals[i])
+          if (plog.refusals[i].row == parked.row && plog.refusals[i].chan == parked.chan &&
+              plog.refusals[i].cycle > raised)
+            second = plog.refusals[i];
+      end
+      if (second == null) begin
+        tb_error("park_rsv_cap: queue 0 job not refused again after the RSV_CAP write");
+      end else begin
+        $display("park_rsv_cap: queue 0 job refused again at relative sector %0d, holding %0d reserved slots",
+                 second.rel, plog.rsv_count(0, 1));
+        if (second.rel != raise)
+          tb_error($sformatf("park_rsv_cap: refused again at relative sector %0d, expected %0d (RSV_CAP %0d)",
+                             second.rel, raise, raise));
+        if (second.channel_full)
+          tb_error("park_rsv_cap: every reserved slot of channel 1 held at the second refusal, so the stimulus missed");
+      end
+      if (plog.frees != frees)
+        tb_error($sformatf("park_rsv_cap: %0d slots freed with host writes held", plog.frees - frees));
+
+      // Writes go on, and both jobs complete
+      tick(2_000);
+      released = cycle;
+      release_writes();
+      wait_done(200_000);
+      expect_status(parked, ST_OK, "park_rsv_cap parked job");
+      expect_status(other, ST_OK, "park_rsv_cap other queue");
+      resume = plog.own_read(parked.chan, parked.die, parked.row, -1);
+      if (resume != null && second != null && resume.start < released)
+        tb_error("park_rsv_cap: the parked job's last array read came before the writes went on");
+      expect_no_violations("park_rsv_cap");
     endtask
 
     // RANDOM
@@ -291,6 +414,7 @@ package ilc_tb_park_test_pkg;
     virtual task automatic run_test(string name);
       case (name)
         "park_shared_cap": t_shared_cap();
+        "park_rsv_cap": t_rsv_cap();
         "park_random": t_random();
         default: $fatal(1, "unknown test %s", name);
       endcase
