@@ -664,6 +664,8 @@ package ilc_tb_test_pkg;
       tb_job j;
       int unsigned v;
       logic [31:0] id;
+      int rsv_writes[5] = '{0, 5, 11, 12, 15};
+      int rsv_stored[5] = '{1, 5, 11, 11, 11};
       fw_init();
       queue_setup(0, 16, 16);
       queue_setup(1, 16, 16);
@@ -687,6 +689,7 @@ package ilc_tb_test_pkg;
       reg_expect(R_DIE_TIMEOUT, 'h000F_FFFF, "DIE_TIMEOUT reset");
       reg_expect(R_DIE_RCV_CAP, 8, "DIE_RCV_CAP reset");
       reg_expect(R_CHASE_SHARE, 4, "CHASE_SHARE reset");
+      reg_expect(R_RSV_CAP, 8, "RSV_CAP reset");
       reg_expect(R_MBX_TIMEOUT, 'h0010_0000, "MBX_TIMEOUT reset");
       reg_expect(R_CHAN_RESET, 0, "CHAN_RESET reset");
       reg_expect(R_UCODE_ENTRY, 0, "UCODE_ENTRY reset");
@@ -704,6 +707,14 @@ package ilc_tb_test_pkg;
         reg_expect(q_reg(q, Q_SOFT_CAP), 1, "SOFT_CAP reset");
         reg_expect(q_reg(q, Q_MBX_CAP), 0, "MBX_CAP reset");
       end
+
+      // RSV_CAP stores 1 to 11
+      foreach (rsv_writes[i]) begin
+        reg_write(R_RSV_CAP, rsv_writes[i]);
+        reg_expect(R_RSV_CAP, rsv_stored[i], $sformatf("RSV_CAP after a write of %0d", rsv_writes[i]));
+      end
+      reg_write(R_RSV_CAP, 8);
+      reg_expect(R_RSV_CAP, 8, "RSV_CAP restored");
       tick(1000);
 
       // Traffic again
