@@ -16,7 +16,11 @@ A test's first seed always runs, and its further seeds run only with
 With --coverage DIR the Verilator builds count line, branch and covergroup
 coverage, and the first-seed run of each test writes DIR/NAME.SEED.dat. The
 further seeds write none, so the figures do not depend on the machine.
-Tests named in dv/known_failures.txt are reported but do not fail the run.
+A failed run that dv/known_failures.txt lists for its simulator and seed,
+and whose every error message matches the listed pattern, is reported as a
+known failure and does not fail the run. Every other failure of a listed
+test fails the run, and so does a listed run that passes. --known-check
+runs the listed tests at their listed seeds and prints how each run ended.
 The simulator command comes from the environment (SIM_BATCH), which the
 Makefile takes from tools/.
 
@@ -47,6 +51,15 @@ BUILD_THREADS = 4
 # its runs.
 QUICK_BENCH_SECONDS = 20.0
 OUTPUT_GROUPS = 32
+KNOWN = os.path.join(ROOT, "dv", "known_failures.txt")
+# Verilator runs of listed tests go on past their first error, to the same
+# limit as the simulator's runs, so that every check of the run is judged.
+ERROR_LIMIT = 20
+KNOWN_RE = re.compile(r'^(\S+)\s+(p|v|pv)\s+(\d+(?:,\d+)*)\s+"(.+?)"\s+#\s*(\S.*)$')
+ERROR_RE = re.compile(r"^(?:\[\d+\]\s*)?%?(?:error|fatal)\b[^:]*:\s*(.*)$", re.I)
+TOOL_ERROR_RE = re.compile(r"^\S+:\s*(?:error|fatal)\s*:\s*(.*)$", re.I)
+WHERE_RE = re.compile(r"^\S+:\d+:\s*(?:Assertion failed in \S+:\s+)?")
+STOP_RE = re.compile(r"^Verilog \$stop\b")
 
 
 def load_tests(pattern):
@@ -90,15 +103,76 @@ def plusargs(test, full):
     return words
 
 
+# KNOWN FAILURES
+
+def read_known(tests):
+    """The entries of dv/known_failures.txt by (name, simulator, seed). Any
+    line that does not parse, or names a run that no test list holds, stops
+    the runner."""
+    entries = {}
+    if not os.path.exists(KNOWN):
+        return entries
+    runs = {(t["name"], t["sim"], t["seed"]) for t in tests}
+    for number, line in enumerate(open(KNOWN), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        where = f"{os.path.relpath(KNOWN, ROOT)}:{number}"
+        found = KNOWN_RE.match(line)
+        if not found:
+            sys.exit(f"{where}: cannot parse '{line}'")
+        name, sims, seeds, pattern, reason = found.groups()
+        try:
+            regex = re.compile(pattern)
+        except re.error as err:
+            sys.exit(f"{where}: bad pattern '{pattern}': {err}")
+        # A pattern that matches an empty or one-character message matches
+        # almost any message, so it would excuse any failure.
+        if any(regex.search(probe) for probe in ("", "x", "0", " ")):
+            sys.exit(f"{where}: pattern '{pattern}' matches any message")
+        for sim in sims:
+            for seed in [int(x) for x in seeds.split(",")]:
+                key = (name, sim, seed)
+                if key not in runs:
+                    sys.exit(f"{where}: no test list has {name} in {sim} with seed {seed}")
+                if key in entries:
+                    sys.exit(f"{where}: {name} {sim} seed {seed} is listed twice")
+                entries[key] = dict(pattern=regex, reason=reason)
+    return entries
+
+
 def known_failures():
-    path = os.path.join(ROOT, "dv", "known_failures.txt")
-    names = set()
-    if os.path.exists(path):
-        for line in open(path):
-            line = line.split("#", 1)[0].strip()
-            if line:
-                names.add(line.split()[0])
-    return names
+    """Names of the tests with an entry in dv/known_failures.txt."""
+    return {key[0] for key in read_known(load_tests(""))}
+
+
+def error_messages(log):
+    """The error and fatal messages of a run's log, without their place."""
+    messages = []
+    if not os.path.exists(log):
+        return messages
+    for line in open(log, errors="replace"):
+        line = line.rstrip()
+        found = ERROR_RE.match(line) or TOOL_ERROR_RE.match(line)
+        if not found:
+            continue
+        text = WHERE_RE.sub("", found.group(1), count=1)
+        if not STOP_RE.match(text):
+            messages.append(text)
+    return messages
+
+
+def judge_known(entry, ok, why, ordinary, log):
+    """How a listed run ended: passed, as listed or otherwise, with the
+    messages of its failure. A run that did not end by its own exit status
+    (build failure, signal, time-out) is as listed only if the pattern also
+    matches that end."""
+    if ok:
+        return "passed", []
+    messages = error_messages(log) + ([] if ordinary else [why])
+    if entry and messages and all(entry["pattern"].search(m) for m in messages):
+        return "as listed", messages
+    return "otherwise", messages
 
 
 def usable_cores():
@@ -303,10 +377,12 @@ def run_verilator(test, build_root, timeout, build_task, cov_dir, init_offset=0)
     exe, text, _ = build_task.result or (None, "build did not run", 0.0)
     if exe is None:
         open(log, "w").write(text)
-        return [(test, False, "build failed", 0.0, 0.0)]
+        return [(test, False, "build failed", False, 0.0, 0.0)]
     # Verilator always starts from a random state here.
     cmd = [exe, f"+verilator+seed+{test['seed'] + init_offset}", "+verilator+rand+reset+2", f"+seed={test['seed']}"]
     cmd += [a for a in test["args"] if not a.startswith("@randinit=")]
+    if test.get("listed"):
+        cmd.append(f"+verilator+error+limit+{ERROR_LIMIT}")
     # A coverage build always writes its data at the end, so a further seed
     # writes to the null device rather than to the working folder.
     if cov_dir:
@@ -318,7 +394,13 @@ def run_verilator(test, build_root, timeout, build_task, cov_dir, init_offset=0)
         out.write(" ".join(cmd) + "\n")
         out.flush()
         code, cpu = run_timed(cmd, out, timeout)
-    return [(test, *verdict(log, code, timeout), time.time() - start, cpu)]
+    result = verdict(log, code, timeout)
+    # A listed run that fails writes no coverage, as a run stopped by its
+    # first error would not.
+    if cov_dir and test["first"] and test.get("listed") and not result[0]:
+        if os.path.exists(coverage_file(cov_dir, test)):
+            os.remove(coverage_file(cov_dir, test))
+    return [(test, *result, time.time() - start, cpu)]
 
 
 def verdict(log, code, timeout):
@@ -327,11 +409,13 @@ def verdict(log, code, timeout):
         tail = inp.read().decode(errors="replace")
     passed = PASS_RE.search(tail) is not None
     if code is None:
-        return False, f"wall-clock time-out after {timeout} s"
+        return False, f"wall-clock time-out after {timeout} s", False
     if code == "unknown":
-        return False, "no exit status from the simulator"
+        return False, "no exit status from the simulator", False
     ok = code == 0 and passed
-    return ok, "" if ok else f"exit {code}" + ("" if passed else ", no pass line")
+    # Exit status 0 or 1 is the testbench's own end, and any other is a
+    # crash or a signal.
+    return ok, "" if ok else f"exit {code}" + ("" if passed else ", no pass line"), code in (0, 1)
 
 
 # THE TEAM'S SIMULATOR
@@ -399,16 +483,29 @@ def main():
     ap.add_argument("--init-offset", type=int, default=0,
                     help="add N to Verilator's seed of the random start state, the test's own seed unchanged")
     ap.add_argument("--build-only", action="store_true", help="make the Verilator builds of the runs, run nothing")
+    ap.add_argument("--known-check", action="store_true",
+                    help="run the tests of dv/known_failures.txt at their listed seeds in each of their "
+                         "simulators, and print how each run ended")
     opts = ap.parse_args()
     cov_dir = os.path.abspath(opts.coverage) if opts.coverage else None
     build_root = os.path.abspath(opts.build)
+    known = read_known(load_tests(""))
 
     tests = [t for t in load_tests(opts.filter) if t["sim"] in opts.sims]
     for t in tests:
         words = plusargs(t, opts.full)
         t["short"] = words != [w for w in t["args"] if not w.startswith("@ci-")]
         t["args"] = words
-    tests, left_out = select_seeds(tests, opts.seeds, opts.seed)
+        t["listed"] = (t["name"], t["sim"], t["seed"]) in known
+    if opts.known_check:
+        # Every simulator of a listed test runs at the listed seeds, so that
+        # a failure in a simulator not yet listed shows too.
+        seeds = {(name, seed) for name, sim, seed in known}
+        tests = [t for t in tests if (t["name"], t["seed"]) in seeds
+                 and (opts.seed is None or t["seed"] == opts.seed)]
+        left_out = []
+    else:
+        tests, left_out = select_seeds(tests, opts.seeds, opts.seed)
     if opts.list:
         for t in tests:
             print(f"run {label(t)}" + (" (shorter in CI)" if t["short"] else ""))
@@ -423,7 +520,6 @@ def main():
     if not tests:
         print("no test matched")
         return 1
-    known = known_failures()
     estimates = Estimates(TIMES)
     os.makedirs(os.path.join(build_root, "logs"), exist_ok=True)
 
@@ -494,6 +590,7 @@ def main():
     measured = {}
     logs = []
     reported = set()
+    checked = []
 
     def report(task):
         nonlocal passed, failed, known_failed
@@ -510,28 +607,40 @@ def main():
         for item in task.result:
             if item[0] == "cpu":
                 continue
-            test, ok, why, secs, cpu = item
+            test, ok, why, ordinary, secs, cpu = item
             measured[(test["sim"], test["name"], str(test["seed"]))] = cpu
-            logs.append(log_file(build_root, test))
+            log = log_file(build_root, test)
+            logs.append(log)
             run = label(test)
-            if ok:
+            entry = known.get((test["name"], test["sim"], test["seed"]))
+            state, messages = judge_known(entry, ok, why, ordinary, log) if entry or opts.known_check else ("", [])
+            checked.append((test, state, messages, entry))
+            if ok and not entry:
                 passed += 1
-                note = "  (listed as a known failure: remove it from the list)" if test["name"] in known else ""
-                print(f"PASS {run} {max(secs, 0.0):.0f}s{note}", flush=True)
-            elif test["name"] in known:
+                print(f"PASS {run} {max(secs, 0.0):.0f}s", flush=True)
+                continue
+            if state == "as listed":
                 known_failed += 1
-                print(f"KNOWN FAILURE {run}: {why}", flush=True)
+                print(f"KNOWN FAILURE {run}: {why}, as listed: {entry['reason']}", flush=True)
+                continue
+            failed += 1
+            if ok:
+                print(f"FAIL {run} {max(secs, 0.0):.0f}s: known failure no longer occurs: remove it from the list",
+                      flush=True)
+            elif entry:
+                odd = [m for m in messages if not entry["pattern"].search(m)]
+                note = f"not the listed one: {odd[0][:200]}" if odd else "no error message in its log"
+                print(f"FAIL {run}: {why}; a listed test, but {note}", flush=True)
             else:
-                failed += 1
                 print(f"FAIL {run}: {why}", flush=True)
-                # Time-outs, build failures and signals decide nothing, so
-                # the run goes on after them.
-                decided = not any(w in why for w in ("wall-clock", "build failed", "exit -", "no exit status"))
-                if opts.first_fail and decided and not stop.is_set():
-                    stop.set()
-                    for other in sched.tasks:
-                        if not other.done.is_set() and other.name[0] == "v":
-                            other.skip = True
+            # Time-outs, build failures and signals decide nothing, so
+            # the run goes on after them.
+            decided = not any(w in why for w in ("wall-clock", "build failed", "exit -", "no exit status"))
+            if opts.first_fail and decided and not stop.is_set():
+                stop.set()
+                for other in sched.tasks:
+                    if not other.done.is_set() and other.name[0] == "v":
+                        other.skip = True
         cpu = [item[1] for item in task.result if item[0] == "cpu"]
         if cpu:
             measured[("pbatch", task.name[1], str(task.name[2]))] = cpu[0]
@@ -561,6 +670,19 @@ def main():
             for key in sorted(measured):
                 out.write(f"{key[0]} {key[1]} {key[2]} {measured[key]:.1f}\n")
 
+    if opts.known_check:
+        print("Runs of the listed tests:")
+        for test, state, messages, entry in sorted(checked, key=lambda c: label(c[0])):
+            if entry:
+                text = {"passed": "passed, remove it from the list", "as listed": "failed as listed",
+                        "otherwise": "failed otherwise"}[state]
+            else:
+                text = {"passed": "passed, not listed", "otherwise": "failed, not listed"}[state]
+            print(f"  {label(test)}: {text}")
+            # Each distinct message once, to write a new pattern from
+            if state != "as listed":
+                for message in list(dict.fromkeys(messages))[:5]:
+                    print(f"    {message[:300]}")
     if known_failed:
         print(f"{known_failed} known failures, listed in the README's known issues")
     if left_out:
