@@ -304,6 +304,11 @@ allocator was reviewed from the specification alone before it was merged.
      - serious
      - The first two offers after a job's last grant hold no slot. A job refused again after two such offers gets a hold with its next offer, so a parked job is refused at most three times between two grants.
      - ``top.dec_grant8`` (every queue saturated, 0.15% in the simulator), ``top.dec_grant8_over`` (2.10% on seed 1 with one queue at 97.3% against the test's 99% rule, listed as a known failure), ``buf_alloc`` proofs (``a_offer``), ``unit.buf.*``
+   * - 12
+     - A sector keeps its buffer slot through retry reads, soft reads, Chase, the mailbox and the rebuild wait list, and a request took a free reserved slot of its channel whatever its queue already held. One queue waiting for firmware on two dies of a channel held all twelve reserved slots, so a queue with ``SHARED_CAP`` 0 read nothing there, and with a large ``SHARED_CAP`` the same queue also held the shared pool and stopped every other queue on its channels, until firmware answered or each slot timed out.
+     - serious
+     - ``RSV_CAP`` (reset 8, at most 11) caps the reserved slots of each channel that one queue holds, in every state of its sectors and with its reserved holds, so every channel keeps reserved slots open to the other queues. A queue at the cap takes a shared slot under ``SHARED_CAP`` or parks, and a write of ``RSV_CAP`` is an event that can make a parked job eligible.
+     - ``top.slot_hold_rsv`` and ``top.slot_hold_shared`` (the other queue's jobs delivered and completed within their windows while the first queue waits for firmware, data against the model), ``top.park_rsv_cap``, ``top.park_shared_cap``, ``unit.buf.rsv_hog`` and the unit allocator model, ``buf_alloc`` proofs (``a_rsv_cap``, ``a_hold_cap``)
 
 XOR rebuild review
 ------------------
