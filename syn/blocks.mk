@@ -8,8 +8,9 @@
 # are laid out as their sub-units. The Berlekamp-Massey engine (70,823 cells
 # at full size) and the Chien search (110,123) are laid out at t up to 16.
 # The data slot allocator (50,169 at 64 slots) is laid out at 24 slots, 3 to
-# a bank with 2 of them reserved (33,470). About 21,000 of its cells do not
-# scale with the slots, so 48 slots with 3 reserved a bank still gave 45,484.
+# a bank with 2 of them reserved (35,245 with the reserved cap). About 21,000
+# of its cells do not scale with the slots, so 48 slots with 3 reserved a
+# bank still gave 45,484.
 ILC_BLOCKS = ilc_synd ilc_seq ilc_wr ilc_csr \
              ilc_chien_fix ilc_chien_rc \
              ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
