@@ -741,9 +741,10 @@ package ilc_tb_dec_pkg;
     endtask
 
     // EVERY BUFFER SLOT HELD
-    // Host writes stall while four queues, one a channel, read whole pages. Every read sector
+    // Host writes stall while eight queues, two a channel, read whole pages. Every read sector
     // keeps its slot until it is written, so the reads stop once the 12 reserved slots of each
-    // channel and the 48 shared ones are full. The queues' SHARED_CAP adds up to 64.
+    // channel and the 48 shared ones are full. Two queues are needed on a channel because one
+    // queue holds at most RSV_CAP of its reserved slots. The queues' SHARED_CAP adds up to 64.
     task automatic t_dec_slots_full();
       tb_job list[$];
       int held[4];
@@ -753,17 +754,17 @@ package ilc_tb_dec_pkg;
       longint unsigned still_since;
       slots = 4 * ilc_tb_cover_pkg::DATA_RESERVED + ilc_tb_cover_pkg::DATA_SHARED;
       fw_init();
-      for (int q = 0; q < 4; q++) begin
+      for (int q = 0; q < 8; q++) begin
         queue_setup(q, 8, 8, 1, 8);
-        reg_write(q_reg(q, Q_SHARED_CAP), 16);
+        reg_write(q_reg(q, Q_SHARED_CAP), 8);
         set_mode(q, 0, make_mode(0, 0, 0));
       end
       axi_knobs.aw_ready_pct = 0;
       axi_knobs.w_ready_pct = 0;
       for (int k = 0; k < 4; k++) begin
-        for (int q = 0; q < 4; q++) begin
+        for (int q = 0; q < 8; q++) begin
           tb_job j;
-          clean_job(q, q, k, 0, j, 32, 1);
+          clean_job(q, q % 4, (q / 4) * 4 + k, 0, j, 32, 1);
           list.push_back(j);
         end
       end
