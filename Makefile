@@ -23,6 +23,10 @@ COV_OPT   = $(if $(COVERAGE),--coverage $(COV_DIR)/dat)
 SEEDS    ?= first
 SEED_OPT  = --seeds $(SEEDS)
 
+# INIT_OFFSET=N moves Verilator's random start state by N from the run's
+# seed, for a second start state on the same stimulus.
+INIT_OFFSET ?=
+
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH SIM_LINT
 
 .PHONY: all ci ci-build ci-test ci-mutants lint lint-verilator lint-slang elab test test-full test-list test-unit test-top coverage formal model-check model-check-vectors model-vectors mutants planted clean
@@ -86,7 +90,7 @@ elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F)
 
 test:
-	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT) $(COV_OPT) $(if $(FULL),--full)
+	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT) $(COV_OPT) $(if $(FULL),--full) $(if $(INIT_OFFSET),--init-offset $(INIT_OFFSET))
 
 # Every seed, and every test at its listed length in both simulators
 test-full:
