@@ -1,29 +1,6 @@
 // Testbench assertions on the XOR rebuild unit's ports and the buffer's slot frees.
 `ifdef ILC_TB_XOR_SVA
 
-package ilc_tb_xor_sva_pkg;
-
-  import ilc_pkg::NUM_SLOTS;
-
-  // One rebuild as seen at ilc_xor's ports
-  typedef struct {
-    longint unsigned start;      // cycle of the wait-list grant
-    longint unsigned ended;      // cycle its result was taken
-    int              slot;
-    int              chan;
-    int              die;
-    int              size;       // group size G at the start
-    int              k;          // longest answer of a unit around it (the bound's K)
-    longint unsigned bound;      // (2G + 2)(K + 8)
-    bit              ok;
-  } rebuild_t;
-
-  rebuild_t rebuilds[$];
-  bit       held[NUM_SLOTS];     // target of a rebuild whose result is not taken yet
-  int       frees_held;          // frees of such a slot, each an assertion failure
-
-endpackage
-
 // Member reads are followed from their send to their end as the unit interface
 // gives it. A member of a channel in reset counts as ended once the port shows the
 // reset, except one whose decode was requested.

@@ -14,7 +14,9 @@ dv/top/ilc_tb_if.sv
 dv/top/ilc_tb_axil.sv
 dv/top/ilc_tb_grant.sv
 dv/top/ilc_tb_park.sv
+dv/top/ilc_tb_xor_sva_pkg.sv
 dv/top/ilc_tb_xor_sva.sv
+dv/top/ilc_tb_lease_pkg.sv
 dv/top/ilc_tb_lease.sv
 dv/top/ilc_tb_fw.sv
 dv/top/ilc_tb_tests.sv
