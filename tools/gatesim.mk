@@ -9,6 +9,12 @@ GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_DESIGN   = -nospecify $(GATE_CELLS) -F rtl/macros/macros.f $(GATE_NETLIST)
 
+# The bench is the RTL bench's list without the RTL, its probe defines and
+# the monitors wired to nets inside the top, which a netlist does not keep.
+# The netlist holds no package, so ilc_pkg comes first.
+GATE_TB_RTL_ONLY = -f rtl/ilc.f +define+% dv/top/ilc_tb_xor_sva.sv dv/top/ilc_tb_lease.sv
+GATE_TB_FILES    = rtl/common/ilc_pkg.sv $(filter-out $(GATE_TB_RTL_ONLY),$(shell cat dv/top/tb.f))
+
 .PHONY: gatesim gatesim-reset gatesim-clean1
 
 # The reset check runs first, since top.clean1 takes far longer.
@@ -25,7 +31,7 @@ gatesim-clean1:
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST): run make synth"; exit 1; }
 	mkdir -p $(GATE_OUT)
 	timeout $(GATE_LIMIT) $(SIM_CMD) $(SIM_TOP) tb $(SIM_SEED) $(GATE_SEED) $(GATE_DESIGN) \
-	  -f dv/gate/tb_top.f +test=clean1 +seed=$(GATE_SEED) > $(GATE_OUT)/clean1.log 2>&1; \
+	  $(GATE_TB_FILES) +test=clean1 +seed=$(GATE_SEED) > $(GATE_OUT)/clean1.log 2>&1; \
 	  status=$$?; tail -5 $(GATE_OUT)/clean1.log; \
 	  [ $$status -ne 124 ] || echo "top.clean1 stopped after $(GATE_LIMIT) s"; \
 	  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(GATE_OUT)/clean1.log
