@@ -249,7 +249,8 @@ module ilc_seq_die
   // A die is idle while it holds no job, re-read, job end, slot or slot
   // request and no re-read waits for it. It is open for a re-read while one
   // waits, it runs none, it has no drop waiting or leaving and no slot
-  // request, and it is idle or parked beneath the re-read without an abort.
+  // request, and it is idle or parked beneath the re-read without an abort
+  // or a refusal.
   // Both flags leave the unit from flops, so the dispatch and re-read takes
   // of the job table and the recovery lists start at a register. Each flop is
   // loaded with the cases known a cycle ahead: a die that stays idle or open,
@@ -258,6 +259,10 @@ module ilc_seq_die
   // re-read. A flag falls in the same cycle as the die's state. It rises a
   // cycle after the state in the other cases: the end of a die reset
   // program, a slot answer and a drop leaving.
+  //
+  // A job with a refusal registered goes from DOUT or PARK to FIN to be
+  // handed back, so no look-ahead opens it. A refusal answered in the cycle
+  // itself needs no term, because the slot request clears steady.
   //
   // A die whose job was handed back stays busy until the job table has taken
   // the park event, so the job is linked back before the next job of its
@@ -278,10 +283,10 @@ module ilc_seq_die
                                       && (!under_r[d] || (!aborting[d] && !aborting_nxt[d]))
                                     : phase_r[d] == PH_IDLE
                                       || (phase_r[d] == PH_FIN && !i_strm_job[d] && !rst_after_r[d])
-                                      || (!aborting[d] && !aborting_nxt[d]
+                                      || (!aborting[d] && !aborting_nxt[d] && !refused_r[d]
                                           && ((phase_r[d] == PH_PARK && !park_ask[d])
                                               || (phase_r[d] inside {PH_READ, PH_DOUT} && rr_pend_r[d])
-                                              || (i_run_hot[d] && i_stop_park && !refused_r[d]))));
+                                              || (i_run_hot[d] && i_stop_park))));
     end
   end
 
@@ -767,8 +772,10 @@ module ilc_seq_die
     for (int d = 0; d < NDIE; d++) begin
       idle_state[d] = phase_r[d] == PH_IDLE && !rr_act_r[d] && !rr_pend_r[d] && !end_pend_r[d]
                       && !hold_valid_r[d] && !alloc_here[d] && !i_park_out[d];
+      // A re-read taken in PARK with a refusal would leave the job's
+      // hand-back pending beneath it.
       open_state[d] = rr_pend_r[d] && !rr_act_r[d] && !drop_pend_r[d] && !alloc_here[d] && !i_drop_busy_hot[d]
-                      && (phase_r[d] == PH_IDLE || (phase_r[d] == PH_PARK && !aborting[d]));
+                      && (phase_r[d] == PH_IDLE || (phase_r[d] == PH_PARK && !aborting[d] && !refused_r[d]));
     end
   end
 
