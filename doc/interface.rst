@@ -336,7 +336,9 @@ Writing ``ABORT`` in ``ACTIVE`` or ``HALTED`` moves the queue to
 complete at once with ``ABORTED``. Sectors of the queue that are in the
 buffer are discarded without a host write. Writes already issued drain. Every
 open job of the queue completes ``ABORTED``. When none is left the queue is
-``DISABLED`` and ``ENABLE`` reads 0. An abort touches no other queue.
+``DISABLED`` and ``ENABLE`` reads 0. An abort touches no other queue. A
+write with ``ABORT`` set acts the same whether it writes ``ENABLE`` as 0 or
+1. It clears ``ENABLE``, and its ``ENABLE`` bit never starts the queue.
 
 A queue is ``HALTED`` after a descriptor fetch error or a completion write
 error. It fetches nothing more, its jobs in flight complete, and

@@ -131,9 +131,11 @@ module ilc_csr_queue
           R_SQ_TAIL:    if (value < 32'(qcfg_r[q].sq_size)) qcfg_nxt[q].sq_tail = value[RING_W-1:0];
           R_CQ_HEAD:    if (value < 32'(qcfg_r[q].cq_size)) qcfg_nxt[q].cq_head = value[RING_W-1:0];
           R_Q_CTRL: begin
+            // A write with ABORT set clears ENABLE whatever its bit 0, so
+            // it never restarts a queue whose jobs still finish.
             if (i_wstrb[0]) begin
-              start = !qcfg_r[q].enable && i_wdata[0];
-              qcfg_nxt[q].enable = i_wdata[0];
+              start = !qcfg_r[q].enable && i_wdata[0] && !i_wdata[1];
+              qcfg_nxt[q].enable = i_wdata[0] && !i_wdata[1];
               q_abort_nxt[q] = i_wdata[1]
                                && (i_qstat[q].state == QS_ACTIVE || i_qstat[q].state == QS_HALTED);
             end
