@@ -245,8 +245,8 @@ module ilc_jobq_evt
         acc_out.live = acc_in.live - LIVE_W'(1);
         if (ev_status != ST_OK) acc_out.fail[s1_ev_r.rel] = 1'b1;
         if (s1_ev_r.meta_dbl) acc_out.meta_dbl[s1_ev_r.rel] = 1'b1;
-        if (s1_ev_r.recovered) acc_out.recovered[s1_ev_r.rel] = 1'b1;
-        if (s1_ev_r.rebuilt) acc_out.rebuilt[s1_ev_r.rel] = 1'b1;
+        if (s1_ev_r.recovered && s1_ev_r.status == ST_OK) acc_out.recovered[s1_ev_r.rel] = 1'b1;
+        if (s1_ev_r.rebuilt && s1_ev_r.status == ST_OK) acc_out.rebuilt[s1_ev_r.rel] = 1'b1;
         acc_out.bits = ({1'b0, acc_in.bits} + 17'(s1_ev_r.bits) > 17'hFFFF) ? 16'hFFFF :
                        acc_in.bits + 16'(s1_ev_r.bits);
         if (s1_ev_r.bits > acc_in.max_bits) acc_out.max_bits = s1_ev_r.bits;
