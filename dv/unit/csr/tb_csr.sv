@@ -287,12 +287,12 @@ module tb_csr;
         6: if (v < m_q[q][5]) m_q[q][k] = v;
         8: begin
           if (s[0]) begin
-            if (d[0] && !m_q[q][8][0]) begin
+            if (d[0] && !d[1] && !m_q[q][8][0]) begin
               m_starts[q]++;
               m_q[q][2] = 0;
               m_q[q][6] = 0;
             end
-            m_q[q][8] = d[0];
+            m_q[q][8] = d[0] && !d[1];
             if (d[1] && (qstat[q].state == QS_ACTIVE || qstat[q].state == QS_HALTED)) m_aborts[q]++;
           end
         end
@@ -472,6 +472,8 @@ module tb_csr;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (q_start[q]) seen_starts[q]++;
         if (q_abort[q]) seen_aborts[q]++;
+        if (q_start[q] && q_abort[q])
+          fail($sformatf("queue %0d: start and abort pulses high in the same cycle, expected at most one", q));
       end
       if (ucode_we) seen_ucode[ucode_addr] = ucode_wdata;
     end
@@ -654,6 +656,72 @@ module tb_csr;
     wr(16'h0180 + 'h38, 1);
     check_all();
     wr(16'h000C, 32'h0001_0000);
+    check_all();
+  endtask
+
+  // ABORT WRITES
+  // Sets queue q's state and ENABLE as software would, writes Q_CTRL once and
+  // checks the pulses and the ENABLE that follow.
+  task automatic ctrl_abort_case(input int q, input qstate_e state, input bit enable,
+                                 input logic [31:0] d, input logic [3:0] s);
+    logic [15:0] a;
+    logic [31:0] got;
+    int starts;
+    int aborts;
+    int exp_aborts;
+    bit exp_enable;
+    string what;
+    a = 16'h0100 + 16'h0040 * 16'(q) + 16'h0020;
+    qstat[q].state = QS_DISABLED;
+    wr(a, 0);
+    wr(a, 1);
+    qstat[q].state = state;
+    if (!enable) wr(a, 0);
+    starts = seen_starts[q];
+    aborts = seen_aborts[q];
+    wr(a, d, s);
+    repeat (3) @(negedge clk);
+
+    what = $sformatf("queue %0d, Q_CTRL write 0x%0h with strobes %4b in %s with ENABLE %0d", q, d, s,
+                     state.name(), enable);
+    exp_aborts = (s[0] && d[1] && (state == QS_ACTIVE || state == QS_HALTED)) ? 1 : 0;
+    exp_enable = s[0] ? (d[0] && !d[1]) : enable;
+    if (seen_starts[q] - starts != 0)
+      fail($sformatf("%s: %0d start pulses, expected 0", what, seen_starts[q] - starts));
+    if (seen_aborts[q] - aborts != exp_aborts)
+      fail($sformatf("%s: %0d abort pulses, expected %0d", what, seen_aborts[q] - aborts, exp_aborts));
+    if (qcfg[q].enable !== exp_enable)
+      fail($sformatf("%s: ENABLE output %b, expected %b", what, qcfg[q].enable, exp_enable));
+    axi_read(a, got);
+    if (got !== 32'(exp_enable))
+      fail($sformatf("%s: Q_CTRL reads 0x%08h, expected 0x%08h", what, got, 32'(exp_enable)));
+  endtask
+
+  // A queue that is ACTIVE or HALTED with ENABLE 0 still has jobs to finish,
+  // and a write of ABORT with ENABLE = 1 must not restart it.
+  task automatic test_ctrl_abort();
+    int q;
+    q = 5;
+    ctrl_abort_case(q, QS_ACTIVE, 0, 32'h3, 4'hF);
+    ctrl_abort_case(q, QS_ACTIVE, 0, 32'h3, 4'h1);
+    ctrl_abort_case(q, QS_ACTIVE, 0, 32'h2, 4'hF);
+    ctrl_abort_case(q, QS_ACTIVE, 1, 32'h3, 4'hF);
+    ctrl_abort_case(q, QS_ACTIVE, 1, 32'h3, 4'h1);
+    ctrl_abort_case(q, QS_ACTIVE, 1, 32'h2, 4'hF);
+    ctrl_abort_case(q, QS_HALTED, 0, 32'h3, 4'hF);
+    ctrl_abort_case(q, QS_HALTED, 0, 32'h3, 4'h1);
+    ctrl_abort_case(q, QS_HALTED, 0, 32'h2, 4'hF);
+    ctrl_abort_case(q, QS_HALTED, 1, 32'h3, 4'hF);
+    ctrl_abort_case(q, QS_HALTED, 1, 32'h3, 4'h1);
+    ctrl_abort_case(q, QS_HALTED, 1, 32'h2, 4'hF);
+    ctrl_abort_case(q, QS_DISABLED, 0, 32'h3, 4'hF);
+    ctrl_abort_case(q, QS_DISABLED, 0, 32'h3, 4'h1);
+    ctrl_abort_case(q, QS_ABORTING, 0, 32'h3, 4'hF);
+    // ABORT outside the strobed bytes writes nothing
+    ctrl_abort_case(q, QS_ACTIVE, 0, 32'h3, 4'hE);
+    ctrl_abort_case(q, QS_ACTIVE, 1, 32'h3, 4'hE);
+    qstat[q].state = QS_DISABLED;
+    wr(16'h0100 + 16'h0040 * 16'(q) + 16'h0020, 0);
     check_all();
   endtask
 
@@ -1304,6 +1372,8 @@ module tb_csr;
     test_read_write();
     $display("%0t test_queue_rules", $time);
     test_queue_rules();
+    $display("%0t test_ctrl_abort", $time);
+    test_ctrl_abort();
     $display("%0t test_irq", $time);
     test_irq();
     $display("%0t test_w1c_race", $time);
