@@ -245,6 +245,14 @@ module tb_jobq;
     int          parks;
     int          n_disp;
     longint      disp_cyc;
+    bit [31:0]   ends;                              // sectors with a sector end taken
+    int          discards;                          // of them, discarded by the fake writer
+    int          got_status;                        // fields of the completion written
+    bit [31:0]   got_fail;
+    bit [31:0]   got_rec;
+    bit [31:0]   got_rbl;
+    int          got_bits;
+    int          got_maxb;
   } jd_t;
 
   jd_t         jd [$];
@@ -559,6 +567,8 @@ module tb_jobq;
   int          sect_cycles_max = 12;
   int          nand_timeout_pct = 0;
   int          bad_sector_pct = 10;
+  sev_t        sect_plan [int];                   // outcome of a sector, by id * 32 + rel
+  bit          discard_cancelled = 1'b0;          // writer discards sectors of a cancelled job
   sev_t        lk_q [$];
   int          lookups = 0;
   sev_t        pool [$];
@@ -631,6 +641,13 @@ module tb_jobq;
     e.recovered = (rnd(0, 7) == 0);
     e.rebuilt = (rnd(0, 9) == 0);
     e.bits = (rnd(0, 3) == 0) ? rnd(0, 255) : rnd(0, 8);
+    if (sect_plan.exists(id * 32 + e.rel)) begin
+      e.status = sect_plan[id * 32 + e.rel].status;
+      e.meta_dbl = sect_plan[id * 32 + e.rel].meta_dbl;
+      e.recovered = sect_plan[id * 32 + e.rel].recovered;
+      e.rebuilt = sect_plan[id * 32 + e.rel].rebuilt;
+      e.bits = sect_plan[id * 32 + e.rel].bits;
+    end
     e.port = rnd(0, 1);
     e.t_release = 0;
     lk_q.push_back(e);
@@ -828,15 +845,21 @@ module tb_jobq;
     if (jd[id].live == 0 && jd[id].ended) jd[id].finish_cyc = cyc;
   endfunction
 
+  // A sector sets RECOVERED and REBUILT only when it was delivered. A drop
+  // comes as ABORTED, and outside an abort of its queue it was a channel reset.
   function automatic void count_sector(sev_t e);
     int id;
+    int st;
     id = e.id;
+    st = e.status;
+    if (st == S_ABORT && !q_aborting[jd[id].q]) st = S_CR;
     jd[id].live--;
-    jd[id].status = smax(jd[id].status, e.status);
-    if (e.status != S_OK) jd[id].fail[e.rel] = 1'b1;
+    jd[id].ends[e.rel] = 1'b1;
+    jd[id].status = smax(jd[id].status, st);
+    if (st != S_OK) jd[id].fail[e.rel] = 1'b1;
     if (e.meta_dbl) jd[id].dbl[e.rel] = 1'b1;
-    if (e.recovered) jd[id].rec[e.rel] = 1'b1;
-    if (e.rebuilt) jd[id].rbl[e.rel] = 1'b1;
+    if (e.recovered && st == S_OK) jd[id].rec[e.rel] = 1'b1;
+    if (e.rebuilt && st == S_OK) jd[id].rbl[e.rel] = 1'b1;
     jd[id].bits = (jd[id].bits + e.bits > 65535) ? 65535 : jd[id].bits + e.bits;
     jd[id].maxb = smax(jd[id].maxb, e.bits);
     check_finish(id);
@@ -883,6 +906,18 @@ module tb_jobq;
       if (send_valid && send_ready) count_sector(sd_cur);
       if (!wd_busy) wdone_valid <= 1'b0;
       if (!sd_busy) send_valid <= 1'b0;
+      // The writer drops a buffered sector of an aborting queue or of a
+      // channel in reset, keeping its flags and count and clearing META_DBL.
+      if (discard_cancelled) begin
+        for (int i = 0; i < pool.size(); i++) begin
+          if (pool[i].t_release <= cyc && pool[i].status != S_ABORT &&
+              (q_aborting[jd[pool[i].id].q] || chan_reset[jd[pool[i].id].chan])) begin
+            pool[i].status = S_ABORT;
+            pool[i].meta_dbl = 1'b0;
+            jd[pool[i].id].discards++;
+          end
+        end
+      end
       for (int i = 0; i < pool.size(); i++) begin
         if (pool[i].t_release <= cyc) begin
           if (pool[i].port == 0 && !wd_busy) begin
@@ -1059,13 +1094,21 @@ module tb_jobq;
         end
         if (!status_ok(id, st, jd[id].status, 1'b1))
           fail_msg($sformatf("tag %0d: status %0d, events give %0d", tag, st, jd[id].status));
-        if (fail != exp_fail || dbl != jd[id].dbl || rec != jd[id].rec || rbl != jd[id].rbl ||
-            bits != jd[id].bits || maxb != jd[id].maxb)
-          fail_msg($sformatf("tag %0d: fail %h/%h dbl %h/%h rec %h/%h rebuilt %h/%h bits %0d/%0d max %0d/%0d",
-                             tag, fail, exp_fail, dbl, jd[id].dbl, rec, jd[id].rec, rbl, jd[id].rbl,
-                             bits, jd[id].bits, maxb, jd[id].maxb));
+        if (fail != exp_fail) fail_msg($sformatf("tag %0d: FAIL %h, expected %h", tag, fail, exp_fail));
+        if (dbl != jd[id].dbl) fail_msg($sformatf("tag %0d: META_DBL %h, expected %h", tag, dbl, jd[id].dbl));
+        if (rec != jd[id].rec) fail_msg($sformatf("tag %0d: RECOVERED %h, expected %h", tag, rec, jd[id].rec));
+        if (rbl != jd[id].rbl) fail_msg($sformatf("tag %0d: REBUILT %h, expected %h", tag, rbl, jd[id].rbl));
+        if (bits != jd[id].bits) fail_msg($sformatf("tag %0d: BITS %0d, expected %0d", tag, bits, jd[id].bits));
+        if (maxb != jd[id].maxb)
+          fail_msg($sformatf("tag %0d: MAX_BITS %0d, expected %0d", tag, maxb, jd[id].maxb));
       end
     end
+    jd[id].got_status = st;
+    jd[id].got_fail = fail;
+    jd[id].got_rec = rec;
+    jd[id].got_rbl = rbl;
+    jd[id].got_bits = bits;
+    jd[id].got_maxb = maxb;
     if (jd[id].completed) fail_msg($sformatf("tag %0d completed twice", jd[id].tag));
     jd[id].completed = 1'b1;
   endfunction

@@ -624,6 +624,116 @@ task automatic t_parkrand();
   if (park_seen < 10) fail_msg($sformatf("only %0d jobs parked", park_seen));
 endtask
 
+// OUTCOME OF UNDELIVERED SECTORS
+// Sectors with RECOVERED or REBUILT set end with a write error, as
+// uncorrectable or timed out, or are dropped by an abort or a channel
+// reset. Only delivered sectors keep the bits, and every sector's count still
+// goes into BITS and MAX_BITS.
+function automatic void plan_sector(int id, int rel, int status, bit recovered, bit rebuilt, int bits);
+  sev_t p;
+  p = '{default: 0};
+  p.status = status;
+  p.recovered = recovered;
+  p.rebuilt = rebuilt;
+  p.bits = bits;
+  sect_plan[id * 32 + rel] = p;
+endfunction
+
+function automatic void expect_outcome(int id, string what, int status, bit [31:0] fail, bit [31:0] rec,
+                                       bit [31:0] rbl, int bits, int maxb);
+  if (!jd[id].completed) begin
+    fail_msg($sformatf("%s: tag %0d has no completion", what, jd[id].tag));
+    return;
+  end
+  if (jd[id].got_status != status)
+    fail_msg($sformatf("%s: status %0d, expected %0d", what, jd[id].got_status, status));
+  if (jd[id].got_fail != fail) fail_msg($sformatf("%s: FAIL %h, expected %h", what, jd[id].got_fail, fail));
+  if (jd[id].got_rec != rec) fail_msg($sformatf("%s: RECOVERED %h, expected %h", what, jd[id].got_rec, rec));
+  if (jd[id].got_rbl != rbl) fail_msg($sformatf("%s: REBUILT %h, expected %h", what, jd[id].got_rbl, rbl));
+  if (jd[id].got_bits != bits) fail_msg($sformatf("%s: BITS %0d, expected %0d", what, jd[id].got_bits, bits));
+  if (jd[id].got_maxb != maxb)
+    fail_msg($sformatf("%s: MAX_BITS %0d, expected %0d", what, jd[id].got_maxb, maxb));
+endfunction
+
+// Twelve sectors, each recovered, rebuilt or both, whose ends the writer
+// holds back long enough for the cancel to drop them.
+task automatic cancelled_job(int q, int chan, int die, bit by_reset, output int id);
+  int bits;
+  int maxb;
+  longint t0;
+  die_hold[chan][die] = 1'b1;
+  submit(q, K_VALID, chan, die, 12, id);
+  for (int r = 0; r < 12; r++) plan_sector(id, r, S_OK, r % 3 != 1, r % 3 != 0, 3 * r + 1);
+  die_hold[chan][die] = 1'b0;
+  while (die_next[chan][die] < 6 || die_id[chan][die] != id) @(posedge clk);
+  if (by_reset) begin
+    chan_reset[chan] <= 1'b1;
+    m_cr_on[chan] = cyc;
+  end else begin
+    abort_queue(q);
+  end
+  t0 = cyc;
+  while (!jd[id].completed && cyc - t0 < 5000) @(posedge clk);
+  if (by_reset) begin
+    chan_reset[chan] <= 1'b0;
+    m_cr_off[chan] = cyc;
+  end
+  bits = 0;
+  maxb = 0;
+  for (int r = 0; r < 12; r++) begin
+    if (jd[id].ends[r]) begin
+      bits += 3 * r + 1;
+      maxb = smax(maxb, 3 * r + 1);
+    end
+  end
+  if (jd[id].ends == 0 || jd[id].discards != popc(jd[id].ends))
+    fail_msg($sformatf("%s setup: %0d sector ends, %0d of them dropped, expected every one dropped",
+                       by_reset ? "channel reset" : "abort", popc(jd[id].ends), jd[id].discards));
+  expect_outcome(id, by_reset ? "sectors dropped by a channel reset" : "sectors dropped by an abort",
+                 by_reset ? S_CR : S_ABORT, mask_of(12), '0, '0, bits, maxb);
+endtask
+
+task automatic t_outcome();
+  int id;
+  sect_cycles_min = 20;
+  sect_cycles_max = 30;
+  bad_sector_pct = 0;
+  setup_queue(0, 16, 16, 1, 8);
+  setup_queue(1, 16, 16, 1, 8);
+  setup_queue(2, 16, 16, 1, 8);
+  for (int q = 0; q < 3; q++) enable_queue(q);
+
+  // Delivered, write errors and other failures in one job
+  die_hold[0][0] = 1'b1;
+  submit(0, K_VALID, 0, 0, 8, id);
+  plan_sector(id, 0, S_OK, 1, 0, 5);
+  plan_sector(id, 1, S_AXI, 1, 0, 7);
+  plan_sector(id, 2, S_AXI, 1, 1, 0);
+  plan_sector(id, 3, S_OK, 1, 1, 0);
+  plan_sector(id, 4, S_UNC, 1, 0, 0);
+  plan_sector(id, 5, S_MBX, 1, 1, 0);
+  plan_sector(id, 6, S_AXI, 1, 0, 40);
+  plan_sector(id, 7, S_OK, 0, 0, 3);
+  die_hold[0][0] = 1'b0;
+  wait_done(8'h01);
+  expect_outcome(id, "write errors", S_AXI, 32'h76, 32'h09, 32'h08, 55, 40);
+  check_rings(0);
+
+  // Drops by an abort and by a channel reset
+  discard_cancelled = 1'b1;
+  release_extra = 600;
+  cancelled_job(1, 1, 2, 1'b0, id);
+  while (qstat[1].state != QS_DISABLED) @(posedge clk);
+  mark_unfetched(1);
+  cancelled_job(2, 2, 1, 1'b1, id);
+  release_extra = 0;
+  discard_cancelled = 1'b0;
+  wait_done(8'h07);
+  check_rings(1);
+  check_rings(2);
+  check_idle();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":       t_basic();
@@ -645,6 +755,7 @@ task automatic run_test(string name);
     "parkkill":    t_parkkill(1'b0);
     "parkkill_cr": t_parkkill(1'b1);
     "parkrand":    t_parkrand();
+    "outcome":     t_outcome();
     default:       fail_msg($sformatf("unknown test %s", name));
   endcase
 endtask
