@@ -201,6 +201,9 @@ module ilc_csr_queue
   a_start_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(q_start_r | q_abort_r))
   else $error("ilc_csr_queue: start or abort pulsed for two queues at once");
+  a_start_with_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (q_start_r & q_abort_r) == '0)
+  else $error("ilc_csr_queue: start and abort pulsed for one queue at once");
 `endif
 
 endmodule
