@@ -17,8 +17,9 @@ With --coverage DIR the Verilator builds count line, branch and covergroup
 coverage, and the first-seed run of each test writes DIR/NAME.SEED.dat. The
 further seeds write none, so the figures do not depend on the machine.
 A failed run that dv/known_failures.txt lists for its simulator and seed,
-and whose every error message matches the listed pattern, is reported as a
-known failure and does not fail the run. Every other failure of a listed
+and whose every error message matches the listed pattern (and, where the
+entry gives a bound, carries a figure within it), is reported as a known
+failure and does not fail the run. Every other failure of a listed
 test fails the run, and so does a listed run that passes. --known-check
 runs the listed tests at their listed seeds and prints how each run ended.
 The simulator command comes from the environment (SIM_BATCH), which the
@@ -55,7 +56,11 @@ KNOWN = os.path.join(ROOT, "dv", "known_failures.txt")
 # Verilator runs of listed tests go on past their first error, to the same
 # limit as the simulator's runs, so that every check of the run is judged.
 ERROR_LIMIT = 20
-KNOWN_RE = re.compile(r'^(\S+)\s+(p|v|pv)\s+(\d+(?:,\d+)*)\s+"(.+?)"\s+#\s*(\S.*)$')
+KNOWN_RE = re.compile(r'^(\S+)\s+(p|v|pv)\s+(\d+(?:,\d+)*)\s+"(.+?)"(?:\s+([<>=!]\S*)\s+(\S+))?\s+#\s*(\S.*)$')
+BOUND_RE = re.compile(r"^\d+(?:\.\d+)?$")
+# The only capture groups a bounded pattern may hold, so that every figure
+# it captures reads as a number
+FIGURE_GROUPS = (r"(\d+)", r"(\d+\.\d+)")
 ERROR_RE = re.compile(r"^(?:\[\d+\]\s*)?%?(?:error|fatal)\b[^:]*:\s*(.*)$", re.I)
 TOOL_ERROR_RE = re.compile(r"^\S+:\s*(?:error|fatal)\s*:\s*(.*)$", re.I)
 WHERE_RE = re.compile(r"^\S+:\d+:\s*(?:Assertion failed in \S+:\s+)?")
@@ -121,11 +126,21 @@ def read_known(tests):
         found = KNOWN_RE.match(line)
         if not found:
             sys.exit(f"{where}: cannot parse '{line}'")
-        name, sims, seeds, pattern, reason = found.groups()
+        name, sims, seeds, pattern, compare, limit, reason = found.groups()
         try:
             regex = re.compile(pattern)
         except re.error as err:
             sys.exit(f"{where}: bad pattern '{pattern}': {err}")
+        bound = None
+        if compare is not None:
+            if compare not in (">=", "<=") or not BOUND_RE.match(limit):
+                sys.exit(f"{where}: bad bound '{compare} {limit}', not >= or <= and a number")
+            if regex.groups != 1 or sum(pattern.count(g) for g in FIGURE_GROUPS) != 1:
+                sys.exit(f"{where}: a bound needs exactly one capture group, {' or '.join(FIGURE_GROUPS)}, "
+                         f"in '{pattern}'")
+            bound = (compare, float(limit))
+        elif regex.groups:
+            sys.exit(f"{where}: pattern '{pattern}' has a capture group but no bound")
         # A pattern that matches an empty or one-character message matches
         # almost any message, so it would excuse any failure.
         if any(regex.search(probe) for probe in ("", "x", "0", " ")):
@@ -137,7 +152,7 @@ def read_known(tests):
                     sys.exit(f"{where}: no test list has {name} in {sim} with seed {seed}")
                 if key in entries:
                     sys.exit(f"{where}: {name} {sim} seed {seed} is listed twice")
-                entries[key] = dict(pattern=regex, reason=reason)
+                entries[key] = dict(pattern=regex, bound=bound, reason=reason)
     return entries
 
 
@@ -162,6 +177,20 @@ def error_messages(log):
     return messages
 
 
+def matches(entry, message):
+    """Whether a message matches the entry: its pattern, and its bound on
+    the figure that the pattern captures."""
+    found = entry["pattern"].search(message)
+    if not found or entry["bound"] is None:
+        return found is not None
+    # A group left out of the match by an alternative carries no figure.
+    if found.group(1) is None:
+        return False
+    compare, limit = entry["bound"]
+    figure = float(found.group(1))
+    return figure >= limit if compare == ">=" else figure <= limit
+
+
 def judge_known(entry, ok, why, ordinary, log):
     """How a listed run ended: passed, as listed or otherwise, with the
     messages of its failure. A run that did not end by its own exit status
@@ -170,7 +199,7 @@ def judge_known(entry, ok, why, ordinary, log):
     if ok:
         return "passed", []
     messages = error_messages(log) + ([] if ordinary else [why])
-    if entry and messages and all(entry["pattern"].search(m) for m in messages):
+    if entry and messages and all(matches(entry, m) for m in messages):
         return "as listed", messages
     return "otherwise", messages
 
@@ -628,7 +657,7 @@ def main():
                 print(f"FAIL {run} {max(secs, 0.0):.0f}s: known failure no longer occurs: remove it from the list",
                       flush=True)
             elif entry:
-                odd = [m for m in messages if not entry["pattern"].search(m)]
+                odd = [m for m in messages if not matches(entry, m)]
                 note = f"not the listed one: {odd[0][:200]}" if odd else "no error message in its log"
                 print(f"FAIL {run}: {why}; a listed test, but {note}", flush=True)
             else:
