@@ -848,9 +848,16 @@ package ilc_tb_test_pkg;
       end
       verdict = (worst >= 95.0 && overruns == 0) ? "MET" : "MISSED";
       $display("TARGET bus_use_pct %0.1f 95 %s", worst, verdict);
-      if (verdict != "MET") tb_error("bus use target missed");
+      bususe_errors(worst);
       wait_done(600_000);
     endtask
+
+    function automatic void bususe_errors(real worst);
+      if (worst < 95.0) tb_error($sformatf("bus use %0.1f%% below 95%%", worst));
+      for (int c = 0; c < 4; c++)
+        if (phys[c].overruns != 0)
+          tb_error($sformatf("PHY overrun on channel %0d: %0d", c, phys[c].overruns));
+    endfunction
 
     // Bus cycles of a DOUT step, in beats of 3, 3 and 2 bytes as the PHY model sends them.
     function automatic int dout_cycles(int nbytes);
@@ -936,7 +943,7 @@ package ilc_tb_test_pkg;
                variant, bound);
       verdict = (worst >= 95.0 && overruns == 0) ? "MET" : "MISSED";
       $display("TARGET %s %0.1f 95 %s", name, worst, verdict);
-      if (verdict != "MET") tb_error("bus use target missed");
+      bususe_errors(worst);
       wait_done(600_000);
     endtask
 

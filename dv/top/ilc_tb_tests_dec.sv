@@ -1151,7 +1151,13 @@ package ilc_tb_dec_pkg;
       note = saturated ? "" : ", not every queue saturated";
       $display("TARGET dec_grant_weight_error_pct %0.2f 5 %s (%0d queues, %0d whole 4,096-grant windows%s)",
                worst, verdict, nq, (span - warmup) / 4096, note);
-      if (verdict != "MET") tb_error("grant target missed");
+      if (span < warmup + 4096 * windows)
+        tb_error($sformatf("%0d whole windows, %0d needed", (span - warmup) / 4096, windows));
+      if (worst > 5.0) tb_error($sformatf("grant error %0.2f%% above 5%%", worst));
+      for (int q = 0; q < nq; q++)
+        if (100 * pending[q] < 99 * (span - warmup))
+          tb_error($sformatf("queue %0d saturated at %0.1f%% of grants, 99%% needed", q,
+                             100.0 * pending[q] / (span - warmup)));
     endtask
 
     task automatic run_test(string name);

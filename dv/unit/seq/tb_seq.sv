@@ -2098,7 +2098,8 @@ module tb_seq;
       if (check_target > 0) begin
         $display("TARGET seq_bus_use %0.1f%% %0d%% %s", bus_use, check_target,
                  bus_use >= real'(check_target) ? "MET" : "MISSED");
-        if (bus_use < real'(check_target)) fail($sformatf("bus use below %0d%%", check_target));
+        if (bus_use < real'(check_target))
+          fail($sformatf("bus use %0.1f%% below %0d%%", bus_use, check_target));
       end else begin
         $display("bus use %0.1f%%", bus_use);
       end
