@@ -29,7 +29,7 @@ INIT_OFFSET ?=
 
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH SIM_LINT
 
-.PHONY: all ci ci-build ci-test ci-mutants lint lint-verilator lint-slang elab test test-full test-list test-unit test-top coverage formal model-check model-check-vectors model-vectors mutants planted clean
+.PHONY: all ci ci-build ci-test ci-mutants lint lint-verilator lint-slang elab test test-full test-list known-check test-unit test-top coverage formal model-check model-check-vectors model-vectors mutants planted clean
 
 all: lint elab test
 
@@ -91,6 +91,10 @@ elab:
 
 test:
 	python3 dv/regress.py --jobs $(JOBS) --build $(BUILD)/regress --times $(BUILD)/regress/times.txt $(if $(FILTER),--filter '$(FILTER)') $(SEED_OPT) $(COV_OPT) $(if $(FULL),--full) $(if $(INIT_OFFSET),--init-offset $(INIT_OFFSET))
+
+# The runs of dv/known_failures.txt at their listed seeds, and how each ended
+known-check:
+	python3 dv/regress.py --known-check --jobs $(JOBS) --build $(BUILD)/regress
 
 # Every seed, and every test at its listed length in both simulators
 test-full:
