@@ -1,8 +1,9 @@
 # BLOCKS
 # Units of up to 40,000 cells after synthesis are laid out whole: the
-# syndrome unit, one sequencer channel, the writer, the register block and
-# the XOR rebuild unit (6,436 cells).
-# The job manager (63,920 cells), the soft lanes (48,212), the mailbox
+# syndrome unit, the writer, the register block and the XOR rebuild unit
+# (6,436 cells).
+# One sequencer channel (42,159 cells with the rebuild's side and the lease),
+# the job manager (63,920 cells), the soft lanes (48,212), the mailbox
 # (49,795), the recovery controller (109,907), the buffer (123,198) and the
 # pool (373,108) have no size parameter that brings them below that, so they
 # are laid out as their sub-units. The Berlekamp-Massey engine (70,823 cells
@@ -11,7 +12,9 @@
 # a bank with 2 of them reserved (35,245 with the reserved cap). About 21,000
 # of its cells do not scale with the slots, so 48 slots with 3 reserved a
 # bank still gave 45,484.
-ILC_BLOCKS = ilc_synd ilc_seq ilc_wr ilc_csr \
+ILC_BLOCKS = ilc_synd ilc_wr ilc_csr \
+             ilc_seq_die ilc_seq_eng ilc_seq_sched ilc_seq_xor ilc_seq_alloc \
+             ilc_seq_lease ilc_seq_strm ilc_seq_out ilc_seq_col \
              ilc_chien_fix ilc_chien_rc \
              ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
              ilc_soft_pick ilc_soft_lane \
@@ -49,9 +52,11 @@ ilc_jobq_cpl.CORE_UTILIZATION   = 30
 ilc_chien.CORE_UTILIZATION      = 30
 
 # Pin-bound blocks, sized for every port on its own track. Chase has 10,477
-# pins, which at 20% fit its edge only with M6 and M7 added.
+# pins, which at 20% fit its edge only with M6 and M7 added. The sequencer's
+# scheduler has 2,300 pins against 1,379 cells, too many for its edge at 30%.
 ilc_mbx_share.CORE_UTILIZATION = 20
 ilc_rcv_rr.CORE_UTILIZATION    = 5
+ilc_seq_sched.CORE_UTILIZATION = 20
 ilc_chase.CORE_UTILIZATION     = 20
 ilc_chase.IO_PLACER_H          = M4 M6
 ilc_chase.IO_PLACER_V          = M5 M7
