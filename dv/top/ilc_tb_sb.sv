@@ -183,6 +183,7 @@ package ilc_tb_sb_pkg;
     bit [31:0] cpl_mask[8][int];
 
     wr_burst outstanding[$];
+    wr_burst error_bursts[$];    // bursts answered with an error, in response order
     int write_serial;
 
     // MAILBOX STATE
@@ -299,6 +300,7 @@ package ilc_tb_sb_pkg;
       foreach (all[i]) release_job(all[i]);
       owner.delete();
       outstanding.delete();
+      error_bursts.delete();
       xor_share = 1;
       xor_groups = '{default: 0};
       for (int q = 0; q < 8; q++) begin
@@ -416,6 +418,7 @@ package ilc_tb_sb_pkg;
           break;
         end
       end
+      if (error) error_bursts.push_back(b);
       q = cq_queue_of(b.addr);
       if (q < 0) return;
       for (int unsigned a = b.addr & ~32'h1F; a < (b.addr & ~32'hF) + 16 * (b.len + 1); a += 32) begin
@@ -956,13 +959,13 @@ package ilc_tb_sb_pkg;
               meta_read = found[f];
           end
           checked_sectors++;
-          if (!mode_recovers(j.mode) || j.write_error[i]) begin
+          if (!mode_recovers(j.mode)) begin
             if (data_read != null) check_offsets(j, k, data_read, 0, 0);
             else if (meta_read != null) check_offsets(j, k, meta_read, 0, 0);
           end
 
           // Recovering modes: every read of the sector goes to the model
-          if (mode_recovers(j.mode) && !j.write_error[i]) begin
+          if (mode_recovers(j.mode)) begin
             int n;
             int result;
             bit rcv;
@@ -971,6 +974,17 @@ package ilc_tb_sb_pkg;
                                  expect_meta[i][1], dbl);
             if (result != 2 && age_start != 0)
               age_note(j, i, age_start, age_rcv, age_mbx, result == 0);
+            if (j.write_error[i]) begin
+              // Not delivered, but its corrections still count
+              fail_bits[i] = 1;
+              dbl_free[i] = 1;
+              if (status < ST_AXI_ERROR) status = ST_AXI_ERROR;
+              if (result == 0) begin
+                bits += n;
+                if (n > max_bits) max_bits = n;
+              end
+              continue;
+            end
             if (result == 0) begin
               delivered[i] = 1;
               recovered[i] = rcv;
@@ -1003,6 +1017,15 @@ package ilc_tb_sb_pkg;
             fail_bits[i] = 1;
             if (status < ST_AXI_ERROR) status = ST_AXI_ERROR;
             dbl_free[i] = 1;
+            if (j.kind() == 0 && data_read != null) begin
+              int n;
+              byte unsigned ignored[];
+              decode_raw(j, k, data_read, n, ignored);
+              if (n > 0) begin
+                bits += n;
+                if (n > max_bits) max_bits = n;
+              end
+            end
             continue;
           end
 
