@@ -641,7 +641,7 @@ package ilc_tb_rcv_pkg;
     // ABORT AND CHANNEL RESET IN RECOVERY
     // The victim's sectors fail every step (three retry rows, three soft reads, Chase at L = 4),
     // so that the cut lands in the step named. Queue 0 runs checked traffic meanwhile.
-    task automatic abort_and_wait(int q);
+    task automatic abort_and_wait(int q, longint unsigned bound = 200_000, string name = "");
       int unsigned v;
       longint unsigned start;
       reg_write(q_reg(q, Q_CTRL), 3);
@@ -650,7 +650,8 @@ package ilc_tb_rcv_pkg;
         // Leave the register port to the completion collector between polls.
         tick(16);
         reg_read(q_reg(q, Q_STATE), v);
-        if (cycle - start > 200_000) $fatal(1, "queue %0d stays ABORTING", q);
+        if (cycle - start > bound)
+          $fatal(1, "%s%squeue %0d stays ABORTING", name, name == "" ? "" : ": ", q);
       end while (v != 0);
     endtask
 

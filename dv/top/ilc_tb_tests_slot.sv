@@ -244,15 +244,7 @@ package ilc_tb_slot_pkg;
     endfunction
 
     task automatic abort_waiting(string name, int q);
-      int unsigned v;
-      longint unsigned start;
-      reg_write(q_reg(q, Q_CTRL), 3);
-      start = cycle;
-      do begin
-        tick(16);
-        reg_read(q_reg(q, Q_STATE), v);
-        if (cycle - start > 50_000) $fatal(1, "%s: queue %0d stays ABORTING", name, q);
-      end while (v != 0);
+      abort_and_wait(q, 50_000, name);
       wait_queue_done(q, 20_000);
       foreach (waiting[i]) expect_status(waiting[i], ST_ABORTED, $sformatf("%s: queue %0d", name, q));
       $display("%0d: %s: queue %0d aborted, %0d jobs ended", cycle, name, q, waiting.size());
