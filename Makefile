@@ -24,7 +24,7 @@ SEEDS    ?= first
 SEED_OPT  = --seeds $(SEEDS)
 
 # INIT_OFFSET=N moves Verilator's random start state by N from the run's
-# seed, for a second start state on the same stimulus.
+# seed, with the test's own seed unchanged.
 INIT_OFFSET ?=
 
 export SIM_CMD SIM_SEED SIM_TOP SIM_RANDINIT SIM_BATCH SIM_LINT
