@@ -718,7 +718,7 @@ which need not be ring order of their descriptors.
      - ``META_DBL``, bit i set for a double metadata error in sector ``FIRST`` + i
    * - 4
      - [15:0]
-     - ``BITS``, BCH bit errors corrected or, for scrub, found, over the job (metadata corrections are not counted, and a corrected sector whose host write had an error response still counts here and in ``MAX_BITS``)
+     - ``BITS``, BCH bit errors corrected or, for scrub, found, over the job (metadata corrections are not counted, and a corrected sector whose host write had an error response still counts here and in ``MAX_BITS``; whether a sector discarded by an abort or a channel reset counts is free)
    * - 4
      - [23:16]
      - ``MAX_BITS``, the largest count in one sector
