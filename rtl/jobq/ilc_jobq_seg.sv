@@ -43,8 +43,9 @@ module ilc_jobq_seg
   localparam int HALF_W = AXI_DW / 2;
   localparam int REM_W = SEGLEN_W + 1;
   localparam int PAST_W = 11;                        // offsets below one 1 KiB sector
-  localparam int SKIP_DEPTH = 2;
+  localparam int SKIP_DEPTH = 4;                       // as deep as the fetch unit's list queue
   localparam int SKIP_CNT_W = $clog2(SKIP_DEPTH + 1);
+  localparam int ORDER_W = JOB_W + 1;                  // list jobs in flight, at most NUM_JOBS
   localparam int SUM_W = COUNT_W + 10;                 // job bytes, below 2^SUM_W
 
   // LIST STATE
@@ -84,7 +85,9 @@ module ilc_jobq_seg
   logic                        take;
   logic                        ent_pop;
   logic                        beat_done;
-  logic                        walk_done;
+  logic                        walk_done;            // walk result ready
+  logic                        walk_out;             // and handed on
+  seg_res_e                    walk_res;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HALF_W-1:0]           entry;                // length dword bits [31:24] are ignored
   /* verilator lint_on UNUSEDSIGNAL */
@@ -100,7 +103,10 @@ module ilc_jobq_seg
   logic                        skip_pop;
   logic                        skip_empty;
   logic [JOB_W-1:0]            skip_job;
+  logic [ORDER_W-1:0]          skip_after;           // list jobs admitted before the head
   logic [SKIP_CNT_W-1:0]       skip_count;
+  logic [ORDER_W-1:0]          lists_in_r;           // list jobs admitted
+  logic [ORDER_W-1:0]          lists_out_r;          // list results handed on
 
   // TABLE PORTS
   logic                        seg_we_r;
@@ -156,7 +162,7 @@ module ilc_jobq_seg
       if (beat_done && i_sbeat_last && i_sbeat_tag.last) all_in_r <= 1'b1;
       if (ent_pop) ent_valid_r <= 1'b0;
       if (take) ent_valid_r <= 1'b1;
-      if (walk_done) begin
+      if (walk_out) begin
         act_r <= 1'b0;
         ent_valid_r <= 1'b0;
       end
@@ -242,43 +248,62 @@ module ilc_jobq_seg
   end
 
   // RESULTS
-  // Metadata-only jobs read no list and report a clean one in order behind
-  // the walk.
+  // Results leave in admission order. A metadata-only job reads no list and
+  // reports a clean one. It is queued with the count of list jobs admitted
+  // before it and leaves once as many list results have left, ahead of a walk
+  // that ends in that cycle. The walk then holds its end, whose result no
+  // longer changes. The counts wrap, and they never differ by more than
+  // NUM_JOBS because every list job holds a table entry until its result.
   assign skip_push = i_meta_we && i_meta_only;
-  assign skip_pop = !walk_done && !skip_empty;
+  assign skip_pop = !skip_empty && (skip_after == lists_out_r);
+  assign walk_out = walk_done && !skip_pop;
   assign o_skip_full = (32'(skip_count) + 32'(skip_push)) >= SKIP_DEPTH;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lists_in_r <= '0;
+      lists_out_r <= '0;
+    end else begin
+      if (i_meta_we && !i_meta_only) lists_in_r <= lists_in_r + ORDER_W'(1);
+      if (walk_out) lists_out_r <= lists_out_r + ORDER_W'(1);
+    end
+  end
+
   ilc_fifo #(
-    .WIDTH (JOB_W),
+    .WIDTH (ORDER_W + JOB_W),
     .DEPTH (SKIP_DEPTH)
   ) u_skipq (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
     .i_push  (skip_push),
-    .i_data  (i_meta_job),
+    .i_data  ({lists_in_r, i_meta_job}),
     /* verilator lint_off PINCONNECTEMPTY */
     .o_full  (),
     /* verilator lint_on PINCONNECTEMPTY */
     .i_pop   (skip_pop),
-    .o_data  (skip_job),
+    .o_data  ({skip_after, skip_job}),
     .o_empty (skip_empty),
     .o_count (skip_count)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_done_valid <= 1'b0;
-    else o_done_valid <= walk_done || !skip_empty;
+    else o_done_valid <= walk_out || skip_pop;
+  end
+
+  always_comb begin
+    if (read_err_r) walk_res = SR_AXI;
+    else if (zero_len_r || (!total_big_r && (total_r < job_bytes))) walk_res = SR_DESC;
+    else walk_res = SR_OK;
   end
 
   always_ff @(posedge i_clk) begin
-    if (walk_done) begin
-      o_done_job <= job_r;
-      if (read_err_r) o_done_res <= SR_AXI;
-      else if (zero_len_r || (!total_big_r && (total_r < job_bytes))) o_done_res <= SR_DESC;
-      else o_done_res <= SR_OK;
-    end else if (!skip_empty) begin
+    if (skip_pop) begin
       o_done_job <= skip_job;
       o_done_res <= SR_OK;
+    end else if (walk_done) begin
+      o_done_job <= job_r;
+      o_done_res <= walk_res;
     end
   end
 
@@ -404,6 +429,37 @@ module ilc_jobq_seg
   a_entries_in: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_done && !read_err_r |-> (next_seg_r == segs_r))
     else $error("ilc_jobq_seg: list ended with entries missing");
+  a_walk_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_done && !walk_out |=> walk_done && $stable(job_r) && $stable(walk_res))
+    else $error("ilc_jobq_seg: held walk end changed");
+  a_lists_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lists_in_r - lists_out_r) <= ORDER_W'(NUM_JOBS))
+    else $error("ilc_jobq_seg: more list jobs in flight than table entries");
+  a_skip_not_passed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !skip_empty |-> (skip_after - lists_out_r) <= (lists_in_r - lists_out_r))
+    else $error("ilc_jobq_seg: list results passed a waiting metadata-only job");
+
+  // Admission order of each job, against which the results are checked.
+  int unsigned adm_seq [NUM_JOBS];
+  int unsigned adm_next;
+  int unsigned done_next;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_next <= 0;
+      done_next <= 0;
+    end else begin
+      if (i_meta_we) begin
+        adm_seq[i_meta_job] <= adm_next;
+        adm_next <= adm_next + 1;
+      end
+      if (o_done_valid) done_next <= done_next + 1;
+    end
+  end
+
+  a_done_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done_valid |-> (adm_seq[o_done_job] == done_next) && (done_next < adm_next))
+    else $error("ilc_jobq_seg: result of job %0d left out of admission order", o_done_job);
 `endif
 
 endmodule
