@@ -245,6 +245,7 @@ module tb_jobq;
     int          parks;
     int          n_disp;
     longint      disp_cyc;
+    longint      adm_cyc;                           // taken into the table, -1 before
     bit [31:0]   ends;                              // sectors with a sector end taken
     int          discards;                          // of them, discarded by the fake writer
     int          got_status;                        // fields of the completion written
@@ -263,6 +264,7 @@ module tb_jobq;
   int          next_tag = 1;
   int          next_row = 1;
   int          next_park_at = -1;                   // park_at of the next descriptor built
+  int          next_ptype = -1;                     // page type of the next descriptor built, -1 at random
   bit [31:0]   list_ptr = 32'h0010_0000;
   bit [18:0]   mode_raw [NQ][NUM_PTYPES];
 
@@ -322,6 +324,7 @@ module tb_jobq;
     d.chan = (chan >= 0) ? chan : rnd(0, NC - 1);
     d.die = (die >= 0) ? die : rnd(0, ND - 1);
     d.ptype = rnd(0, NUM_PTYPES - 1);
+    if (next_ptype >= 0) d.ptype = next_ptype;
     d.row = 24'(next_row);
     next_row++;
     d.sbytes = mode_raw[q][d.ptype][0] ? 1024 : 512;
@@ -437,6 +440,7 @@ module tb_jobq;
     d.park_at = next_park_at;
     next_park_at = -1;
     d.submit_cyc = cyc;
+    d.adm_cyc = -1;
     d.finish_cyc = -1;
     d.job = -1;
     id = jd.size();
@@ -523,6 +527,27 @@ module tb_jobq;
         qcfg[q].cq_head <= qstat[q].cq_tail;
       end
     end
+  end
+
+  // DISPATCH ORDER
+  // The earliest job of id's queue and die that was rung before it and should
+  // still run first, or -1. Jobs that fail, are never fetched, or may have
+  // been cancelled by an abort or a channel reset are left out.
+  function automatic int first_waiting(int id);
+    for (int i = 0; i < id; i++) begin
+      if (jd[i].q == jd[id].q && jd[i].chan == jd[id].chan && jd[i].die == jd[id].die && !jd[i].dispatched &&
+          !jd[i].completed && !jd[i].skip && !jd[i].desc_err && !jd[i].seg_err && !jd[i].fetch_err &&
+          !(m_abort_cyc[jd[i].q] >= 0 && jd[i].submit_cyc < m_abort_cyc[jd[i].q]) &&
+          !(m_cr_on[jd[i].chan] >= 0 && (m_cr_off[jd[i].chan] < 0 || jd[i].submit_cyc < m_cr_off[jd[i].chan])))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  // Admission seen at the table's write, for the tests that time it.
+  always @(posedge clk) begin
+    if (rst_n && u_dut.adm_r && tag2id.exists(int'(u_dut.adm_desc_r.tag)))
+      jd[tag2id[int'(u_dut.adm_desc_r.tag)]].adm_cyc = cyc;
   end
 
   // FAKE SEQUENCERS
@@ -716,6 +741,13 @@ module tb_jobq;
             end
             if (jd[id].desc_err || jd[id].seg_err || jd[id].fetch_err)
               fail_msg($sformatf("failing descriptor tag %0d dispatched", jd[id].tag));
+            if (!jd[id].dispatched) begin
+              int early;
+              early = first_waiting(id);
+              if (early >= 0)
+                fail_msg($sformatf("tag %0d of queue %0d dispatched to channel %0d die %0d before earlier tag %0d",
+                                   jd[id].tag, jd[id].q, c, disp[c].die, jd[early].tag));
+            end
             if (jd[id].chan != c || jd[id].die != int'(disp[c].die) || jd[id].q != int'(disp[c].queue) ||
                 jd[id].ptype != int'(disp[c].ptype) || jd[id].first != int'(disp[c].first) ||
                 jd[id].count != int'(disp[c].count) || m != disp[c].mode)

@@ -19,6 +19,7 @@ module tb_jobq_mem
     bit [31:0] addr;
     int        len;
     longint    t_ready;
+    bit        slow;
   } burst_t;
 
   bit [31:0]   mem [int unsigned];
@@ -27,6 +28,8 @@ module tb_jobq_mem
   int unsigned slow_lo [$];
   int unsigned slow_hi [$];
   int          slow_cycles = 0;
+  longint      slow_ar_cyc = -1;                    // first slow read taken, kept until cleared
+  longint      slow_end_cyc = -1;                   // last beat of the last slow read
   int          lat_min = 4;
   int          lat_max = 30;
   int          ar_ready_pct = 70;
@@ -93,7 +96,11 @@ module tb_jobq_mem
         b.addr = i_araddr;
         b.len = int'(i_arlen) + 1;
         b.t_ready = cyc + rand_range(lat_min, lat_max);
-        if (in_ranges(i_araddr, slow_lo, slow_hi)) b.t_ready += slow_cycles;
+        b.slow = in_ranges(i_araddr, slow_lo, slow_hi);
+        if (b.slow) begin
+          b.t_ready += slow_cycles;
+          if (slow_ar_cyc < 0) slow_ar_cyc = cyc;
+        end
         if (bursts.size() > 0 && bursts[$].t_ready > b.t_ready) b.t_ready = bursts[$].t_ready;
         bursts.push_back(b);
         reads++;
@@ -104,6 +111,7 @@ module tb_jobq_mem
         o_rvalid <= 1'b0;
         beat++;
         if (o_rlast) begin
+          if (bursts[0].slow) slow_end_cyc = cyc;
           void'(bursts.pop_front());
           beat = 0;
         end

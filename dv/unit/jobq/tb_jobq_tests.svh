@@ -462,6 +462,92 @@ task automatic t_meta();
   check_idle();
 endtask
 
+// METADATA-ONLY JOBS BEHIND A LATE LIST
+// Queue 1 rings a normal job for channel 0 die 3 whose segment list is
+// answered 150 to 900 cycles late, then metadata-only jobs for the same die,
+// and from the second round a normal job behind them. The first of them is
+// admitted while the list is out, and every job must still be dispatched in
+// ring order. The last two rounds add queue 2's jobs on the die, rung once
+// that job is in, because a queue whose next descriptor is on the way keeps
+// WDRR's grant, and that descriptor would wait behind the late list.
+task automatic t_meta_order();
+  for (int q = 1; q <= 2; q++) begin
+    mode_raw[q][0][5:4] = 2'd0;
+    mode_raw[q][0][0] = 1'b0;
+    mode_raw[q][1][5:4] = 2'd2;
+    mode_raw[q][1][0] = 1'b0;
+    for (int p = 0; p < NUM_PTYPES; p++) mode_tab[q][p] = mode_t'(mode_raw[q][p]);
+  end
+  setup_queue(1, 16, 16, 1, 16);
+  setup_queue(2, 16, 16, 1, 16);
+  enable_queue(1);
+  enable_queue(2);
+
+  for (int r = 0; r < 4; r++) begin
+    int        ids [$];
+    int        id;
+    int        held;
+    int        n_meta;
+    longint    t0;
+    bit [31:0] lo;
+
+    // Late list, then the jobs behind it
+    u_mem.slow_cycles = rnd(150, 900);
+    u_mem.slow_ar_cyc = -1;
+    u_mem.slow_end_cyc = -1;
+    lo = {list_ptr[31:4], 4'd0};
+    u_mem.add_slow(lo, lo + 32'h2000);
+    next_ptype = 0;
+    submit(1, K_VALID, 0, 3, 0, id);
+    ids.push_back(id);
+    list_ptr = lo + 32'h2000;
+    n_meta = (r == 0) ? 2 : rnd(1, 4);
+    for (int k = 0; k < n_meta; k++) begin
+      next_ptype = 1;
+      submit(1, K_VALID, 0, 3, 0, id);
+      ids.push_back(id);
+    end
+    if (r > 0) begin
+      next_ptype = 0;
+      submit(1, K_VALID, 0, 3, 0, id);
+      ids.push_back(id);
+    end
+    if (r > 1) begin
+      t0 = cyc;
+      while (jd[ids[1]].adm_cyc < 0 && cyc - t0 < 2000) @(posedge clk);
+      for (int k = 0; k < 3; k++) begin
+        next_ptype = rnd(0, 1);
+        submit(2, K_VALID, 0, 3, 0, id);
+      end
+    end
+    wait_done(8'h06);
+    u_mem.clear_ranges();
+
+    // The late list held a metadata-only job, and the die saw ring order.
+    held = 0;
+    foreach (ids[k]) begin
+      if (jd[ids[k]].meta_only && jd[ids[k]].adm_cyc > jd[ids[0]].adm_cyc &&
+          jd[ids[k]].adm_cyc < u_mem.slow_end_cyc)
+        held++;
+    end
+    if (u_mem.slow_ar_cyc < 0 || held == 0)
+      fail_msg($sformatf({"round %0d: no metadata-only job admitted while the late list was out ",
+                          "(list job admitted at %0d, list read %0d to %0d)"},
+                         r, jd[ids[0]].adm_cyc, u_mem.slow_ar_cyc, u_mem.slow_end_cyc));
+    for (int k = 1; k < ids.size(); k++) begin
+      if (jd[ids[k]].disp_cyc <= jd[ids[k - 1]].disp_cyc)
+        fail_msg($sformatf("round %0d: ROW %0h dispatched at cycle %0d, before ROW %0h at cycle %0d", r,
+                           jd[ids[k]].row, jd[ids[k]].disp_cyc, jd[ids[k - 1]].row, jd[ids[k - 1]].disp_cyc));
+    end
+    $display("meta_order round %0d: %0d jobs of queue 1, list read %0d to %0d, %0d metadata-only jobs held", r,
+             ids.size(), u_mem.slow_ar_cyc, u_mem.slow_end_cyc, held);
+  end
+  next_ptype = -1;
+  check_rings(1);
+  check_rings(2);
+  check_idle();
+endtask
+
 // RANDOM TRAFFIC
 task automatic random_queue(int q, int n);
   int id;
@@ -750,6 +836,7 @@ task automatic run_test(string name);
     "review":      t_review(1'b0);
     "review_cr":   t_review(1'b1);
     "meta":        t_meta();
+    "meta_order":  t_meta_order();
     "random":      t_random();
     "park":        t_park();
     "parkkill":    t_parkkill(1'b0);
