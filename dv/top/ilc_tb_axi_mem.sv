@@ -110,13 +110,20 @@ module ilc_tb_axi_mem (
       // AR
       if (arvalid === 1'b1 && arready) begin
         rd_req_t r;
+        int slow;
         check_burst("AR", arid, araddr, arlen, arsize, arburst);
         if (!sb.read_allowed(araddr, int'(arlen) + 1))
           tb_error($sformatf("axi AR: read of %0d beats at %08h outside every ring and segment list",
                  arlen + 1, araddr));
         r.addr = araddr;
         r.len = arlen;
-        r.due = now + $urandom_range(axi_knobs.r_lat_max, axi_knobs.r_lat_min);
+        slow = axi_knobs.slow_read(araddr & ~32'hF, 16 * (int'(arlen) + 1));
+        if (slow >= 0)
+          r.due = now + $urandom_range(axi_knobs.slow_reads[slow].lat_max,
+                                       axi_knobs.slow_reads[slow].lat_min);
+        else
+          r.due = now + $urandom_range(axi_knobs.r_lat_max, axi_knobs.r_lat_min);
+        rd_log.on_ar(araddr, int'(arlen) + 1, now, slow >= 0);
         r.error = mem.is_error(araddr & ~32'hF, 16 * (int'(arlen) + 1), 0);
         rd_q.push_back(r);
         reads++;
@@ -126,6 +133,7 @@ module ilc_tb_axi_mem (
       if (rvalid && rready === 1'b1) begin
         rd_beat++;
         if (rlast) begin
+          rd_log.on_rlast(now);
           void'(rd_q.pop_front());
           rd_beat = 0;
         end

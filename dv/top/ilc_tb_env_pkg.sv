@@ -176,9 +176,95 @@ package ilc_tb_env_pkg;
       b_lat_max = lat_max;
       r_lat_max = lat_max < r_lat_min ? r_lat_min : lat_max;
     endfunction
+
+    // SLOW READS
+    // A read burst that touches one of these ranges is answered after a latency drawn from the
+    // range's own bounds. Later reads still wait behind it, because every read uses ID 0.
+    typedef struct {
+      int unsigned lo;
+      int unsigned hi;
+      int          lat_min;
+      int          lat_max;
+    } slow_range_t;
+    slow_range_t slow_reads[$];
+
+    function void add_slow_read(int unsigned lo, int unsigned hi, int lat_min, int lat_max);
+      slow_range_t r;
+      r.lo = lo;
+      r.hi = hi;
+      r.lat_min = lat_min;
+      r.lat_max = lat_max;
+      slow_reads.push_back(r);
+    endfunction
+
+    function void clear_slow_reads();
+      slow_reads.delete();
+    endfunction
+
+    // Index of the first slow range under a burst, or -1.
+    function int slow_read(int unsigned addr, int unsigned len);
+      foreach (slow_reads[i])
+        if (addr <= slow_reads[i].hi && addr + len - 1 >= slow_reads[i].lo) return i;
+      return -1;
+    endfunction
+
+    function int read_lat_limit();
+      int lat;
+      lat = r_lat_max;
+      foreach (slow_reads[i]) if (slow_reads[i].lat_max > lat) lat = slow_reads[i].lat_max;
+      return lat;
+    endfunction
   endclass
 
   axi_timing axi_knobs = new;
+
+  // MEMORY READ LOG
+  // Kept only while on is set: the AR and the last R beat of every read burst, in the memory
+  // slave's cycle count.
+  class axi_read_log;
+    typedef struct {
+      int unsigned     addr;
+      int              beats;
+      longint unsigned ar_cycle;
+      longint unsigned r_cycle;   // 0 until the last beat
+      bit              slow;
+    } read_t;
+    bit on;
+    read_t reads[$];
+    int answered;
+
+    function void clear();
+      reads.delete();
+      answered = 0;
+    endfunction
+
+    function void on_ar(int unsigned addr, int beats, longint unsigned now, bit slow);
+      read_t r;
+      if (!on) return;
+      r.addr = addr;
+      r.beats = beats;
+      r.ar_cycle = now;
+      r.r_cycle = 0;
+      r.slow = slow;
+      reads.push_back(r);
+    endfunction
+
+    function void on_rlast(longint unsigned now);
+      if (!on || answered >= reads.size()) return;
+      reads[answered].r_cycle = now;
+      answered++;
+    endfunction
+
+    // First logged read that covers addr, or -1.
+    function int find(int unsigned addr);
+      foreach (reads[i])
+        if (addr >= (reads[i].addr & ~32'hF) && addr < (reads[i].addr & ~32'hF) + 16 * reads[i].beats)
+          return i;
+      return -1;
+    endfunction
+  endclass
+
+  axi_read_log rd_log = new;
 
   // HOST MEMORY
   // Bit 8 of a byte marks that the block wrote it since the region was last armed.

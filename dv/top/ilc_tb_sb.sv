@@ -1244,7 +1244,7 @@ package ilc_tb_sb_pkg;
       read = 84 + t_feat + t_r + 2 * beats;
       k = mode_soft_base(j.mode) != 0 ? mode_soft_reads(j.mode) * read : read;
       if (axi_knobs.b_lat_max > k) k = axi_knobs.b_lat_max;
-      if (axi_knobs.r_lat_max > k) k = axi_knobs.r_lat_max;
+      if (axi_knobs.read_lat_limit() > k) k = axi_knobs.read_lat_limit();
       if (in_mbx && mbx_timeout > k) k = mbx_timeout;
       a.place = 2 * k + 7;
       a.base = (41 + 9 * mode_retries(j.mode)) * a.place;
