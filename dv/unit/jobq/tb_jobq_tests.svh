@@ -477,6 +477,57 @@ task automatic random_queue(int q, int n);
   end
 endtask
 
+// ROUND-ROBIN OVER QUEUES ON ONE DIE
+// Twelve jobs of queue 0 and twelve of queue 1 wait for die 0 of channel 0,
+// which is held until both lists are linked. Once it is free, the die must
+// take the two queues in turn.
+task automatic t_rrdie();
+  int    order [$];
+  string text;
+  int    run;
+  int    longest;
+  sect_cycles_min = 20;
+  sect_cycles_max = 20;
+  setup_queue(0, 32, 32, 1, 20);
+  setup_queue(1, 32, 32, 1, 20);
+  enable_queue(0);
+  enable_queue(1);
+  die_hold[0][0] = 1'b1;
+  fork
+    submit_n(0, 12, K_VALID, 0, 0, 4);
+    submit_n(1, 12, K_VALID, 0, 0, 4);
+  join
+  wait_cycles(2000);
+  die_hold[0][0] = 1'b0;
+  wait_done(8'h03);
+
+  // Jobs by dispatch cycle
+  foreach (jd[i]) begin
+    int k;
+    k = order.size();
+    order.push_back(i);
+    while (k > 0 && jd[order[k - 1]].disp_cyc > jd[i].disp_cyc) begin
+      order[k] = order[k - 1];
+      order[k - 1] = i;
+      k--;
+    end
+  end
+
+  text = "";
+  run = 0;
+  longest = 0;
+  for (int k = 0; k < order.size(); k++) begin
+    text = {text, $sformatf("%0d", jd[order[k]].q)};
+    run = (k > 0 && jd[order[k]].q == jd[order[k - 1]].q) ? run + 1 : 1;
+    if (run > longest) longest = run;
+  end
+  $display("rrdie: queues in dispatch order %s", text);
+  if (longest > 1) fail_msg($sformatf("queues 0 and 1 did not take turns on die 0: %s", text));
+  check_rings(0);
+  check_rings(1);
+  check_idle();
+endtask
+
 task automatic t_random();
   nand_timeout_pct = 10;
   for (int q = 0; q < NQ; q++) begin
@@ -755,6 +806,7 @@ task automatic run_test(string name);
     "parkkill":    t_parkkill(1'b0);
     "parkkill_cr": t_parkkill(1'b1);
     "parkrand":    t_parkrand();
+    "rrdie":       t_rrdie();
     "outcome":     t_outcome();
     default:       fail_msg($sformatf("unknown test %s", name));
   endcase
