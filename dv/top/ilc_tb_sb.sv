@@ -5,6 +5,7 @@ package ilc_tb_sb_pkg;
   import ilc_tb_env_pkg::*;
   import ilc_tb_cover_pkg::cov;
   import ilc_tb_nand_pkg::dies;
+  import ilc_tb_order_pkg::order;
 
   // MAILBOX MODEL
   import "DPI-C" function int ilc_m_rcv_sector_mbx(input int mode, input int chase_share,
@@ -246,6 +247,7 @@ package ilc_tb_sb_pkg;
       j.xor_groups = xor_groups;
       jobs[j.id] = j;
       open_q[j.queue].push_back(j);
+      order.submitted(j.id, j.queue, j.sq_index, j.chan, j.die, j.row, j.kind());
       if (j.desc_error || j.fetch_error || j.seglist_error) return;
       if (j.kind() == 0) begin
         for (int unsigned o = 0; o < j.count * j.s_bytes(); o++) claim(j.host_addr(o), j.id);
@@ -263,6 +265,7 @@ package ilc_tb_sb_pkg;
     endfunction
 
     function void release_job(tb_job j);
+      order.ended(j.id);
       if (j.kind() == 0 && !(j.desc_error || j.fetch_error || j.seglist_error)) begin
         for (int unsigned o = 0; o < j.count * j.s_bytes(); o++) begin
           int unsigned a;
@@ -298,6 +301,7 @@ package ilc_tb_sb_pkg;
       tb_job all[$];
       foreach (jobs[id]) all.push_back(jobs[id]);
       foreach (all[i]) release_job(all[i]);
+      order.block_reset();
       owner.delete();
       outstanding.delete();
       error_bursts.delete();
@@ -591,6 +595,7 @@ package ilc_tb_sb_pkg;
     function void xor_register_write(int unsigned addr, int unsigned data);
       if (addr == R_XOR_SHARE) xor_share = data[4:0] > 16 ? 16 : data[4:0];
       if (addr >= R_XOR_GROUP && addr < R_XOR_GROUP + 16) xor_groups[(addr - R_XOR_GROUP) / 4] = data;
+      order.xor_register_write(addr, data);
     endfunction
 
     // First whole read of every member at the target's row and sector since the job began,

@@ -7,6 +7,7 @@ dv/top/ilc_tb_dpi_pkg.sv
 dv/top/ilc_tb_env_pkg.sv
 dv/top/ilc_tb_cover_pkg.sv
 dv/top/ilc_tb_nand.sv
+dv/top/ilc_tb_order.sv
 dv/top/ilc_tb_sb.sv
 dv/top/ilc_tb_phy.sv
 dv/top/ilc_tb_axi_mem.sv

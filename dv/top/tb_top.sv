@@ -267,6 +267,9 @@ module tb;
   end
 `endif
 
+  // DISPATCH ORDER MONITOR
+  always @(posedge clk) ilc_tb_order_pkg::order.poll();
+
 `ifdef ILC_TB_XOR_SVA
   // BANK LEASE MONITOR
   ilc_tb_lease_mon u_lease (
@@ -309,6 +312,7 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean1";
     if ($value$plusargs("max_cycles=%d", max_cycles)) ;
+    if ($test$plusargs("no_order_check")) ilc_tb_order_pkg::order.on = 0;
     void'($urandom(seed));
     ilc_m_nand_init(seed);
     make_dies();
@@ -382,6 +386,7 @@ module tb;
     if (sb.open_jobs() != 0) tb_error($sformatf("%0d jobs never completed", sb.open_jobs()));
     sb.age_report();
     ilc_tb_park_pkg::plog.finish();
+    ilc_tb_order_pkg::order.finish();
     $display("completions %0d, sectors checked %0d, sectors in OK jobs %0d, cycles %0d",
              sb.completions, sb.checked_sectors, sb.delivered_sectors, cycle);
     ilc_tb_cover_pkg::cov.finish();
