@@ -4,7 +4,9 @@ package ilc_tb_order_pkg;
   import ilc_tb_env_pkg::*;
   import ilc_tb_nand_pkg::*;
 
-  class order_job;
+  // Structs rather than objects, because a new object would take a value from the random
+  // generator of the test's thread and change its stimulus.
+  typedef struct {
     int id;
     int queue;
     int order;                   // submission count of its queue
@@ -16,19 +18,19 @@ package ilc_tb_order_pkg;
     bit read;
     bit skipped;                 // its first read could not be told apart
     longint unsigned read_cycle;
-  endclass
+  } order_job_t;
 
   // A job of the queue read on the die while an earlier one of the queue there was not.
-  class order_pass;
-    order_job later;
-    order_job earlier;
-  endclass
+  typedef struct {
+    order_job_t later;
+    int earlier;
+  } order_pass_t;
 
   class order_monitor;
     bit on = 1;
-    order_job open[int];             // by scoreboard job id
-    order_job on_die[4][8][$];       // open jobs of each die in submission order
-    order_pass passes[$];
+    order_job_t open[int];           // by scoreboard job id
+    int on_die[4][8][$];             // ids of the open jobs of each die in submission order
+    order_pass_t passes[$];
     int submissions[8];
     int unsigned xor_group[4];       // XOR_GROUP as last written
     int seen[4][8];                  // array reads of each die taken so far
@@ -41,8 +43,8 @@ package ilc_tb_order_pkg;
     int violations;
 
     function void submitted(int id, int queue, int sq_index, int chan, int die, int row, int kind);
-      order_job j;
-      j = new;
+      order_job_t j;
+      j = '{default: 0};
       j.id = id;
       j.queue = queue;
       j.order = submissions[queue]++;
@@ -52,22 +54,24 @@ package ilc_tb_order_pkg;
       j.row = row;
       j.kind = kind;
       open[id] = j;
-      on_die[chan][die].push_back(j);
+      on_die[chan][die].push_back(id);
     endfunction
 
     // A job that ends unread drops the passes over it, because only jobs that get a read are ordered.
     function void ended(int id);
-      order_job j;
+      int chan;
+      int die;
       if (!open.exists(id)) return;
-      j = open[id];
+      chan = open[id].chan;
+      die = open[id].die;
       open.delete(id);
-      for (int i = 0; i < on_die[j.chan][j.die].size(); i++) begin
-        if (on_die[j.chan][j.die][i] == j) begin
-          on_die[j.chan][j.die].delete(i);
+      for (int i = 0; i < on_die[chan][die].size(); i++) begin
+        if (on_die[chan][die][i] == id) begin
+          on_die[chan][die].delete(i);
           break;
         end
       end
-      drop_passes_over(j);
+      drop_passes_over(id);
     endfunction
 
     function void block_reset();
@@ -81,8 +85,8 @@ package ilc_tb_order_pkg;
       if (addr >= R_XOR_GROUP && addr < R_XOR_GROUP + 16) xor_group[(addr - R_XOR_GROUP) / 4] = data;
     endfunction
 
-    function void drop_passes_over(order_job j);
-      for (int i = passes.size() - 1; i >= 0; i--) if (passes[i].earlier == j) passes.delete(i);
+    function void drop_passes_over(int id);
+      for (int i = passes.size() - 1; i >= 0; i--) if (passes[i].earlier == id) passes.delete(i);
     endfunction
 
     // XOR GROUPS
@@ -97,11 +101,9 @@ package ilc_tb_order_pkg;
       group = group_of(chan, die);
       if (group < 0) return 0;
       foreach (open[id]) begin
-        order_job o;
-        o = open[id];
-        if (o.row != row || o.kind != 0 || !(o.read || o.skipped)) continue;
-        if (o.chan == chan && o.die == die) continue;
-        if (group_of(o.chan, o.die) == group) return 1;
+        if (open[id].row != row || open[id].kind != 0 || !(open[id].read || open[id].skipped)) continue;
+        if (open[id].chan == chan && open[id].die == die) continue;
+        if (group_of(open[id].chan, open[id].die) == group) return 1;
       end
       return 0;
     endfunction
@@ -121,16 +123,18 @@ package ilc_tb_order_pkg;
     endfunction
 
     function void array_read(int chan, int die, int row, longint unsigned at);
-      order_job same_row[$];
-      order_job unread[$];
-      order_job j;
+      int same_row;
+      int unread[$];
+      int id;
+      same_row = 0;
       for (int i = 0; i < on_die[chan][die].size(); i++) begin
-        if (on_die[chan][die][i].row != row) continue;
-        same_row.push_back(on_die[chan][die][i]);
-        if (!on_die[chan][die][i].read && !on_die[chan][die][i].skipped)
-          unread.push_back(on_die[chan][die][i]);
+        int k;
+        k = on_die[chan][die][i];
+        if (open[k].row != row) continue;
+        same_row++;
+        if (!open[k].read && !open[k].skipped) unread.push_back(k);
       end
-      if (same_row.size() == 0) begin
+      if (same_row == 0) begin
         unmatched++;
         return;
       end
@@ -140,40 +144,37 @@ package ilc_tb_order_pkg;
       end
 
       // Ambiguous: same ROW twice on the die, or a possible member read
-      if (same_row.size() > 1 || member_read_possible(chan, die, row)) begin
+      if (same_row > 1 || member_read_possible(chan, die, row)) begin
         skipped++;
         foreach (unread[i]) begin
-          unread[i].skipped = 1;
+          open[unread[i]].skipped = 1;
           drop_passes_over(unread[i]);
         end
         return;
       end
 
       // First read of the job
-      j = unread[0];
-      j.read = 1;
-      j.read_cycle = at;
+      id = unread[0];
+      open[id].read = 1;
+      open[id].read_cycle = at;
       checked++;
       for (int i = passes.size() - 1; i >= 0; i--) begin
-        if (passes[i].earlier != j) continue;
+        if (passes[i].earlier != id) continue;
         violations++;
         tb_error($sformatf({"order: queue %0d die %0d.%0d: ring index %0d (row %06h, kind %0d) had its ",
                             "first array read at cycle %0d, ahead of ring index %0d (row %06h, kind %0d), ",
                             "first read at cycle %0d"},
-                           j.queue, chan, die, passes[i].later.sq_index, passes[i].later.row,
-                           passes[i].later.kind, passes[i].later.read_cycle, j.sq_index, j.row, j.kind,
-                           at));
+                           open[id].queue, chan, die, passes[i].later.sq_index, passes[i].later.row,
+                           passes[i].later.kind, passes[i].later.read_cycle, open[id].sq_index,
+                           open[id].row, open[id].kind, at));
         passes.delete(i);
       end
       for (int i = 0; i < on_die[chan][die].size(); i++) begin
-        order_job e;
-        order_pass p;
-        e = on_die[chan][die][i];
-        if (e.queue != j.queue || e.order >= j.order || e.read || e.skipped) continue;
-        p = new;
-        p.later = j;
-        p.earlier = e;
-        passes.push_back(p);
+        int k;
+        k = on_die[chan][die][i];
+        if (open[k].queue != open[id].queue || open[k].order >= open[id].order) continue;
+        if (open[k].read || open[k].skipped) continue;
+        passes.push_back('{later: open[id], earlier: k});
       end
     endfunction
 

@@ -15,9 +15,12 @@ module tb;
 
   always #1 clk = ~clk;
 
+  // The order monitor polls the dies here rather than in a process of its own, which would
+  // move the random seeds of the processes declared after it.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+    ilc_tb_order_pkg::order.poll();
   end
 
   // DUT SIGNALS
@@ -266,9 +269,6 @@ module tb;
     end
   end
 `endif
-
-  // DISPATCH ORDER MONITOR
-  always @(posedge clk) ilc_tb_order_pkg::order.poll();
 
 `ifdef ILC_TB_XOR_SVA
   // BANK LEASE MONITOR
