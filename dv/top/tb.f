@@ -33,6 +33,7 @@ dv/top/ilc_tb_tests_xor.sv
 dv/top/ilc_tb_tests_slot.sv
 dv/top/ilc_tb_tests_qctl.sv
 dv/top/ilc_tb_tests_werr.sv
+dv/top/ilc_tb_tests_order_rand.sv
 dv/top/ilc_tb_cover.sv
 dv/top/tb_top.sv
 dv/model/ilc_model.c

@@ -363,6 +363,10 @@ module tb;
       ilc_tb_xor_pkg::tb_tests_xor xor_env;
       xor_env = new(u_ctl);
       env = xor_env;
+    end else if (test_name == "order_random") begin
+      ilc_tb_order_rand_pkg::tb_tests_order_rand order_env;
+      order_env = new(u_ctl);
+      env = order_env;
     end else if (test_name.substr(0, 3) == "rcv_") begin
       ilc_tb_rcv_pkg::tb_tests_rcv rcv_env;
       rcv_env = new(u_ctl);
