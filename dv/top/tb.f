@@ -7,6 +7,7 @@ dv/top/ilc_tb_dpi_pkg.sv
 dv/top/ilc_tb_env_pkg.sv
 dv/top/ilc_tb_cover_pkg.sv
 dv/top/ilc_tb_nand.sv
+dv/top/ilc_tb_order_mon.sv
 dv/top/ilc_tb_sb.sv
 dv/top/ilc_tb_phy.sv
 dv/top/ilc_tb_axi_mem.sv
@@ -33,6 +34,7 @@ dv/top/ilc_tb_tests_slot.sv
 dv/top/ilc_tb_tests_qctl.sv
 dv/top/ilc_tb_tests_werr.sv
 dv/top/ilc_tb_tests_order.sv
+dv/top/ilc_tb_tests_order_rand.sv
 dv/top/ilc_tb_cover.sv
 dv/top/tb_top.sv
 dv/model/ilc_model.c

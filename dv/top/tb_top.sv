@@ -15,9 +15,12 @@ module tb;
 
   always #1 clk = ~clk;
 
+  // The order monitor polls the dies here rather than in a process of its own, which would
+  // move the random seeds of the processes declared after it.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+    ilc_tb_order_mon_pkg::order.poll();
   end
 
   // DUT SIGNALS
@@ -309,6 +312,7 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean1";
     if ($value$plusargs("max_cycles=%d", max_cycles)) ;
+    if ($test$plusargs("no_order_check")) ilc_tb_order_mon_pkg::order.on = 0;
     void'($urandom(seed));
     ilc_m_nand_init(seed);
     make_dies();
@@ -363,6 +367,10 @@ module tb;
       ilc_tb_xor_pkg::tb_tests_xor xor_env;
       xor_env = new(u_ctl);
       env = xor_env;
+    end else if (test_name == "order_random") begin
+      ilc_tb_order_rand_pkg::tb_tests_order_rand order_env;
+      order_env = new(u_ctl);
+      env = order_env;
     end else if (test_name.substr(0, 3) == "rcv_") begin
       ilc_tb_rcv_pkg::tb_tests_rcv rcv_env;
       rcv_env = new(u_ctl);
@@ -386,6 +394,7 @@ module tb;
     if (sb.open_jobs() != 0) tb_error($sformatf("%0d jobs never completed", sb.open_jobs()));
     sb.age_report();
     ilc_tb_park_pkg::plog.finish();
+    ilc_tb_order_mon_pkg::order.finish();
     $display("completions %0d, sectors checked %0d, sectors in OK jobs %0d, cycles %0d",
              sb.completions, sb.checked_sectors, sb.delivered_sectors, cycle);
     ilc_tb_cover_pkg::cov.finish();
