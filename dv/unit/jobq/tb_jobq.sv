@@ -529,6 +529,19 @@ module tb_jobq;
     end
   end
 
+  // CANCEL WINDOWS
+  // Submitted before the last abort of its queue.
+  function automatic bit hit_by_abort(int id);
+    return m_abort_cyc[jd[id].q] >= 0 && jd[id].submit_cyc < m_abort_cyc[jd[id].q];
+  endfunction
+
+  // Submitted before the last reset of its channel was released.
+  function automatic bit hit_by_chan_reset(int id);
+    int c;
+    c = jd[id].chan;
+    return m_cr_on[c] >= 0 && (m_cr_off[c] < 0 || jd[id].submit_cyc < m_cr_off[c]);
+  endfunction
+
   // DISPATCH ORDER
   // The earliest job of id's queue and die that was rung before it and should
   // still run first, or -1. Jobs that fail, are never fetched, or may have
@@ -537,8 +550,7 @@ module tb_jobq;
     for (int i = 0; i < id; i++) begin
       if (jd[i].q == jd[id].q && jd[i].chan == jd[id].chan && jd[i].die == jd[id].die && !jd[i].dispatched &&
           !jd[i].completed && !jd[i].skip && !jd[i].desc_err && !jd[i].seg_err && !jd[i].fetch_err &&
-          !(m_abort_cyc[jd[i].q] >= 0 && jd[i].submit_cyc < m_abort_cyc[jd[i].q]) &&
-          !(m_cr_on[jd[i].chan] >= 0 && (m_cr_off[jd[i].chan] < 0 || jd[i].submit_cyc < m_cr_off[jd[i].chan])))
+          !hit_by_abort(i) && !hit_by_chan_reset(i))
         return i;
     end
     return -1;
@@ -1018,11 +1030,11 @@ module tb_jobq;
     ab_must = 1'b0;
     cr_may = 1'b0;
     cr_must = 1'b0;
-    if (m_abort_cyc[q] >= 0 && jd[id].submit_cyc < m_abort_cyc[q]) begin
+    if (hit_by_abort(id)) begin
       if (!dispatched || jd[id].finish_cyc < 0 || jd[id].finish_cyc > m_abort_cyc[q] + 3) ab_must = 1'b1;
       else if (jd[id].finish_cyc >= m_abort_cyc[q] - 3) ab_may = 1'b1;
     end
-    if (m_cr_on[c] >= 0 && (m_cr_off[c] < 0 || jd[id].submit_cyc < m_cr_off[c])) begin
+    if (hit_by_chan_reset(id)) begin
       if (!dispatched && jd[id].desc_err == 0 && !jd[id].seg_err) cr_must = 1'b1;
       else if (dispatched && (jd[id].finish_cyc < 0 || jd[id].finish_cyc > m_cr_on[c] + 3)) cr_must = 1'b1;
       else if (dispatched && jd[id].finish_cyc >= m_cr_on[c] - 3) cr_may = 1'b1;
