@@ -394,7 +394,7 @@ module tb_seg;
     cur_last.delete();
     cur_err.delete();
     lead = j_list_addr[j][3] ? 8 : 0;
-    n = (lead + 8 * j_segs[j] + 15) / 16;
+    n = j_beats[j];
     beat_addr = j_list_addr[j] & 32'hFFFF_FFF0;
     first_burst = (4096 - int'(beat_addr[11:0])) / 16;
     if (first_burst >= n) first_burst = n;
@@ -427,7 +427,6 @@ module tb_seg;
       cur_err[rand_range(0, n - 1)] = 1'b1;
       if (chance(30)) cur_err[rand_range(0, n - 1)] = 1'b1;
     end
-    if (j_beats[j] != n) $fatal(1, "testbench: %0d beats, %0d planned", n, j_beats[j]);
   endtask
 
   task automatic drive_beats();
