@@ -151,6 +151,25 @@ package ilc_tb_env_pkg;
     return {ofs[3], ofs[2], ofs[1], ofs[0]};
   endfunction
 
+  // XOR GROUPS
+  // Members of a die's group in rising 8c + d, the die left out. Returns the group size, or 0.
+  function automatic int xor_members_of(int unsigned groups[4], int chan, int die, ref int members[$]);
+    int unsigned taken;
+    int id;
+    members.delete();
+    id = 8 * chan + die;
+    taken = 0;
+    for (int k = 0; k < 4; k++) begin
+      int unsigned mask;
+      mask = groups[k] & ~taken;
+      taken |= groups[k];
+      if (!mask[id]) continue;
+      for (int b = 0; b < 32; b++) if (mask[b] && b != id) members.push_back(b);
+      return members.size() + 1;
+    end
+    return 0;
+  endfunction
+
   // PASS-LATENCY MEASUREMENT
   bit pass_measure;
   int pass_count[4];

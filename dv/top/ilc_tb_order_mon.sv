@@ -32,7 +32,7 @@ package ilc_tb_order_mon_pkg;
     int on_die[4][8][$];             // ids of the open jobs of each die in submission order
     order_pass_t passes[$];
     int submissions[8];
-    int unsigned xor_group[4];       // XOR_GROUP as last written
+    int unsigned xor_group[4];       // the scoreboard's copy of XOR_GROUP
     int seen[4][8];                  // array reads of each die taken so far
 
     // RESULTS
@@ -81,29 +81,17 @@ package ilc_tb_order_mon_pkg;
       xor_group = '{default: 0};
     endfunction
 
-    function void xor_register_write(int unsigned addr, int unsigned data);
-      if (addr >= R_XOR_GROUP && addr < R_XOR_GROUP + 16) xor_group[(addr - R_XOR_GROUP) / 4] = data;
-    endfunction
-
     function void drop_passes_over(int id);
       for (int i = passes.size() - 1; i >= 0; i--) if (passes[i].earlier == id) passes.delete(i);
     endfunction
 
-    // XOR GROUPS
-    function int group_of(int chan, int die);
-      for (int k = 0; k < 4; k++) if (xor_group[k][8 * chan + die]) return k;
-      return -1;
-    endfunction
-
     // A member read of a rebuild uses the target's row on the other dies of its group.
     function bit member_read_possible(int chan, int die, int row);
-      int group;
-      group = group_of(chan, die);
-      if (group < 0) return 0;
+      int members[$];
+      if (xor_members_of(xor_group, chan, die, members) == 0) return 0;
       foreach (open[id]) begin
         if (open[id].row != row || open[id].kind != 0 || !(open[id].read || open[id].skipped)) continue;
-        if (open[id].chan == chan && open[id].die == die) continue;
-        if (group_of(open[id].chan, open[id].die) == group) return 1;
+        foreach (members[m]) if (members[m] == 8 * open[id].chan + open[id].die) return 1;
       end
       return 0;
     endfunction

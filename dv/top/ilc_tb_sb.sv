@@ -574,28 +574,10 @@ package ilc_tb_sb_pkg;
     xor_note xor_notes[$];
     byte unsigned xor_member_reads[31 * MAX_L];
 
-    // Members of a die's group in rising 8c + d, the die left out. Returns the group size, or 0.
-    function int xor_members_of(int unsigned groups[4], int chan, int die, ref int members[$]);
-      int unsigned taken;
-      int id;
-      members.delete();
-      id = 8 * chan + die;
-      taken = 0;
-      for (int k = 0; k < 4; k++) begin
-        int unsigned mask;
-        mask = groups[k] & ~taken;
-        taken |= groups[k];
-        if (!mask[id]) continue;
-        for (int b = 0; b < 32; b++) if (mask[b] && b != id) members.push_back(b);
-        return members.size() + 1;
-      end
-      return 0;
-    endfunction
-
     function void xor_register_write(int unsigned addr, int unsigned data);
       if (addr == R_XOR_SHARE) xor_share = data[4:0] > 16 ? 16 : data[4:0];
       if (addr >= R_XOR_GROUP && addr < R_XOR_GROUP + 16) xor_groups[(addr - R_XOR_GROUP) / 4] = data;
-      order.xor_register_write(addr, data);
+      order.xor_group = xor_groups;
     endfunction
 
     // First whole read of every member at the target's row and sector since the job began,
