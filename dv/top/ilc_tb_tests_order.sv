@@ -26,12 +26,14 @@ package ilc_tb_order_pkg;
     task automatic order_setup(int queues[$]);
       fw_init();
       for (int c = 0; c < 4; c++) chan_reset(c);
-      foreach (queues[i]) begin
-        set_mode(queues[i], PTYPE_NORMAL, make_mode(0, 0, 0));
-        set_mode(queues[i], PTYPE_META, make_mode(0, 0, 2));
-        queue_setup(queues[i], 16, 16);
-      end
+      foreach (queues[i]) order_queue(queues[i]);
       rd_log.on = 1;
+    endtask
+
+    task automatic order_queue(int q);
+      set_mode(q, PTYPE_NORMAL, make_mode(0, 0, 0));
+      set_mode(q, PTYPE_META, make_mode(0, 0, 2));
+      queue_setup(q, 16, 16);
     endtask
 
     // A job on its own page of the order die, written to the ring but not rung.
@@ -141,9 +143,7 @@ package ilc_tb_order_pkg;
       // the same die
       axi_knobs.clear_slow_reads();
       rd_log.clear();
-      set_mode(2, PTYPE_NORMAL, make_mode(0, 0, 0));
-      set_mode(2, PTYPE_META, make_mode(0, 0, 2));
-      queue_setup(2, 16, 16);
+      order_queue(2);
       q1.delete();
       late_job(1, 'h30010, j, latency);
       q1.push_back(j);
