@@ -6,8 +6,10 @@
 # the job manager (63,920 cells), the soft lanes (48,212), the mailbox
 # (49,795), the recovery controller (109,907), the buffer (123,198) and the
 # pool (373,108) have no size parameter that brings them below that, so they
-# are laid out as their sub-units. The Berlekamp-Massey engine (70,823 cells
-# at full size) and the Chien search (110,123) are laid out at t up to 16.
+# are laid out as their sub-units. The pool's are its grant, share, result,
+# apply and rebuild units, the Chien correction and recompute stages and its
+# engines. The Berlekamp-Massey engine (70,823 cells at full size) and the
+# Chien search (110,123) are laid out at t up to 16.
 # The data slot allocator (50,169 at 64 slots) is laid out at 24 slots, 3 to
 # a bank with 2 of them reserved (35,245 with the reserved cap). About 21,000
 # of its cells do not scale with the slots, so 48 slots with 3 reserved a
@@ -16,10 +18,11 @@ ILC_BLOCKS = ilc_synd ilc_wr ilc_csr \
              ilc_seq_die ilc_seq_eng ilc_seq_sched ilc_seq_xor ilc_seq_alloc \
              ilc_seq_lease ilc_seq_strm ilc_seq_out ilc_seq_col \
              ilc_chien_fix ilc_chien_rc \
+             ilc_pool_apply ilc_pool_grant ilc_pool_res ilc_pool_share ilc_pool_xor \
              ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
              ilc_soft_pick ilc_soft_lane \
-             ilc_mbx_share ilc_mbx_copy ilc_mbx_apply ilc_mbx_regs \
-             ilc_rcv_list ilc_rcv_rr ilc_rcv_step \
+             ilc_mbx_share ilc_mbx_copy ilc_mbx_apply ilc_mbx_regs ilc_mbx_id ilc_mbx_loc \
+             ilc_rcv_list ilc_rcv_rr ilc_rcv_step ilc_rcv_pick ilc_rcv_slot \
              ilc_buf_alloc ilc_buf_fill ilc_buf_banks ilc_buf_stores \
              ilc_buf_soft_alloc ilc_buf_soft \
              ilc_chase ilc_bm ilc_chien ilc_xor
