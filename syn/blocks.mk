@@ -70,6 +70,30 @@ ilc_xor.CORE_UTILIZATION = 20
 ilc_xor.IO_PLACER_H      = M4 M6
 ilc_xor.IO_PLACER_V      = M5 M7
 
+# The pool's grant, share and apply units, the recovery controller's pick and
+# slot units and the mailbox's identity unit read the same slot context,
+# 7,006 to 10,189 pins against 1,197 to 14,488 cells. They take Chase's pin
+# layers too, at the utilization that leaves about a third of the edge tracks
+# free.
+ilc_pool_grant.CORE_UTILIZATION = 3
+ilc_pool_grant.IO_PLACER_H      = M4 M6
+ilc_pool_grant.IO_PLACER_V      = M5 M7
+ilc_pool_share.CORE_UTILIZATION = 3
+ilc_pool_share.IO_PLACER_H      = M4 M6
+ilc_pool_share.IO_PLACER_V      = M5 M7
+ilc_pool_apply.CORE_UTILIZATION = 6
+ilc_pool_apply.IO_PLACER_H      = M4 M6
+ilc_pool_apply.IO_PLACER_V      = M5 M7
+ilc_rcv_pick.CORE_UTILIZATION   = 5
+ilc_rcv_pick.IO_PLACER_H        = M4 M6
+ilc_rcv_pick.IO_PLACER_V        = M5 M7
+ilc_rcv_slot.CORE_UTILIZATION   = 15
+ilc_rcv_slot.IO_PLACER_H        = M4 M6
+ilc_rcv_slot.IO_PLACER_V        = M5 M7
+ilc_mbx_id.CORE_UTILIZATION     = 20
+ilc_mbx_id.IO_PLACER_H          = M4 M6
+ilc_mbx_id.IO_PLACER_V          = M5 M7
+
 # Macro halo in um. The placer puts the x value on the pin side alone, and
 # blocks with many register files keep 10 um there for the M4 stubs of their
 # pins. The job manager's segment walk left about 2,900 faults at 30% with
