@@ -1,6 +1,14 @@
 # Figures of the routed block for syn/pnr_report.py
 
-set summary [open $::env(REPORTS_DIR)/6_ilc_summary.rpt w]
+set reports $::env(REPORTS_DIR)
+set block [ord::get_db_block]
+set ::ilc_figures {}
+set summary_path $reports/6_ilc_summary.rpt
+file delete $summary_path
+
+proc add_figure {name value} {
+  lappend ::ilc_figures "$name $value"
+}
 
 # CELLS AND AREA
 # Fillers, taps and decaps have power pins only and are not counted.
@@ -11,7 +19,6 @@ proc logic_master {master} {
   return 0
 }
 
-set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
@@ -27,18 +34,71 @@ set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / ($micron * $micron)}]
 set cell_area [expr {$cell_area / ($micron * $micron)}]
 
-puts $summary "cells $cells"
-puts $summary "macros $macros"
-puts $summary "area [format %.1f $cell_area]"
-puts $summary "core_area [format %.1f $core_area]"
+add_figure cells $cells
+add_figure macros $macros
+add_figure area [format %.1f $cell_area]
+add_figure core_area [format %.1f $core_area]
 
 # SLACK PER CORNER
-foreach corner $::env(CORNERS) {
-  puts $summary "setup_$corner [format %.1f [worst_slack -max -corner $corner]]"
-  puts $summary "hold_$corner [format %.1f [worst_slack -min -corner $corner]]"
+# Without a single timed path the slack comes back as a huge positive
+# number, which must not read as met.
+proc slack_figure {value} {
+  if {$value > 1e29} { return none }
+  return [format %.1f $value]
 }
 
-# UNROUTED NETS
+foreach corner $::env(CORNERS) {
+  add_figure setup_$corner [slack_figure [worst_slack -max -corner $corner]]
+  add_figure hold_$corner [slack_figure [worst_slack -min -corner $corner]]
+}
+
+# CLOCK
+# The period of the clock on port i_clk, or 0 where there is none
+set clock_period 0
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    if {[get_full_name $source] eq "i_clk"} {
+      set clock_period [get_property $clock period]
+    }
+  }
+}
+add_figure clocks [llength [all_clocks]]
+add_figure clock_period [format %.1f $clock_period]
+
+# CONSTRAINT GAPS
+# Ports without a minimum or a maximum delay, unclocked registers,
+# unconstrained endpoints and loops, each listed in the report.
+set constraints_report $reports/6_ilc_constraints.rpt
+set constraints_clean [check_setup -verbose > $constraints_report]
+set gaps 0
+set channel [open $constraints_report]
+foreach line [split [read $channel] \n] {
+  if {[regexp {^Warning: There (?:are|is) (\d+) } $line -> count]} {
+    incr gaps $count
+  } elseif {[string match Warning:* $line]} {
+    incr gaps
+  }
+}
+close $channel
+if {!$constraints_clean && $gaps == 0} { set gaps 1 }
+add_figure constraint_gaps $gaps
+
+# EXCEPTIONS
+# The constraints as timed here. ilc.sdc has no exception once the reset's
+# false path is lifted, so every one found here is counted.
+set constraints_sdc $reports/6_ilc_constraints.sdc
+write_sdc $constraints_sdc
+set exceptions 0
+set channel [open $constraints_sdc]
+foreach line [split [read $channel] \n] {
+  if {[regexp {^(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis|set_clock_groups|set_clock_sense|set_sense)\M} $line]} {
+    incr exceptions
+  }
+}
+close $channel
+add_figure exceptions $exceptions
+
+# ROUTING
 # A signal net with two or more pins and no wire was not routed.
 set unrouted 0
 foreach net [$block getNets] {
@@ -46,18 +106,34 @@ foreach net [$block getNets] {
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
   if {[$net getWire] eq "NULL"} { incr unrouted }
 }
-puts $summary "unrouted $unrouted"
+add_figure unrouted $unrouted
+add_figure routed [expr {[design_is_routed] ? 1 : 0}]
+
+# DESIGN RULES OF THE FINAL LAYOUT
+# The router counts its own violations before fill cells go in, so the
+# final layout is checked again.
+drt::check_drc -output_file $reports/6_ilc_drc.rpt -marker_name ILC_FINAL
+set category [$block findMarkerCategory ILC_FINAL]
+if {$category eq "NULL"} { error "no results of the final design rule check" }
+add_figure drc_final [$category getMarkerCount]
+add_figure antennas [check_antennas -report_file $reports/6_ilc_antennas.rpt]
 
 # WORST PATHS
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -group_path_count 5 -format end \
-    > $::env(REPORTS_DIR)/6_ilc_setup_$corner.rpt
+    > $reports/6_ilc_setup_$corner.rpt
   report_checks -path_delay min -corner $corner -group_path_count 5 -format end \
-    > $::env(REPORTS_DIR)/6_ilc_hold_$corner.rpt
+    > $reports/6_ilc_hold_$corner.rpt
   report_checks -path_delay max -corner $corner \
-    > $::env(REPORTS_DIR)/6_ilc_setup_path_$corner.rpt
+    > $reports/6_ilc_setup_path_$corner.rpt
   report_checks -path_delay min -corner $corner \
-    > $::env(REPORTS_DIR)/6_ilc_hold_path_$corner.rpt
+    > $reports/6_ilc_hold_path_$corner.rpt
 }
 
+# SUMMARY
+# It is written under a temporary name and renamed at the end, so a run that
+# stops part way leaves no summary to be read. An older one went above.
+set summary [open $summary_path.tmp w]
+puts $summary [join $::ilc_figures \n]
 close $summary
+file rename $summary_path.tmp $summary_path
