@@ -21,26 +21,58 @@ pnr_results = $(PNR_OUT)/$(1)/results/asap7/$(1)/base
 
 PNR_RUN_BLOCKS := $(or $(PNR_BLOCK),$(PNR_BLOCKS))
 
+# Blocks laid out at once, each on PNR_CORES cores
+PNR_JOBS ?= 1
+
+# A run of every block ends with the gate-level checks of make synth's
+# netlist, and a run of one block leaves them out.
+PNR_GATE := $(if $(PNR_BLOCK),,yes)
+
 .PHONY: pnr pnr-eq pnr-report
 
-# A block that misses does not stop the others. The table comes last.
+# A block that misses does not stop the others. The table comes last, then
+# the gate-level checks. Any miss fails the run.
 pnr:
-	@failed=""; \
-	for block in $(PNR_RUN_BLOCKS); do \
-	  $(MAKE) --no-print-directory pnr-$$block || failed="$$failed $$block"; \
-	done; \
-	python3 syn/pnr_report.py --build $(PNR_OUT) --allow-missing $(PNR_RUN_BLOCKS); \
-	[ -z "$$failed" ] || { echo "layout failed or not met:$$failed"; exit 1; }
+	$(if $(PNR_GATE),@$(MAKE) --no-print-directory gatesim-netlist)
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(if $(filter-out 1,$(PNR_JOBS)),--output-sync=target) \
+	  $(addprefix pnr-run-,$(PNR_RUN_BLOCKS)) || status=1; \
+	python3 syn/pnr_report.py --build $(PNR_OUT) --status $(PNR_RUN_BLOCKS) || status=1; \
+	$(if $(PNR_GATE),$(MAKE) --no-print-directory -k gatesim || { echo "gate-level checks failed"; status=1; };,\
+	  echo "gate-level checks not run (one block)";) \
+	[ $$status -eq 0 ] || { echo "layout requirements missed"; exit 1; }
+
+# LAYOUT, CHECKS AND EQUIVALENCE OF ONE BLOCK
+# The results are recorded for the table. -S and -j1 keep the flow's own make
+# from taking over the outer run's options. A dry run (make -n) records
+# nothing, although make runs these lines to show the inner commands.
+pnr_dry_run = $(findstring n,$(firstword -$(MAKEFLAGS)))
+pnr_record  = $(if $(pnr_dry_run),true,echo $(1) > $(2))
+
+pnr-run-%:
+	@mkdir -p $(PNR_OUT)/$* && rm -f $(PNR_OUT)/$*/layout.status $(PNR_OUT)/$*/eq.status
+	@layout=fail; equivalence=fail; \
+	$(MAKE) --no-print-directory -S -j1 pnr-$* && layout=pass; \
+	if [ -f $(call pnr_results,$*)/6_final.v ]; then \
+	  $(MAKE) --no-print-directory -S -j1 pnr-eq-$* && equivalence=pass; \
+	  $(call pnr_record,$$equivalence,$(PNR_OUT)/$*/eq.status); \
+	else \
+	  echo "$*: no routed netlist, equivalence not run"; \
+	fi; \
+	$(call pnr_record,$$layout,$(PNR_OUT)/$*/layout.status); \
+	[ $$layout = pass ] && [ $$equivalence = pass ]
 
 pnr-eq:
 	@failed=""; \
 	for block in $(PNR_RUN_BLOCKS); do \
-	  $(MAKE) --no-print-directory pnr-eq-$$block || failed="$$failed $$block"; \
+	  rm -f $(PNR_OUT)/$$block/eq.status; \
+	  if $(MAKE) --no-print-directory pnr-eq-$$block; then result=pass; else result=fail; failed="$$failed $$block"; fi; \
+	  [ ! -d $(PNR_OUT)/$$block ] || $(call pnr_record,$$result,$(PNR_OUT)/$$block/eq.status); \
 	done; \
 	[ -z "$$failed" ] || { echo "equivalence not proved:$$failed"; exit 1; }
 
 pnr-report:
-	python3 syn/pnr_report.py --build $(PNR_OUT) $(PNR_RUN_BLOCKS)
+	python3 syn/pnr_report.py --build $(PNR_OUT) --status $(PNR_RUN_BLOCKS)
 
 # SYNTHESIS, THEN LAYOUT
 # The netlist and constraints are put in place as the flow's synthesis
