@@ -20,8 +20,10 @@ SYN_MACROS     := fakeram_256x128 fakeram7_64x256 fakeram7_256x256 \
                   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 SYN_MACRO_LIBS := $(foreach macro,$(SYN_MACROS),$(SYN_LIB_DIR)/$(macro).lib)
 
-SYNTH_CMD = mkdir -p $(SYN_OUT) && rm -f $(SYN_OUT)/summary.txt && \
-            $(SYN_CMD) tools/synth.tcl $(SYN_TOP) $(SYN_FILES) $(SYN_SDC) $(SYN_OUT) \
+# The run record makes a constraint that synthesis could not apply fail the
+# run, where it would otherwise only warn (SDC-002).
+SYNTH_CMD = mkdir -p $(SYN_OUT) && rm -f $(SYN_OUT)/summary.txt $(SYN_OUT)/run.json && \
+            $(SYN_CMD) --run-record $(SYN_OUT)/run.json tools/synth.tcl $(SYN_TOP) $(SYN_FILES) $(SYN_SDC) $(SYN_OUT) \
               $(SYN_THREADS) '$(SYN_DONT_USE)' $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
               > $(SYN_OUT)/synth.log 2>&1; \
             status=$$?; grep -h 'FLOW-04[0-6]' $(SYN_OUT)/synth.log | cut -c1-300 >> $(SYN_OUT)/summary.txt; \
