@@ -61,6 +61,14 @@ foreach folder $includes { lappend rtl_options -include $folder }
 if {[info exists ::env(SYN_PARAMS)]} {
   foreach setting $::env(SYN_PARAMS) { lappend rtl_options -parameter $setting }
 }
+
+# Modules kept as black boxes stay instances with their own ports, so the
+# logic of a parent can be built without its laid-out sub-units. A box with
+# parameters is written as box__hash, the name the equivalence reference gives it.
+if {[info exists ::env(SYN_BOXES)] && [string trim $::env(SYN_BOXES)] ne ""} {
+  foreach module $::env(SYN_BOXES) { lappend rtl_options -blackbox $module }
+  lappend rtl_options -boxes_by_parameters
+}
 read_rtl {*}$rtl_options {*}$sources
 
 set_design_rules -same_polarity
