@@ -19,6 +19,34 @@ pnr_settings = $(strip $(foreach setting,$(ILC_BLOCK_SETTINGS),$(if $(call block
                  $(setting)='$(call block_setting,$(1),$(setting))')))
 pnr_results = $(PNR_OUT)/$(1)/results/asap7/$(1)/base
 
+# GLUE BLOCKS
+# A parent with GLUE_BOXES in blocks.mk is synthesized with those modules as
+# black boxes, and syn/glue_cut.py cuts them out of its netlist. The layout
+# takes the rest, and the equivalence check puts the boxes back into the
+# routed netlist. The buffer drives a parent output from a box pin that the
+# glue also reads.
+PNR_GLUE_BUFFER := BUFx2_ASAP7_75t_R A Y
+
+pnr_boxes = $(call block_boxes,$(1))
+pnr_glue = $(PNR_OUT)/$(1)/glue
+pnr_box_flags = $(if $(call pnr_boxes,$(1)),$(foreach box,$(call pnr_boxes,$(1)),--blackbox $(box)) --boxes-by-parameters)
+pnr_cell_summary = $(if $(call pnr_boxes,$(1)),$(call pnr_glue,$(1))/summary.txt,$(PNR_OUT)/$(1)/synth/summary.txt)
+pnr_netlist = $(if $(call pnr_boxes,$(1)),$(call pnr_glue,$(1))/$(1).v,$(PNR_OUT)/$(1)/synth/$(1).v)
+pnr_wiring = $(PNR_OUT)/$(1)/wiring_only.txt
+
+# pnr_ref(BLOCK, REFERENCE FOLDER, LOG FOLDER): the RTL reference, with the
+# block's boxes
+pnr_ref = $(SYN_CMD) ref --top $(1) $(foreach lib,$(PNR_EQ_LIBS),--lib $(lib)) \
+  $(foreach param,$(call pnr_params,$(1)),-G $(param)) $(call pnr_box_flags,$(1)) \
+  --ignore-assertions -f $(SYN_FILES) -o $(2)/ref.v --findings $(3)/findings.txt > $(3)/ref.log 2>&1 \
+  || { tail -5 $(3)/ref.log; exit 1; }
+
+pnr_cut = $(call pnr_ref,$(1),$(call pnr_glue,$(1)),$(call pnr_glue,$(1))) && \
+  python3 syn/glue_cut.py cut --netlist $(PNR_OUT)/$(1)/synth/$(1).v --top $(1) \
+    --boxes $(call pnr_glue,$(1))/ref.v.boxes --box $(call pnr_boxes,$(1)) --lib $(PNR_EQ_LIBS) \
+    --buffer $(PNR_GLUE_BUFFER) --out $(call pnr_glue,$(1))/$(1).v --record $(call pnr_glue,$(1))/record.json \
+    --map $(call pnr_glue,$(1))/ports.txt --summary $(call pnr_glue,$(1))/summary.txt
+
 PNR_RUN_BLOCKS := $(or $(PNR_BLOCK),$(PNR_BLOCKS))
 
 .PHONY: pnr pnr-eq pnr-report
@@ -46,15 +74,22 @@ pnr-report:
 # The netlist and constraints are put in place as the flow's synthesis
 # results, and -o keeps the flow from running its own synthesis over them.
 pnr-%:
-	rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/eq/in $(call pnr_results,$*)
-	echo "$(or $(call pnr_params,$*),full)" > $(PNR_OUT)/$*/size.txt
+	rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/eq/in $(call pnr_glue,$*) $(call pnr_results,$*)
+	echo "$(or $(call pnr_params,$*),$(if $(call pnr_boxes,$*),glue,full))" > $(PNR_OUT)/$*/size.txt
 	SYN_STAGES=$(abspath $(PNR_OUT)/$*/eq/in/stages) SYN_PARAMS='$(call pnr_params,$*)' \
+	  SYN_BOXES='$(call pnr_boxes,$*)' \
 	  $(MAKE) --no-print-directory synth SYN_TOP=$* SYN_OUT=$(PNR_OUT)/$*/synth
-	@cells=$$(awk '$$1 == "cells" { print $$2 }' $(PNR_OUT)/$*/synth/summary.txt); \
-	  [ -n "$$cells" ] || { echo "$*: no cell count in the synthesis summary"; exit 1; }; \
-	  [ $$cells -le $(PNR_MAX_CELLS) ] || { echo "$*: $$cells cells, over $(PNR_MAX_CELLS): lay out its sub-units"; exit 1; }
-	cp $(PNR_OUT)/$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v
+	$(if $(call pnr_boxes,$*),$(call pnr_cut,$*))
+	@cells=$$(awk '$$1 == "cells" { print $$2 }' $(call pnr_cell_summary,$*)); \
+	  [ -n "$$cells" ] || { echo "$*: no cell count in $(call pnr_cell_summary,$*)"; exit 1; }; \
+	  [ $$cells -le $(PNR_MAX_CELLS) ] || { echo "$*: $$cells cells, over $(PNR_MAX_CELLS): lay out its sub-units"; exit 1; }; \
+	  if [ $$cells -eq 0 ]; then \
+	    [ -n "$(call pnr_boxes,$*)" ] || { echo "$*: no cells"; exit 1; }; \
+	    echo "wiring only" > $(call pnr_wiring,$*); \
+	  fi
+	cp $(call pnr_netlist,$*) $(call pnr_results,$*)/1_2_yosys.v
 	cp syn/ilc.sdc $(call pnr_results,$*)/1_2_yosys.sdc
+	@if [ -f $(call pnr_wiring,$*) ]; then echo "$*: wiring only, no cell to lay out"; else \
 	timeout $(PNR_LIMIT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  -o $(abspath $(call pnr_results,$*))/1_2_yosys.v \
 	  -o $(abspath $(call pnr_results,$*))/1_2_yosys.sdc \
@@ -62,20 +97,21 @@ pnr-%:
 	  DESIGN_NAME=$* ILC_NETLIST=$(abspath $(call pnr_results,$*))/1_2_yosys.v \
 	  $(call pnr_settings,$*) \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
-	  > $(PNR_OUT)/$*/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$*/flow.log; exit 1; }
+	  > $(PNR_OUT)/$*/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$*/flow.log; exit 1; }; fi
 	python3 syn/pnr_report.py --build $(PNR_OUT) $*
 
 # EQUIVALENCE
 # eqcheck refuses inputs in its working folder, so they sit in eq/in.
 PNR_EQ_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
 
+# A glue block's routed netlist gets its boxes back first, and a wiring-only
+# parent is checked on its cut netlist.
 pnr-eq-%:
-	cd $(PNR_OUT)/$*/eq && rm -f in/ref.v in/ref.v.boxes in/net.v
-	$(SYN_CMD) ref --top $* $(foreach lib,$(PNR_EQ_LIBS),--lib $(lib)) \
-	  $(foreach param,$(call pnr_params,$*),-G $(param)) \
-	  --ignore-assertions -f $(SYN_FILES) -o $(PNR_OUT)/$*/eq/in/ref.v \
-	  --findings $(PNR_OUT)/$*/eq/findings.txt > $(PNR_OUT)/$*/eq/ref.log 2>&1
-	cp $(call pnr_results,$*)/6_final.v $(PNR_OUT)/$*/eq/in/net.v
+	cd $(PNR_OUT)/$*/eq && rm -f in/ref.v in/ref.v.boxes in/net.v findings.txt
+	$(call pnr_ref,$*,$(PNR_OUT)/$*/eq/in,$(PNR_OUT)/$*/eq)
+	$(if $(call pnr_boxes,$*),python3 syn/glue_cut.py join --record $(call pnr_glue,$*)/record.json \
+	  --netlist $$([ -f $(call pnr_wiring,$*) ] && echo $(call pnr_glue,$*)/$*.v || echo $(call pnr_results,$*)/6_final.v) \
+	  --out $(PNR_OUT)/$*/eq/in/net.v,cp $(call pnr_results,$*)/6_final.v $(PNR_OUT)/$*/eq/in/net.v)
 	python3 tools/eq_job.py --top $* --out $(PNR_OUT)/$*/eq/job.yaml \
 	  --findings $(PNR_OUT)/$*/eq/findings.txt $(PNR_EQ_LIBS)
 	cd $(PNR_OUT)/$*/eq && $(EQ_CMD) --config job.yaml > eq.log 2>&1; \
