@@ -89,3 +89,50 @@ block_setting = $(or $($(1).$(2)),$(default.$(2)))
 # block_params(BLOCK) gives the size parameters as NAME=VALUE words.
 block_param_pairs = $(if $(1),$(word 1,$(1))=$(word 2,$(1)) $(call block_param_pairs,$(wordlist 3,$(words $(1)),$(1))))
 block_params = $(strip $(call block_param_pairs,$(call block_setting,$(1),VERILOG_TOP_PARAMS)))
+
+# GLUE BLOCKS
+# The units laid out as their sub-units keep logic of their own between
+# those sub-units (multiplexers, registers, FIFOs and arbiters written in the
+# parent). Each such parent is also a block, named after the parent module,
+# in which every sub-unit laid out as a block of its own is cut out as a black
+# box. The mailbox's ID and location units, the recovery controller's pick
+# and slot units and the pool's arbiter parts are boxes too, as they are laid
+# out as blocks of their own. The job table is one box inside the job manager.
+#
+# BLOCK.GLUE_BOXES is this project's own list, read by the layout make file
+# and never passed to the flow, so it stays out of ILC_BLOCK_SETTINGS.
+ILC_GLUE_BLOCKS = ilc_seq ilc_jobq ilc_soft ilc_mbx ilc_rcv ilc_buf ilc_pool ilc_top
+ILC_BLOCKS += $(ILC_GLUE_BLOCKS)
+
+ilc_seq.GLUE_BOXES  = ilc_seq_die ilc_seq_eng ilc_seq_sched ilc_seq_xor ilc_seq_alloc \
+                      ilc_seq_lease ilc_seq_strm ilc_seq_out ilc_seq_col
+ilc_jobq.GLUE_BOXES = ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl
+ilc_soft.GLUE_BOXES = ilc_soft_lane
+ilc_mbx.GLUE_BOXES  = ilc_mbx_regs ilc_mbx_copy ilc_mbx_apply ilc_mbx_id ilc_mbx_loc
+ilc_rcv.GLUE_BOXES  = ilc_rcv_list ilc_rcv_rr ilc_rcv_step ilc_rcv_pick ilc_rcv_slot
+ilc_buf.GLUE_BOXES  = ilc_buf_alloc ilc_buf_fill ilc_buf_banks ilc_buf_stores \
+                      ilc_buf_soft_alloc ilc_buf_soft
+ilc_pool.GLUE_BOXES = ilc_bm ilc_chien ilc_pool_apply ilc_pool_grant ilc_pool_res \
+                      ilc_pool_share ilc_pool_xor
+ilc_top.GLUE_BOXES  = ilc_seq ilc_synd ilc_wr ilc_csr ilc_jobq ilc_soft ilc_mbx ilc_mbx_share \
+                      ilc_rcv ilc_buf ilc_pool ilc_chase ilc_xor
+
+# Glue blocks carry the wide buses between their sub-units, so most are
+# pin-bound. Their core is sized to give every port its own track on about
+# two thirds of the tracks of the pin layers. The recovery controller's glue
+# has about 19,000 pins and the pool's about 12,500, so both take M6 and M7
+# as well. The buffer and the top hold a few gates and get a core of about
+# 8 um, which still takes a few power straps.
+ilc_seq.CORE_UTILIZATION  = 10
+ilc_jobq.CORE_UTILIZATION = 15
+ilc_rcv.CORE_UTILIZATION  = 6
+ilc_rcv.IO_PLACER_H       = M4 M6
+ilc_rcv.IO_PLACER_V       = M5 M7
+ilc_pool.CORE_UTILIZATION = 5
+ilc_pool.IO_PLACER_H      = M4 M6
+ilc_pool.IO_PLACER_V      = M5 M7
+ilc_buf.CORE_UTILIZATION  = 2
+ilc_top.CORE_UTILIZATION  = 2
+
+# block_boxes(BLOCK) gives the modules cut out of a glue block.
+block_boxes = $(strip $($(1).GLUE_BOXES))

@@ -49,6 +49,9 @@ def read_drc(path):
 
 def block_row(build, block):
     base = os.path.join(build, block)
+    # A glue block without cells has nothing to lay out.
+    if os.path.isfile(os.path.join(base, "wiring_only.txt")):
+        return dict(block=block, size="glue", wiring=True, met=True)
     reports = os.path.join(base, "reports", "asap7", block, "base")
     logs = os.path.join(base, "logs", "asap7", block, "base")
     summary = read_summary(os.path.join(reports, "6_ilc_summary.rpt"))
@@ -76,6 +79,9 @@ def rst_table(rows):
     lines = [".. list-table::", "   :header-rows: 1", ""]
     body = [header]
     for row in rows:
+        if row.get("wiring"):
+            body.append([f"``{row['block']}``", row["size"], "0"] + ["-"] * (len(header) - 4) + ["wiring only"])
+            continue
         cells = [f"``{row['block']}``", row["size"], f"{int(row['cells']):,}", f"{row['area']:,.0f}",
                  f"{row['utilization']:.0f}%"]
         for corner in CORNERS:
