@@ -71,6 +71,12 @@ def block_row(build, block):
     return row
 
 
+def slack_text(slack):
+    # The timer gives a huge slack where no constrained path exists, as in a
+    # block whose outputs are tied off.
+    return "no path" if slack >= 1e30 else f"{slack:.1f}"
+
+
 def rst_table(rows):
     header = ["Block", "Size", "Cells", "Area (um2)", "Utilization"]
     for corner in CORNERS:
@@ -85,7 +91,7 @@ def rst_table(rows):
         cells = [f"``{row['block']}``", row["size"], f"{int(row['cells']):,}", f"{row['area']:,.0f}",
                  f"{row['utilization']:.0f}%"]
         for corner in CORNERS:
-            cells += [f"{row[f'setup_{corner}']:.1f}", f"{row[f'hold_{corner}']:.1f}"]
+            cells += [slack_text(row[f"setup_{corner}"]), slack_text(row[f"hold_{corner}"])]
         cells += [str(row["drc"]), str(int(row["unrouted"])), "yes" if row["met"] else "no"]
         body.append(cells)
     for cells in body:
