@@ -123,9 +123,14 @@ ilc_top.GLUE_BOXES  = ilc_seq ilc_synd ilc_wr ilc_csr ilc_jobq ilc_soft ilc_mbx 
 # has about 19,000 pins and the pool's about 12,500, so both take M6 and M7
 # as well. The buffer and the top hold a few gates and get a core of about
 # 8 um, which still takes a few power straps.
+#
+# The recovery controller's glue times paths from one sub-unit's outputs to
+# another's inputs (u_slot and u_pick into u_pick and u_step) across the
+# core. At 6% they missed by 60.4 ps at the slow corner, at 10% by 12.0 ps
+# with 2 faults among the M6 pins, and at 8% they met.
 ilc_seq.CORE_UTILIZATION  = 10
 ilc_jobq.CORE_UTILIZATION = 15
-ilc_rcv.CORE_UTILIZATION  = 6
+ilc_rcv.CORE_UTILIZATION  = 8
 ilc_rcv.IO_PLACER_H       = M4 M6
 ilc_rcv.IO_PLACER_V       = M5 M7
 ilc_pool.CORE_UTILIZATION = 5
