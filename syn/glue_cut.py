@@ -498,8 +498,10 @@ def cut(args):
                 if direction == "output":
                     drivers.setdefault(bit, []).append(("glue", instance.name))
         glue.append(instance)
-    if not boxes:
-        raise NetlistError(f"{args.netlist}: no instance of {', '.join(sorted(box_names))}")
+    found = {box_type(instance.cell, box_names) for instance, _ in boxes}
+    if found != box_names:
+        missing = ", ".join(sorted(box_names - found))
+        raise NetlistError(f"{args.netlist}: no instance of {missing}")
 
     for port in module.ports:
         if module.directions[port] == "input":
