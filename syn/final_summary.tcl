@@ -21,12 +21,14 @@ proc logic_master {master} {
 
 set micron [$block getDbUnitsPerMicron]
 set cells 0
+set tie_cells 0
 set macros 0
 set cell_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {![logic_master $master]} { continue }
   incr cells
+  if {[string match TIE* [$master getName]]} { incr tie_cells }
   if {[$master isBlock]} { incr macros }
   set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight]}]
 }
@@ -35,6 +37,7 @@ set core_area [expr {double([$core dx]) * [$core dy] / ($micron * $micron)}]
 set cell_area [expr {$cell_area / ($micron * $micron)}]
 
 add_figure cells $cells
+add_figure tie_cells $tie_cells
 add_figure macros $macros
 add_figure area [format %.1f $cell_area]
 add_figure core_area [format %.1f $core_area]

@@ -10,7 +10,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 SLACK_KEYS = [f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")]
-COUNT_KEYS = ["cells", "area", "core_area", "unrouted", "routed", "drc_final", "antennas",
+COUNT_KEYS = ["cells", "tie_cells", "area", "core_area", "unrouted", "routed", "drc_final", "antennas",
               "constraint_gaps", "exceptions", "clocks", "clock_period"]
 DRC_KEY = "detailedroute__route__drc_errors"
 DRC_UNCOUNTED_KEY = "detailedroute__route__drc_errors_not_counted"
@@ -86,8 +86,29 @@ def sdc_period(path):
         raise ReportError(f"{path}: period '{period}' is not a number")
 
 
+def status_misses(base, row, layout_needed=True):
+    misses = []
+    if layout_needed:
+        layout = read_word(os.path.join(base, "layout.status"))
+        if layout != "pass":
+            misses.append("layout run failed" if layout else "layout run not recorded")
+    row["equal"] = read_word(os.path.join(base, "eq.status")) or "not run"
+    if row["equal"] != "pass":
+        misses.append(f"equivalence {row['equal']}")
+    return misses
+
+
 def block_row(build, block, period, with_status):
     base = os.path.join(build, block)
+
+    # A glue block without cells has nothing to lay out, and only its
+    # equivalence is checked.
+    if os.path.isfile(os.path.join(base, "wiring_only.txt")):
+        row = dict(block=block, size="glue", wiring=True, misses=[])
+        if with_status:
+            row["misses"] = status_misses(base, row)
+        return row
+
     reports = os.path.join(base, "reports", "asap7", block, "base")
     logs = os.path.join(base, "logs", "asap7", block, "base")
     summary = read_summary(os.path.join(reports, "6_ilc_summary.rpt"))
@@ -100,10 +121,13 @@ def block_row(build, block, period, with_status):
     row["utilization"] = 100.0 * summary["area"] / summary["core_area"]
 
     misses = []
+    # A block of tie cells alone, such as a glue block that drives constant
+    # outputs, has no path to time.
+    constants_only = summary["cells"] == summary["tie_cells"]
     for key in SLACK_KEYS:
         slack = summary[key]
         if slack is None:
-            if summary["cells"] > 0:
+            if not constants_only:
                 misses.append(f"no timed path for {key.replace('_', ' ')}")
         elif slack < 0:
             misses.append(f"{key.replace('_', ' ')} slack {slack:.1f} ps")
@@ -128,19 +152,14 @@ def block_row(build, block, period, with_status):
         misses.append(f"{int(summary['antennas'])} antenna violations (6_ilc_antennas.rpt)")
 
     if with_status:
-        layout = read_word(os.path.join(base, "layout.status"))
-        if layout != "pass":
-            misses.append("layout run failed" if layout else "layout run not recorded")
-        row["equal"] = read_word(os.path.join(base, "eq.status")) or "not run"
-        if row["equal"] != "pass":
-            misses.append(f"equivalence {row['equal']}")
+        misses += status_misses(base, row)
 
     row["misses"] = misses
     return row
 
 
 def slack_text(value):
-    return "none" if value is None else f"{value:.1f}"
+    return "no path" if value is None else f"{value:.1f}"
 
 
 def rst_table(rows, with_status):
@@ -154,6 +173,12 @@ def rst_table(rows, with_status):
     lines = [".. list-table::", "   :header-rows: 1", ""]
     body = [header]
     for row in rows:
+        if row.get("wiring"):
+            cells = [f"``{row['block']}``", row["size"], "0"] + ["-"] * (len(header) - 4)
+            if with_status:
+                cells[-1] = "yes" if row["equal"] == "pass" else row["equal"]
+            body.append(cells + ["wiring only" if not row["misses"] else "no"])
+            continue
         cells = [f"``{row['block']}``", row["size"], f"{int(row['cells']):,}", f"{row['area']:,.0f}",
                  f"{row['utilization']:.0f}%"]
         for corner in CORNERS:
