@@ -81,7 +81,7 @@ pnr-run-%:
 	@mkdir -p $(PNR_OUT)/$* && rm -f $(PNR_OUT)/$*/layout.status $(PNR_OUT)/$*/eq.status
 	@layout=fail; equivalence=fail; \
 	$(MAKE) --no-print-directory -S -j1 pnr-$* && layout=pass; \
-	if [ -f $(call pnr_results,$*)/6_final.v ]; then \
+	if [ -f $(call pnr_results,$*)/6_final.v ] || [ -f $(call pnr_wiring,$*) ]; then \
 	  $(MAKE) --no-print-directory -S -j1 pnr-eq-$* && equivalence=pass; \
 	  $(call pnr_record,$$equivalence,$(PNR_OUT)/$*/eq.status); \
 	else \
