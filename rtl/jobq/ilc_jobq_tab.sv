@@ -1,4 +1,4 @@
-// Job table entries, per-die and per-queue job lists, dispatch and cancellation of waiting jobs.
+// Job table, built from its entries and its job lists with dispatch.
 module ilc_jobq_tab
   import ilc_pkg::*;
   import ilc_jobq_pkg::*;
@@ -58,911 +58,142 @@ module ilc_jobq_tab
   output logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0]  o_die_wait
 );
 
-  localparam int CHAN_LISTS = DIES_PER_CHAN * NUM_QUEUES;
+  // The table is laid out as its two sub-units, each within the layout's
+  // cell limit.
+  logic [NUM_JOBS-1:0][GDIE_W-1:0]  job_gdie;
+  logic [NUM_JOBS-1:0]              job_wait;
+  logic [NUM_JOBS-1:0]              job_bad;
+  logic [NUM_JOBS-1:0]              job_doom;
+  logic                             push;
+  logic [JOB_W-1:0]                 push_job;
+  logic [NUM_CHAN-1:0]              pop;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]   pop_job;
+  logic                             requeue;
+  logic [JOB_W-1:0]                 requeue_job;
+  logic [SECT_W-1:0]                requeue_resume;
+  logic [NUM_CHAN-1:0]              disp_take;
+  logic [NUM_CHAN-1:0][JOB_W-1:0]   disp_job;
 
   // JOB ENTRIES
-  logic [NUM_JOBS-1:0]                    alloc_r;
-  logic [NUM_JOBS-1:0][QUEUE_W-1:0]       queue_r;
-  logic [NUM_JOBS-1:0][GDIE_W-1:0]        gdie_r;
-  logic [NUM_JOBS-1:0][COUNT_W-1:0]       count_r;
-  logic [NUM_JOBS-1:0]                    wait_r;         // admitted, neither dispatched nor killed
-  logic [NUM_JOBS-1:0]                    segp_r;         // segment-list reads not all returned
-  logic [NUM_JOBS-1:0]                    listed_r;       // named by a die list
-  logic [NUM_JOBS-1:0]                    doomed_r;
-  logic [NUM_JOBS-1:0]                    killed_r;
-  seg_res_e                               segerr_r [NUM_JOBS];
-  logic [NUM_JOBS-1:0]                    fin_r;
-  logic [NUM_JOBS-1:0]                    done_r;         // completion has its response
-  logic [NUM_JOBS-1:0]                    crhit_r;
-  logic [NUM_JOBS-1:0]                    parked_r;       // handed back, waiting to resume
-  logic [NUM_JOBS-1:0]                    was_parked_r;   // parked at least once
-  logic                                   park_end_r;
-  logic [GDIE_W+QUEUE_W-1:0]              park_end_dq_r;
-  logic [NUM_JOBS-1:0][SECT_W-1:0]        skip_r;         // sectors read before the job parked
-  logic [NUM_JOBS-1:0]                    doom_now;
-  logic [NUM_JOBS-1:0]                    head_bad;
-  logic [NUM_JOBS-1:0]                    kill_cand;
-  logic [NUM_JOBS-1:0]                    free_now;
-  logic                                   release_any;
-  logic [JOB_W-1:0]                       release_job;
-  logic [NUM_JOBS-1:0][JOB_W-1:0]         free_fifo_r;    // entry numbers behind the offered one
-  logic [JOB_W-1:0]                       free_rd_r;
-  logic [JOB_W-1:0]                       free_wr_r;
-  logic [JOB_W:0]                         free_count_r;   // entries in the FIFO
-  logic                                   free_load;      // offer register takes a new entry
-  logic                                   free_pop;
-  logic                                   free_push;
-  logic [JOB_W-1:0]                       free_job_r;
-  logic                                   free_ok_r;
-
-  // JOB LISTS, ONE PER DIE AND QUEUE
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0][JOB_W-1:0] head_r;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            ne_r;
-  logic [NUM_JOBS-1:0][JOB_W-1:0]                 next_r;
-  logic [NUM_JOBS-1:0]                            last_r;         // job is the tail of its list
-  logic [NUM_JOBS-1:0]                            tail_hit;       // tail of the list taking the push
-  logic                                           list_ok_r;      // clean list result of the last cycle
-  logic [JOB_W-1:0]                               list_job_r;
-  logic                                           list_bad_r;     // job doomed or killed by the push
-  logic [GDIE_W-1:0]                              list_die_r;
-  logic [QUEUE_W-1:0]                             list_queue_r;
-  logic [NUM_DIES-1:0]                            list_die_onehot_r;
-  logic [NUM_QUEUES-1:0]                          list_queue_onehot_r;
-  logic                                           push;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            push_list;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            pop_list;
-  logic [NUM_CHAN-1:0]                            pop;
-  logic [NUM_CHAN-1:0][JOB_W-1:0]                 pop_job;
-  logic [NUM_CHAN-1:0][JOB_W-1:0]                 pop_next;
-  logic [NUM_CHAN-1:0]                            pop_single;     // popped job is alone in its list
-  logic [NUM_CHAN-1:0]                            pop_next_bad;   // its successor is doomed or killed
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            dead_head;
-  logic [NUM_CHAN-1:0]                            dead_r;         // dead head picked in the last cycle
-  logic [NUM_CHAN-1:0][DIE_W-1:0]                 dead_die_r;
-  logic [NUM_CHAN-1:0][QUEUE_W-1:0]               dead_queue_r;
-  logic [NUM_CHAN-1:0][JOB_W-1:0]                 dead_job_r;
-  logic [NUM_CHAN-1:0]                            dead_pop;       // that pick still names its list's head
-  logic [NUM_CHAN-1:0][CHAN_LISTS-1:0]    dead_low;       // lowest dead head of each channel, one-hot
-  logic [NUM_CHAN-1:0]                            dead_moved_r;   // its head was written in the pick cycle
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            dead_list;      // list of each dead pop, one-hot
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            disp_list;      // per channel, list of the offered job
-  logic [NUM_CHAN-1:0]                            disp_last;      // offered job is alone in the pushed list
-  logic [NUM_CHAN-1:0]                            dead_last;
-  logic                                           push_last;      // push meets the pop of its list's only job
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_bad_r;     // head doomed or killed
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_bad_nxt;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            head_written;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            list_cause;     // abort or channel reset of the list
-
-  // PARKED JOBS
-  logic                                           park_r;         // parked job linked back in this cycle
-  logic [JOB_W-1:0]                               park_job_r;
-  logic [SECT_W-1:0]                              park_resume_r;
-  logic [NUM_DIES-1:0]                            park_die_onehot_r;  // zero without a link
-  logic [NUM_QUEUES-1:0]                          park_queue_onehot_r;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            park_list;      // list taking the parked job, one-hot
-  logic                                           park_ne;        // that list not empty
-  logic [JOB_W-1:0]                               park_head;      // and its head
-  logic                                           park_push;      // a job is pushed into that list too
-  logic                                           park_link_r;    // successor of the last linked job due
-  logic [JOB_W-1:0]                               park_link_job_r;
-  logic [JOB_W-1:0]                               park_next_r;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]            park_wait_r;
-
-  // DISPATCH
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_cand;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_after_r;  // queues after each die's last pick
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    head_parked_r;  // list head is a parked job
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_pick;     // parked heads first, else every candidate
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_hot;
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0]    queue_after;
-  logic [NUM_DIES-1:0][JOB_W-1:0]         queue_job;      // head of each die's picked queue
-  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] cand;
-  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_idle_r;
-  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_after_r;    // dies after each channel's last pick
-  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_hot;
-  logic [NUM_CHAN-1:0][DIES_PER_CHAN-1:0] die_after;
-  logic [NUM_CHAN-1:0][DIE_W-1:0]         die_pick;
-  logic [NUM_CHAN-1:0][JOB_W-1:0]         die_job;        // head of each channel's picked die
-  logic [NUM_CHAN-1:0]                    chan_want;
-  logic [NUM_CHAN-1:0]                    chan_after_r;   // channels after the last pick
-  logic [NUM_CHAN-1:0]                    chan_hot;
-  logic [NUM_CHAN-1:0]                    chan_after;
-  logic [CHAN_W-1:0]                      chan_pick;
-  logic                                   sel;
-  logic [JOB_W-1:0]                       sel_job;
-  logic                                   sel_r;
-  logic [CHAN_W-1:0]                      sel_chan_r;
-  logic [DIE_W-1:0]                       sel_die_r;
-  logic [JOB_W-1:0]                       sel_job_r;
-  disp_t                                  info_rdata;
-  logic [NUM_CHAN-1:0]                    pend_r;
-  logic [NUM_CHAN-1:0][DIE_W-1:0]         pend_die_r;
-  disp_t                                  disp_r [NUM_CHAN];
-  logic [NUM_CHAN-1:0]                    disp_bad_r;     // offered job doomed or killed
-  logic [NUM_CHAN-1:0]                    disp_take;
-  logic [NUM_CHAN-1:0]                    take_r;         // offer taken in the last cycle, its pop due
-  logic [NUM_CHAN-1:0]                    disp_single_r;  // offered job is alone in its list
-  logic [NUM_CHAN-1:0][JOB_W-1:0]         disp_next_r;    // its successor
-  logic [NUM_CHAN-1:0]                    disp_next_bad_r; // and the successor's doomed or killed flag
-
-  // KILLS
-  logic                                   kill_valid_r;
-  logic [JOB_W-1:0]                       kill_job_r;
-  logic                                   kill_pick;
-
-  // Entries below the lowest set bit.
-  function automatic logic [NUM_JOBS-1:0] below_first(logic [NUM_JOBS-1:0] v);
-    logic [NUM_JOBS-1:0] below;
-    logic                seen;
-    seen = 1'b0;
-    for (int i = 0; i < NUM_JOBS; i++) begin
-      seen = seen || v[i];
-      below[i] = !seen;
-    end
-    return below;
-  endfunction
-
-  // CANCELLATION
-  // A job that waits for its list or its die is doomed by an abort of its
-  // queue or a reset of its channel, and stays doomed if the cause goes away.
-  // Only the doomed flag is read further on, so the list pushes, the kill
-  // pick, the dispatch pick and the offer see a new cause one cycle late and
-  // the queue state stays off them. A job offered in the cycle the cause
-  // starts is dispatched and not doomed, and its sequencer ends it.
-  always_comb begin
-    for (int j = 0; j < NUM_JOBS; j++) begin
-      doom_now[j] = wait_r[j] && (i_aborting[queue_r[j]] || i_chan_reset[gdie_r[j][GDIE_W-1:DIE_W]]);
-      head_bad[j] = killed_r[j] || doomed_r[j];
-      kill_cand[j] = alloc_r[j] && !killed_r[j] && (doomed_r[j] || (segerr_r[j] != SR_OK));
-      free_now[j] = alloc_r[j] && done_r[j] && !listed_r[j] && !segp_r[j];
-    end
-  end
-
-  assign kill_pick = (!kill_valid_r || i_kill_ready) && (|kill_cand);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      kill_valid_r <= 1'b0;
-      kill_job_r <= '0;
-    end else begin
-      if (i_kill_ready) kill_valid_r <= 1'b0;
-      if (kill_pick) begin
-        kill_valid_r <= 1'b1;
-        kill_job_r <= JOB_W'(low_index(LOW_BITS'(kill_cand)));
-      end
-    end
-  end
-
-  assign o_kill_valid = kill_valid_r;
-  assign o_kill_job = kill_job_r;
-
-  always_comb begin
-    case (segerr_r[kill_job_r])
-      SR_DESC: o_kill_status = ST_DESC_ERROR;
-      SR_AXI:  o_kill_status = ST_AXI_ERROR;
-      default: o_kill_status = i_aborting[queue_r[kill_job_r]] ? ST_ABORTED : ST_CHANNEL_RESET;
-    endcase
-  end
-
-  // ALLOCATION
-  // Free entry numbers wait in a FIFO, which reset fills with every entry.
-  // The offered entry is a register of its own, and a take loads it from the
-  // FIFO's read pointer or, with the FIFO empty, from the entry released in
-  // that cycle, so no search lies between a take and the next offer. Entries
-  // are released one a cycle, the lowest first, and stay allocated until then.
-  always_comb begin
-    release_any = |free_now;
-    release_job = JOB_W'(low_index(LOW_BITS'(free_now)));
-    free_load = !free_ok_r || i_take;
-    free_pop = free_load && (free_count_r != '0);
-    free_push = release_any && !(free_load && (free_count_r == '0));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_job_r <= '0;
-      free_ok_r <= 1'b1;
-      free_rd_r <= JOB_W'(1);
-      free_wr_r <= '0;
-      free_count_r <= (JOB_W + 1)'(NUM_JOBS - 1);
-      for (int j = 0; j < NUM_JOBS; j++) free_fifo_r[j] <= JOB_W'(j);
-    end else begin
-      if (free_load) begin
-        free_ok_r <= free_pop || release_any;
-        free_job_r <= free_pop ? free_fifo_r[free_rd_r] : release_job;
-      end
-      if (free_pop) free_rd_r <= free_rd_r + JOB_W'(1);
-      if (free_push) begin
-        free_fifo_r[free_wr_r] <= release_job;
-        free_wr_r <= free_wr_r + JOB_W'(1);
-      end
-      free_count_r <= free_count_r + (JOB_W + 1)'(free_push) - (JOB_W + 1)'(free_pop);
-    end
-  end
-
-  assign o_free_ok = free_ok_r;
-  assign o_free_job = free_job_r;
-
-  // ENTRY FLAGS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_r <= '0;
-      wait_r <= '0;
-      segp_r <= '0;
-      listed_r <= '0;
-      doomed_r <= '0;
-      killed_r <= '0;
-      fin_r <= '0;
-      done_r <= '0;
-      crhit_r <= '0;
-      parked_r <= '0;
-      was_parked_r <= '0;
-      for (int j = 0; j < NUM_JOBS; j++) segerr_r[j] <= SR_OK;
-    end else begin
-      for (int j = 0; j < NUM_JOBS; j++) begin
-        if (doom_now[j]) doomed_r[j] <= 1'b1;
-        if (alloc_r[j] && !fin_r[j] && i_chan_reset[gdie_r[j][GDIE_W-1:DIE_W]]) crhit_r[j] <= 1'b1;
-      end
-      if (release_any) alloc_r[release_job] <= 1'b0;
-      if (kill_pick) begin
-        killed_r[JOB_W'(low_index(LOW_BITS'(kill_cand)))] <= 1'b1;
-        wait_r[JOB_W'(low_index(LOW_BITS'(kill_cand)))] <= 1'b0;
-      end
-      if (i_seg_done) begin
-        segp_r[i_seg_job] <= 1'b0;
-        if (i_seg_res != SR_OK && !killed_r[i_seg_job]) segerr_r[i_seg_job] <= i_seg_res;
-      end
-      if (push) listed_r[list_job_r] <= 1'b1;
-      if (park_r) begin
-        listed_r[park_job_r] <= 1'b1;
-        wait_r[park_job_r] <= 1'b1;
-        parked_r[park_job_r] <= 1'b1;
-        was_parked_r[park_job_r] <= 1'b1;
-      end
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        if (pop[c]) listed_r[pop_job[c]] <= 1'b0;
-        if (disp_take[c]) begin
-          wait_r[disp_r[c].job] <= 1'b0;
-          doomed_r[disp_r[c].job] <= 1'b0;
-          parked_r[disp_r[c].job] <= 1'b0;
-        end
-      end
-      if (i_fin) fin_r[i_fin_job] <= 1'b1;
-      if (i_release) done_r[i_release_job] <= 1'b1;
-      if (i_alloc) begin
-        alloc_r[i_alloc_disp.job] <= 1'b1;
-        wait_r[i_alloc_disp.job] <= 1'b1;
-        segp_r[i_alloc_disp.job] <= 1'b1;
-        listed_r[i_alloc_disp.job] <= 1'b0;
-        doomed_r[i_alloc_disp.job] <= 1'b0;
-        killed_r[i_alloc_disp.job] <= 1'b0;
-        segerr_r[i_alloc_disp.job] <= SR_OK;
-        fin_r[i_alloc_disp.job] <= 1'b0;
-        done_r[i_alloc_disp.job] <= 1'b0;
-        crhit_r[i_alloc_disp.job] <= 1'b0;
-        parked_r[i_alloc_disp.job] <= 1'b0;
-        was_parked_r[i_alloc_disp.job] <= 1'b0;
-      end
-    end
-  end
-
-  // PARKED JOB ENDS
-  // The final end of a job that had parked lets the allocator drop a hold
-  // that the job never used, for example after a die timeout in its array
-  // read. Kills need no such pulse, because an abort or a channel reset
-  // drops the holds of its queue or channel. The pulse follows the job end
-  // taken from the sequencer, not the job's completion, because the next job
-  // of the die and queue may park before the last sector completes, and its
-  // wait bit and hold must stay.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) park_end_r <= 1'b0;
-    else park_end_r <= i_end && was_parked_r[i_end_job];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_end) park_end_dq_r <= {gdie_r[i_end_job], queue_r[i_end_job]};
-  end
-
-  assign o_park_end = park_end_r;
-  assign o_park_end_dq = park_end_dq_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_alloc) begin
-      queue_r[i_alloc_disp.job] <= i_alloc_disp.queue;
-      gdie_r[i_alloc_disp.job] <= {i_alloc_chan, i_alloc_disp.die};
-      count_r[i_alloc_disp.job] <= i_alloc_disp.count;
-    end
-    if (park_r) skip_r[park_job_r] <= park_resume_r;
-    if (i_alloc) skip_r[i_alloc_disp.job] <= '0;
-  end
-
-  assign o_job_queue = queue_r;
-  assign o_job_count = count_r;
-  assign o_job_crhit = crhit_r;
-  assign o_job_alloc = alloc_r;
-  assign o_job_skip = skip_r;
-
-  // DISPATCH INFORMATION
-  ilc_ram_1r1w #(
-    .WIDTH ($bits(disp_t)),
-    .DEPTH (NUM_JOBS)
-  ) u_info_ram (
-    .i_clk   (i_clk),
-    .i_we    (i_alloc),
-    .i_waddr (i_alloc_disp.job),
-    .i_wdata (i_alloc_disp),
-    .i_re    (sel),
-    .i_raddr (sel_job),
-    .o_rdata (info_rdata)
+  ilc_jobq_tab_entry u_entry (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .o_free_ok        (o_free_ok),
+    .o_free_job       (o_free_job),
+    .i_take           (i_take),
+    .i_alloc          (i_alloc),
+    .i_alloc_job      (i_alloc_disp.job),
+    .i_alloc_queue    (i_alloc_disp.queue),
+    .i_alloc_chan     (i_alloc_chan),
+    .i_alloc_die      (i_alloc_disp.die),
+    .i_alloc_count    (i_alloc_disp.count),
+    .i_seg_done       (i_seg_done),
+    .i_seg_job        (i_seg_job),
+    .i_seg_res        (i_seg_res),
+    .i_aborting       (i_aborting),
+    .i_chan_reset     (i_chan_reset),
+    .o_kill_valid     (o_kill_valid),
+    .i_kill_ready     (i_kill_ready),
+    .o_kill_job       (o_kill_job),
+    .o_kill_status    (o_kill_status),
+    .i_fin            (i_fin),
+    .i_fin_job        (i_fin_job),
+    .i_end            (i_end),
+    .i_end_job        (i_end_job),
+    .i_release        (i_release),
+    .i_release_job    (i_release_job),
+    .o_job_queue      (o_job_queue),
+    .o_job_count      (o_job_count),
+    .o_job_crhit      (o_job_crhit),
+    .o_job_alloc      (o_job_alloc),
+    .o_job_skip       (o_job_skip),
+    .o_park_end       (o_park_end),
+    .o_park_end_dq    (o_park_end_dq),
+    .o_job_gdie       (job_gdie),
+    .o_job_wait       (job_wait),
+    .o_job_bad        (job_bad),
+    .o_job_doom       (job_doom),
+    .i_push           (push),
+    .i_push_job       (push_job),
+    .i_pop            (pop),
+    .i_pop_job        (pop_job),
+    .i_requeue        (requeue),
+    .i_requeue_job    (requeue_job),
+    .i_requeue_resume (requeue_resume),
+    .i_disp_take      (disp_take),
+    .i_disp_job       (disp_job)
   );
 
-  // LIST HEADS
-  // Each list keeps the doomed or killed flag of its head, so no list looks
-  // up the 64 entries' flags. Every job of a list has the list's queue and
-  // channel, and a listed job is killed only after its doom, so a head turns
-  // bad exactly when its list's abort or channel reset is seen while it
-  // waits. A new head brings its own flag, which is looked up only for the
-  // one successor each channel pops and for the parked job. A job pushed
-  // into a list was clean in the cycle before. The pop of a dispatched job
-  // selects the successor and flags registered with its offer.
-  always_comb begin
-    logic park_bad;
-    park_bad = head_bad[park_job_r];
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      pop_single[c] = take_r[c] ? disp_single_r[c] : last_r[dead_job_r[c]];
-      pop_next_bad[c] = take_r[c] ? disp_next_bad_r[c] : head_bad[next_r[dead_job_r[c]]];
-    end
-    for (int g = 0; g < NUM_DIES; g++) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        list_cause[g][q] = i_aborting[q] || i_chan_reset[g/DIES_PER_CHAN];
-        if (park_list[g][q]) begin
-          head_bad_nxt[g][q] = park_bad;
-        end else if (pop_list[g][q]) begin
-          head_bad_nxt[g][q] = pop_single[g/DIES_PER_CHAN] ? push_list[g][q] && list_cause[g][q]
-                                                           : pop_next_bad[g/DIES_PER_CHAN] || list_cause[g][q];
-        end else if (push_list[g][q] && !ne_r[g][q]) begin
-          head_bad_nxt[g][q] = list_cause[g][q];
-        end else begin
-          head_bad_nxt[g][q] = ne_r[g][q] && (head_bad_r[g][q] || list_cause[g][q])
-                               && !(disp_take[g/DIES_PER_CHAN] && disp_list[g][q]);
-        end
-      end
-    end
-  end
-
-  // The die taking a parked job is left out of the pops and the picks of the
-  // link cycle, so the link never meets a pop of its list. The die's one-hot
-  // flop masks them directly, which keeps the link strobe's fan-out off the
-  // pop and pick paths.
-  always_comb begin
-    for (int g = 0; g < NUM_DIES; g++) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        park_list[g][q] = park_die_onehot_r[g] && park_queue_onehot_r[q];
-        dead_head[g][q] = head_bad_r[g][q];
-        queue_cand[g][q] = ne_r[g][q] && !dead_head[g][q] && !park_wait_r[g][q];
-      end
-    end
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      for (int d = 0; d < DIES_PER_CHAN; d++) begin
-        cand[c][d] = (|queue_cand[c*DIES_PER_CHAN+d]) && die_idle_r[c][d] && !park_die_onehot_r[c*DIES_PER_CHAN+d];
-      end
-    end
-  end
-
-  // A die with a job listed, for the member reads' die debt
-  always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      for (int d = 0; d < DIES_PER_CHAN; d++) o_die_wait[c][d] = |ne_r[c*DIES_PER_CHAN+d];
-    end
-  end
-
-  // LIST POPS
-  // A channel pops one head a cycle: its dispatched job, else a doomed or
-  // killed job. Those heads leave even while the die is busy, and their kill
-  // may come later. The lowest list with such a head is picked and its head
-  // looked up a cycle ahead, and the pop is dropped if the list was written
-  // since or takes a parked job.
-  // The dispatched job is popped in the cycle after the take, which depends
-  // on the sequencer's live idle flag and would otherwise reach every list
-  // write. The offer registers hold it until then, because its channel is not
-  // selected again in the take cycle. A pick of the job in that cycle is not
-  // offered, because the job no longer waits.
-  always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      logic [CHAN_LISTS-1:0] dead_vec;
-      logic                  seen;
-      dead_vec = dead_head[c*DIES_PER_CHAN+:DIES_PER_CHAN];
-      seen = 1'b0;
-      for (int i = 0; i < CHAN_LISTS; i++) begin
-        dead_low[c][i] = dead_vec[i] && !seen;
-        seen = seen || dead_vec[i];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dead_r <= '0;
-      dead_moved_r <= '0;
-      take_r <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        dead_r[c] <= |dead_head[c*DIES_PER_CHAN+:DIES_PER_CHAN];
-        dead_moved_r[c] <= |(dead_low[c] & head_written[c*DIES_PER_CHAN+:DIES_PER_CHAN]);
-      end
-      take_r <= disp_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      logic [DIE_W-1:0]   low_die;
-      logic [QUEUE_W-1:0] low_queue;
-      low_die = '0;
-      low_queue = '0;
-      for (int d = DIES_PER_CHAN - 1; d >= 0; d--) begin
-        for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
-          if (dead_head[c*DIES_PER_CHAN+d][q]) begin
-            low_die = DIE_W'(d);
-            low_queue = QUEUE_W'(q);
-          end
-        end
-      end
-      dead_die_r[c] <= low_die;
-      dead_queue_r[c] <= low_queue;
-      dead_job_r[c] <= head_r[{CHAN_W'(c), low_die}][low_queue];
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      disp_take[c] = o_disp_valid[c] && i_disp_ready[c];
-      dead_pop[c] = dead_r[c] && !dead_moved_r[c] && !park_die_onehot_r[{CHAN_W'(c), dead_die_r[c]}];
-      for (int d = 0; d < DIES_PER_CHAN; d++) begin
-        for (int q = 0; q < NUM_QUEUES; q++) begin
-          dead_list[c*DIES_PER_CHAN+d][q] = dead_pop[c] && (dead_die_r[c] == DIE_W'(d)) &&
-                                            (dead_queue_r[c] == QUEUE_W'(q));
-          disp_list[c*DIES_PER_CHAN+d][q] = (pend_die_r[c] == DIE_W'(d)) && (disp_r[c].queue == QUEUE_W'(q));
-        end
-      end
-      pop[c] = take_r[c] || dead_pop[c];
-      pop_job[c] = take_r[c] ? disp_r[c].job : dead_job_r[c];
-      pop_next[c] = take_r[c] ? disp_next_r[c] : next_r[dead_job_r[c]];
-    end
-  end
-
-  // The offered job's successor, its flag and its tail flag are looked up in
-  // the offer cycle as they will stand in the next one, with that cycle's
-  // list writes, so a pop in the cycle after the take only selects them. The
-  // successor's flag takes a cause that starts in the offer cycle, as its
-  // doomed flag will.
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      if (pend_r[c]) begin
-        logic [JOB_W-1:0] job;
-        logic [JOB_W-1:0] next;
-        logic             joined;
-        job = disp_r[c].job;
-        joined = push && tail_hit[job];
-        if (joined && !push_last) next = list_job_r;
-        else if (park_link_r && (park_link_job_r == job)) next = park_next_r;
-        else next = next_r[job];
-        disp_single_r[c] <= last_r[job] && !joined;
-        disp_next_r[c] <= next;
-        disp_next_bad_r[c] <= head_bad[next] || doom_now[next];
-      end
-    end
-  end
-
-  // LIST PUSHES
-  // A clean list result is registered with its job's die and queue, decoded,
-  // and the job is linked at the tail in the next cycle. This keeps the
-  // result's job number off the list writes. A job doomed or killed by then
-  // is not linked.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) list_ok_r <= 1'b0;
-    else list_ok_r <= i_seg_done && (i_seg_res == SR_OK);
-  end
-
-  // A job that is doomed or killed in the cycle of the push was doomed or
-  // about to be in the cycle before, so the check is registered with the
-  // result, which keeps the 64 entries' flags off the list writes.
-  always_ff @(posedge i_clk) begin
-    if (i_seg_done) begin
-      list_bad_r <= killed_r[i_seg_job] || doomed_r[i_seg_job] || doom_now[i_seg_job];
-      list_job_r <= i_seg_job;
-      list_die_r <= gdie_r[i_seg_job];
-      list_queue_r <= queue_r[i_seg_job];
-      for (int g = 0; g < NUM_DIES; g++) list_die_onehot_r[g] <= (gdie_r[i_seg_job] == GDIE_W'(g));
-      for (int q = 0; q < NUM_QUEUES; q++) list_queue_onehot_r[q] <= (queue_r[i_seg_job] == QUEUE_W'(q));
-    end
-  end
-
-  assign push = list_ok_r && !list_bad_r;
-
-  // PARKED JOBS
-  // A parking job end is registered with its job's die and queue, decoded,
-  // and the job is linked back at the head of its list in the next cycle,
-  // ahead of the later jobs of its queue on that die. The die is idle from the
-  // cycle after the event is taken, so the first pick that sees it idle runs
-  // in the link cycle, which leaves the die out.
-  // The old head is gathered from the 256 lists into a register, and the
-  // job's successor is written one cycle after the link, which keeps that
-  // gather off the successor flops. The job cannot leave its list before
-  // then, because its head was just written.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      park_r <= 1'b0;
-      park_die_onehot_r <= '0;
-      park_link_r <= 1'b0;
-      park_wait_r <= '0;
-    end else begin
-      park_r <= i_park;
-      for (int g = 0; g < NUM_DIES; g++) park_die_onehot_r[g] <= i_park && (gdie_r[i_park_job] == GDIE_W'(g));
-      park_link_r <= park_r;
-      park_wait_r <= i_park_wait;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_park) begin
-      park_job_r <= i_park_job;
-      park_resume_r <= i_park_resume;
-      for (int q = 0; q < NUM_QUEUES; q++) park_queue_onehot_r[q] <= (queue_r[i_park_job] == QUEUE_W'(q));
-    end
-    if (park_r) begin
-      park_link_job_r <= park_job_r;
-      park_next_r <= park_ne ? park_head : list_job_r;
-    end
-  end
-
-  always_comb begin
-    park_push = push && (|(list_die_onehot_r & park_die_onehot_r)) && (|(list_queue_onehot_r & park_queue_onehot_r));
-    park_ne = 1'b0;
-    park_head = '0;
-    for (int g = 0; g < NUM_DIES; g++) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (park_list[g][q]) begin
-          park_ne = park_ne | ne_r[g][q];
-          park_head = park_head | head_r[g][q];
-        end
-      end
-    end
-  end
-
-  // LIST WRITES
-  // The tail of each list is kept as a flag of its job rather than a job
-  // number per list. A push finds it by the die and queue of the listed jobs,
-  // and a pop reads the flag of the job it takes out.
-  always_comb begin
-    for (int g = 0; g < NUM_DIES; g++) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        pop_list[g][q] = take_r[g/DIES_PER_CHAN] ? disp_list[g][q] : dead_list[g][q];
-        push_list[g][q] = push && list_die_onehot_r[g] && list_queue_onehot_r[q];
-        head_written[g][q] = pop_list[g][q] || park_list[g][q] || (push_list[g][q] && !ne_r[g][q]);
-      end
-    end
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      disp_last[c] = (|(disp_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN]))
-                     && pop_single[c];
-      dead_last[c] = (|(dead_list[c*DIES_PER_CHAN+:DIES_PER_CHAN] & push_list[c*DIES_PER_CHAN+:DIES_PER_CHAN]))
-                     && pop_single[c];
-    end
-    push_last = 1'b0;
-    for (int c = 0; c < NUM_CHAN; c++) push_last = push_last | (take_r[c] ? disp_last[c] : dead_last[c]);
-    for (int j = 0; j < NUM_JOBS; j++) begin
-      tail_hit[j] = last_r[j] && (gdie_r[j] == list_die_r) && (queue_r[j] == list_queue_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ne_r <= '0;
-      head_bad_r <= '0;
-      head_parked_r <= '0;
-    end else begin
-      for (int g = 0; g < NUM_DIES; g++) begin
-        for (int q = 0; q < NUM_QUEUES; q++) begin
-          if (park_list[g][q]) head_parked_r[g][q] <= 1'b1;
-          else if (pop_list[g][q]) head_parked_r[g][q] <= 1'b0;
-          if (pop_list[g][q] && pop_single[g/DIES_PER_CHAN] && !push_list[g][q]) ne_r[g][q] <= 1'b0;
-          if (push_list[g][q] || park_list[g][q]) ne_r[g][q] <= 1'b1;
-        end
-      end
-      head_bad_r <= head_bad_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_r <= '0;
-    end else begin
-      for (int j = 0; j < NUM_JOBS; j++) begin
-        if (push && tail_hit[j]) last_r[j] <= 1'b0;
-      end
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        if (pop[c]) last_r[pop_job[c]] <= 1'b0;
-      end
-      if (push) last_r[list_job_r] <= 1'b1;
-      if (park_r && !park_ne && !park_push) last_r[park_job_r] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < NUM_DIES; g++) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (park_list[g][q]) begin
-          head_r[g][q] <= park_job_r;
-        end else if (pop_list[g][q]) begin
-          head_r[g][q] <= (pop_single[g/DIES_PER_CHAN] && push_list[g][q]) ? list_job_r : pop_next[g/DIES_PER_CHAN];
-        end else if (push_list[g][q] && !ne_r[g][q]) begin
-          head_r[g][q] <= list_job_r;
-        end
-      end
-    end
-
-    // A parked job linked into an empty list is followed by a job pushed in
-    // the same cycle. A push in the cycle after the link finds the job as the
-    // tail, and its write wins.
-    for (int j = 0; j < NUM_JOBS; j++) begin
-      if (push && tail_hit[j] && !push_last) next_r[j] <= list_job_r;
-      else if (park_link_r && (park_link_job_r == JOB_W'(j))) next_r[j] <= park_next_r;
-    end
-  end
-
-  // DISPATCH SELECTION
-  // One channel a cycle reads the info RAM. The job is offered one cycle
-  // later, and only while its die is idle; otherwise it is selected again.
-  // The pick sees the idle flags of the last cycle, to keep the sequencers'
-  // allocation off the pick, and the offer checks the live flag. Each die
-  // offers the head of one of its queues, round-robin over the queues whose
-  // list is not empty, whose head is not known to be doomed or killed, and
-  // whose parked job is not waiting for a slot, and among those a parked head
-  // first, which holds a slot by then. A doomed head that is picked
-  // before its flag is seen is not offered.
-  // All round-robin picks are one-hot and steer AND-OR muxes, and each
-  // pointer is kept as the mask of the entries after its last pick, so no
-  // index decode sits between the pointers and the info RAM's read address.
-  always_comb begin
-    for (int g = 0; g < NUM_DIES; g++) begin
-      queue_pick[g] = (|(queue_cand[g] & head_parked_r[g])) ? (queue_cand[g] & head_parked_r[g]) : queue_cand[g];
-      queue_hot[g] = NUM_QUEUES'(rr_onehot(8'(queue_pick[g]), 8'(queue_after_r[g])));
-      queue_after[g] = NUM_QUEUES'(rr_after(8'(queue_hot[g])));
-      queue_job[g] = '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (queue_hot[g][q]) queue_job[g] = queue_job[g] | head_r[g][q];
-      end
-    end
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      chan_want[c] = (|cand[c]) && !pend_r[c] && !(sel_r && sel_chan_r == CHAN_W'(c));
-      die_hot[c] = DIES_PER_CHAN'(rr_onehot(8'(cand[c]), 8'(die_after_r[c])));
-      die_pick[c] = '0;
-      die_job[c] = '0;
-      for (int d = 0; d < DIES_PER_CHAN; d++) begin
-        if (die_hot[c][d]) begin
-          die_pick[c] = die_pick[c] | DIE_W'(d);
-          die_job[c] = die_job[c] | queue_job[c*DIES_PER_CHAN+d];
-        end
-      end
-    end
-    chan_hot = NUM_CHAN'(rr_onehot(8'(chan_want), 8'(chan_after_r)));
-    chan_after = NUM_CHAN'(rr_after(8'(chan_hot)));
-    for (int c = 0; c < NUM_CHAN; c++) die_after[c] = DIES_PER_CHAN'(rr_after(8'(die_hot[c])));
-    chan_pick = '0;
-    sel_job = '0;
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      if (chan_hot[c]) begin
-        chan_pick = chan_pick | CHAN_W'(c);
-        sel_job = sel_job | die_job[c];
-      end
-    end
-    sel = |chan_want;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) die_idle_r <= '0;
-    else die_idle_r <= i_die_idle;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sel_r <= 1'b0;
-      chan_after_r <= '1;
-      die_after_r <= '1;
-      queue_after_r <= '1;
-      pend_r <= '0;
-    end else begin
-      sel_r <= sel;
-      if (sel) begin
-        chan_after_r <= chan_after;
-        for (int c = 0; c < NUM_CHAN; c++) begin
-          if (chan_hot[c]) die_after_r[c] <= die_after[c];
-          for (int d = 0; d < DIES_PER_CHAN; d++) begin
-            if (chan_hot[c] && die_hot[c][d]) queue_after_r[c*DIES_PER_CHAN+d] <= queue_after[c*DIES_PER_CHAN+d];
-          end
-        end
-      end
-      pend_r <= '0;
-      if (sel_r) pend_r[sel_chan_r] <= 1'b1;
-    end
-  end
-
-  // The offered job's doomed and killed flags are registered with the offer,
-  // together with a cause that starts in that cycle, so they match the flags
-  // of the offer cycle. A selected job is listed, so a kill follows its doom
-  // and no allocation clears its flags.
-  always_ff @(posedge i_clk) begin
-    if (sel) begin
-      sel_chan_r <= chan_pick;
-      sel_die_r <= die_pick[chan_pick];
-      sel_job_r <= sel_job;
-    end
-    if (sel_r) begin
-      pend_die_r[sel_chan_r] <= sel_die_r;
-      disp_r[sel_chan_r] <= info_rdata;
-      disp_r[sel_chan_r].job <= sel_job_r;
-      disp_r[sel_chan_r].skip <= skip_r[sel_job_r];
-      disp_bad_r[sel_chan_r] <= head_bad[sel_job_r] || doom_now[sel_job_r] || !wait_r[sel_job_r];
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      o_disp_valid[c] = pend_r[c] && i_die_idle[c][pend_die_r[c]] && !disp_bad_r[c];
-      o_disp[c] = disp_r[c];
-    end
-  end
+  // LISTS AND DISPATCH
+  ilc_jobq_tab_list u_list (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_alloc          (i_alloc),
+    .i_alloc_disp     (i_alloc_disp),
+    .i_seg_done       (i_seg_done),
+    .i_seg_job        (i_seg_job),
+    .i_seg_res        (i_seg_res),
+    .i_aborting       (i_aborting),
+    .i_chan_reset     (i_chan_reset),
+    .i_park           (i_park),
+    .i_park_job       (i_park_job),
+    .i_park_resume    (i_park_resume),
+    .i_park_wait      (i_park_wait),
+    .o_disp_valid     (o_disp_valid),
+    .i_disp_ready     (i_disp_ready),
+    .o_disp           (o_disp),
+    .i_die_idle       (i_die_idle),
+    .o_die_wait       (o_die_wait),
+    .i_job_queue      (o_job_queue),
+    .i_job_gdie       (job_gdie),
+    .i_job_skip       (o_job_skip),
+    .i_job_wait       (job_wait),
+    .i_job_bad        (job_bad),
+    .i_job_doom       (job_doom),
+    .o_push           (push),
+    .o_push_job       (push_job),
+    .o_pop            (pop),
+    .o_pop_job        (pop_job),
+    .o_requeue        (requeue),
+    .o_requeue_job    (requeue_job),
+    .o_requeue_resume (requeue_resume),
+    .o_disp_take      (disp_take),
+    .o_disp_job       (disp_job)
+  );
 
   // ASSERTIONS
+  // These read flags of both sub-units.
 `ifndef SYNTHESIS
-  a_take_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> o_free_ok && !alloc_r[free_job_r])
-    else $error("ilc_jobq_tab: entry taken twice");
-
-  // Every entry is allocated, taken for the next cycle's write, offered or
-  // in the FIFO, exactly once.
-  logic [NUM_JOBS-1:0] free_seen;
-  logic [JOB_W:0]      free_held;
-  logic                free_twice;
-
-  always_comb begin
-    free_seen = alloc_r;
-    free_twice = 1'b0;
-    free_held = '0;
-    for (int k = 0; k <= NUM_JOBS; k++) begin
-      logic [JOB_W-1:0] entry;
-      logic             held;
-      entry = (k == NUM_JOBS) ? free_job_r : free_fifo_r[JOB_W'(free_rd_r + JOB_W'(k))];
-      held = (k == NUM_JOBS) ? free_ok_r : (k < int'(free_count_r));
-      if (held) begin
-        free_twice = free_twice || free_seen[entry];
-        free_seen[entry] = 1'b1;
-        free_held = free_held + 1'b1;
-      end
-    end
-  end
-
-  a_free_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !free_twice && (int'(free_held) + $countones(alloc_r) + int'($past(i_take)) == NUM_JOBS))
-    else $error("ilc_jobq_tab: free entry lost or held twice");
-  a_alloc_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc |-> $past(i_take) && (i_alloc_disp.job == $past(free_job_r)))
-    else $error("ilc_jobq_tab: entry written without its take");
-  a_alloc_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc |-> !alloc_r[i_alloc_disp.job])
-    else $error("ilc_jobq_tab: entry allocated twice");
-  a_seg_done_pending: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_seg_done |-> alloc_r[i_seg_job] && segp_r[i_seg_job])
-    else $error("ilc_jobq_tab: segment list done for an entry without reads");
-  a_fin_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fin |-> alloc_r[i_fin_job] && !fin_r[i_fin_job])
-    else $error("ilc_jobq_tab: job finished twice");
-  a_release_fin: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release |-> alloc_r[i_release_job] && fin_r[i_release_job] && !done_r[i_release_job])
-    else $error("ilc_jobq_tab: completion response for an open job");
-  a_kill_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_kill_valid && !i_kill_ready |=> o_kill_valid && $stable(o_kill_job))
-    else $error("ilc_jobq_tab: kill event changed before it was taken");
-  a_push_bad: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    list_ok_r |-> (list_bad_r == (killed_r[list_job_r] || doomed_r[list_job_r])))
-    else $error("ilc_jobq_tab: registered push check differs from the job's flags");
-  a_push_free_entry: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push |-> !listed_r[list_job_r])
-    else $error("ilc_jobq_tab: job linked into a list twice");
   a_park_running: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_park |-> alloc_r[i_park_job] && !wait_r[i_park_job] && !listed_r[i_park_job] &&
-               !killed_r[i_park_job] && !fin_r[i_park_job])
+    i_park |-> o_job_alloc[i_park_job] && !job_wait[i_park_job] && !u_entry.listed_r[i_park_job] &&
+               !u_entry.killed_r[i_park_job] && !u_entry.fin_r[i_park_job])
     else $error("ilc_jobq_tab: parking job end for a job that is not dispatched");
   a_park_resume: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_park |-> (i_park_resume >= skip_r[i_park_job]) && (COUNT_W'(i_park_resume) < count_r[i_park_job]))
+    i_park |-> (i_park_resume >= o_job_skip[i_park_job]) && (COUNT_W'(i_park_resume) < o_job_count[i_park_job]))
     else $error("ilc_jobq_tab: parked job resumes outside its unread sectors");
-  a_park_no_pop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (park_list & pop_list) == '0)
-    else $error("ilc_jobq_tab: parked job linked into a list that pops");
-  a_park_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    park_r ? $onehot(park_die_onehot_r) && $onehot(park_queue_onehot_r) : (park_die_onehot_r == '0))
-    else $error("ilc_jobq_tab: parked job's list is not one list");
   for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk
-    a_disp_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_disp_valid[c] |-> i_disp_ready[c])
-      else $error("ilc_jobq_tab: dispatch offered to a die that does not take it");
     a_disp_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_disp_valid[c] |-> ne_r[{CHAN_W'(c), pend_die_r[c]}][o_disp[c].queue] &&
-                          (head_r[{CHAN_W'(c), pend_die_r[c]}][o_disp[c].queue] == o_disp[c].job) &&
-                          wait_r[o_disp[c].job] && listed_r[o_disp[c].job])
+      o_disp_valid[c] |-> u_list.ne_r[{CHAN_W'(c), u_list.pend_die_r[c]}][o_disp[c].queue] &&
+                          (u_list.head_r[{CHAN_W'(c), u_list.pend_die_r[c]}][o_disp[c].queue] == o_disp[c].job) &&
+                          job_wait[o_disp[c].job] && u_entry.listed_r[o_disp[c].job])
       else $error("ilc_jobq_tab: dispatched job is not the head of its list");
-    a_disp_live: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_disp_valid[c] |-> !head_bad[o_disp[c].job])
-      else $error("ilc_jobq_tab: doomed or killed job offered");
-    a_disp_die: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_disp_valid[c] |-> (o_disp[c].die == pend_die_r[c]))
-      else $error("ilc_jobq_tab: dispatched job names another die");
-    a_disp_park_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_disp_valid[c] |-> !i_park_wait[{CHAN_W'(c), pend_die_r[c]}][o_disp[c].queue])
-      else $error("ilc_jobq_tab: job offered while its queue's parked job waits for a slot");
-    a_park_link_pop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      park_link_r && pop[c] |-> (pop_job[c] != park_link_job_r))
-      else $error("ilc_jobq_tab: parked job left its list before its successor was written");
-    a_pop_lookup: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_r[c] |-> (disp_single_r[c] == last_r[disp_r[c].job])
-                    && (disp_single_r[c] || ((disp_next_r[c] == next_r[disp_r[c].job])
-                                             && (disp_next_bad_r[c] == head_bad[next_r[disp_r[c].job]]))))
-      else $error("ilc_jobq_tab: successor looked up at the offer differs from the popped job's");
     a_disp_skip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_disp_valid[c] |-> (o_disp[c].skip == (parked_r[o_disp[c].job] ? skip_r[o_disp[c].job] : '0)))
+      o_disp_valid[c] |-> (o_disp[c].skip == (u_entry.parked_r[o_disp[c].job] ? o_job_skip[o_disp[c].job] : '0)))
       else $error("ilc_jobq_tab: skip of the offered job differs from its resume point");
   end
-  for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chk_dead
-    a_dead_pop_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dead_pop[c] |-> ne_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] &&
-                      (head_r[{CHAN_W'(c), dead_die_r[c]}][dead_queue_r[c]] == dead_job_r[c]) &&
-                      head_bad[dead_job_r[c]])
-      else $error("ilc_jobq_tab: dead pop of channel %0d names a live job or not the head", c);
-  end
-  for (genvar g = 0; g < NUM_DIES; g++) begin : g_chk_head
-    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-      a_dead_head_doomed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        dead_head[g][q] |-> ne_r[g][q] && head_bad[head_r[g][q]])
-        else $error("ilc_jobq_tab: live head of die %0d queue %0d popped as doomed", g, q);
-    end
-  end
 
-  // The list flags match the entries they stand for: the head's doomed or
-  // killed flag, and one tail flag in each list that is not empty.
-  logic [NUM_DIES-1:0][NUM_QUEUES-1:0][1:0] tail_count;
-
-  always_comb begin
-    tail_count = '0;
-    for (int j = 0; j < NUM_JOBS; j++) begin
-      if (last_r[j] && tail_count[gdie_r[j]][queue_r[j]] != 2'd3) tail_count[gdie_r[j]][queue_r[j]] += 2'd1;
-    end
-  end
-
-  for (genvar g = 0; g < NUM_DIES; g++) begin : g_chk_list
-    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-      a_head_bad_flag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        head_bad_r[g][q] == (ne_r[g][q] && head_bad[head_r[g][q]]))
-        else $error("ilc_jobq_tab: doomed flag of the head of die %0d queue %0d differs from its job's", g, q);
-      a_one_tail: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        tail_count[g][q] == {1'b0, ne_r[g][q]})
-        else $error("ilc_jobq_tab: list of die %0d queue %0d has %0d tails", g, q, tail_count[g][q]);
-    end
-  end
   a_tail_listed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (last_r & ~listed_r) == '0)
+    (u_list.last_r & ~u_entry.listed_r) == '0)
     else $error("ilc_jobq_tab: tail flag of a job that is not listed");
 
   // A parked job stays the head of its list until it leaves, so a die and
   // queue have at most one.
   for (genvar j = 0; j < NUM_JOBS; j++) begin : g_chk_park
     a_parked_head: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      parked_r[j] && listed_r[j] |-> ne_r[gdie_r[j]][queue_r[j]] && (head_r[gdie_r[j]][queue_r[j]] == JOB_W'(j)))
+      u_entry.parked_r[j] && u_entry.listed_r[j] |-> u_list.ne_r[job_gdie[j]][o_job_queue[j]] &&
+                                                     (u_list.head_r[job_gdie[j]][o_job_queue[j]] == JOB_W'(j)))
       else $error("ilc_jobq_tab: parked job %0d is not the head of its list", j);
   end
-  a_free_unlisted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (free_now & (listed_r | segp_r | ~fin_r)) == '0)
-    else $error("ilc_jobq_tab: entry released while still in use");
 `endif
 
 endmodule

@@ -1270,7 +1270,7 @@ module tb_jobq;
   // Completion ring drained and table empty: every entry back in the free pool.
   task automatic check_idle();
     wait_cycles(100);
-    if (u_dut.u_tab.alloc_r != '0) fail_msg($sformatf("job table not empty at the end: %h", u_dut.u_tab.alloc_r));
+    if (u_dut.u_tab.u_entry.alloc_r != '0) fail_msg($sformatf("job table not empty at the end: %h", u_dut.u_tab.u_entry.alloc_r));
   endtask
 
 `include "tb_jobq_tests.svh"

@@ -389,8 +389,8 @@ task automatic t_review(bit by_reset);
   // A's first job leaves its own list at once. A's second still has a list
   // read out, and B's job still waits unless the reset killed it too.
   wait_cycles(100);
-  if ($countones(u_dut.u_tab.alloc_r) < (by_reset ? 1 : 2))
-    fail_msg($sformatf("cancelled entries released early, %0d entries in use", $countones(u_dut.u_tab.alloc_r)));
+  if ($countones(u_dut.u_tab.u_entry.alloc_r) < (by_reset ? 1 : 2))
+    fail_msg($sformatf("cancelled entries released early, %0d entries in use", $countones(u_dut.u_tab.u_entry.alloc_r)));
   if (by_reset) begin
     wait_cycles(200);
     chan_reset[0] <= 1'b0;
