@@ -6,7 +6,8 @@
 # the job manager (63,920 cells), the soft lanes (48,212), the mailbox
 # (49,795), the recovery controller (109,907), the buffer (123,198) and the
 # pool (373,108) have no size parameter that brings them below that, so they
-# are laid out as their sub-units. The Berlekamp-Massey engine (70,823 cells
+# are laid out as their sub-units. So is the job manager's table (41,443),
+# as its entries and its lists. The Berlekamp-Massey engine (70,823 cells
 # at full size) and the Chien search (110,123) are laid out at t up to 16.
 # The data slot allocator (50,169 at 64 slots) is laid out at 24 slots, 3 to
 # a bank with 2 of them reserved (35,245 with the reserved cap). About 21,000
@@ -16,7 +17,8 @@ ILC_BLOCKS = ilc_synd ilc_wr ilc_csr \
              ilc_seq_die ilc_seq_eng ilc_seq_sched ilc_seq_xor ilc_seq_alloc \
              ilc_seq_lease ilc_seq_strm ilc_seq_out ilc_seq_col \
              ilc_chien_fix ilc_chien_rc \
-             ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
+             ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab_entry ilc_jobq_tab_list \
+             ilc_jobq_evt ilc_jobq_cpl \
              ilc_soft_pick ilc_soft_lane \
              ilc_mbx_share ilc_mbx_copy ilc_mbx_apply ilc_mbx_regs \
              ilc_rcv_list ilc_rcv_rr ilc_rcv_step \
@@ -46,7 +48,7 @@ ilc_buf_soft.CORE_UTILIZATION   = 25
 ilc_mbx_regs.CORE_UTILIZATION   = 25
 ilc_csr.CORE_UTILIZATION        = 30
 ilc_wr.CORE_UTILIZATION         = 30
-ilc_jobq_tab.CORE_UTILIZATION   = 30
+ilc_jobq_tab_list.CORE_UTILIZATION = 30
 ilc_jobq_evt.CORE_UTILIZATION   = 30
 ilc_jobq_cpl.CORE_UTILIZATION   = 30
 ilc_chien.CORE_UTILIZATION      = 30
