@@ -8,7 +8,8 @@
 # pool (373,108) have no size parameter that brings them below that, so they
 # are laid out as their sub-units. The pool's are its grant, share, result,
 # apply and rebuild units, the Chien correction and recompute stages and its
-# engines. The Berlekamp-Massey engine (70,823 cells at full size) and the
+# engines. So is the job manager's table (41,443), as its entries and its
+# lists. The Berlekamp-Massey engine (70,823 cells at full size) and the
 # Chien search (110,123) are laid out at t up to 16.
 # The data slot allocator (50,169 at 64 slots) is laid out at 24 slots, 3 to
 # a bank with 2 of them reserved (35,245 with the reserved cap). About 21,000
@@ -19,7 +20,8 @@ ILC_BLOCKS = ilc_synd ilc_wr ilc_csr \
              ilc_seq_lease ilc_seq_strm ilc_seq_out ilc_seq_col \
              ilc_chien_fix ilc_chien_rc \
              ilc_pool_apply ilc_pool_grant ilc_pool_res ilc_pool_share ilc_pool_xor \
-             ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl \
+             ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab_entry ilc_jobq_tab_list \
+             ilc_jobq_evt ilc_jobq_cpl \
              ilc_soft_pick ilc_soft_lane \
              ilc_mbx_share ilc_mbx_copy ilc_mbx_apply ilc_mbx_regs ilc_mbx_id ilc_mbx_loc \
              ilc_rcv_list ilc_rcv_rr ilc_rcv_step ilc_rcv_pick ilc_rcv_slot \
@@ -49,7 +51,7 @@ ilc_buf_soft.CORE_UTILIZATION   = 25
 ilc_mbx_regs.CORE_UTILIZATION   = 25
 ilc_csr.CORE_UTILIZATION        = 30
 ilc_wr.CORE_UTILIZATION         = 30
-ilc_jobq_tab.CORE_UTILIZATION   = 30
+ilc_jobq_tab_list.CORE_UTILIZATION = 30
 ilc_jobq_evt.CORE_UTILIZATION   = 30
 ilc_jobq_cpl.CORE_UTILIZATION   = 30
 ilc_chien.CORE_UTILIZATION      = 30
@@ -124,16 +126,19 @@ block_params = $(strip $(call block_param_pairs,$(call block_setting,$(1),VERILO
 # in which every sub-unit laid out as a block of its own is cut out as a black
 # box. The mailbox's ID and location units, the recovery controller's pick
 # and slot units and the pool's arbiter parts are boxes too, as they are laid
-# out as blocks of their own. The job table is one box inside the job manager.
+# out as blocks of their own. The job table is one box inside the job manager,
+# and a glue block of its own around its entry and list units, which it only
+# wires together.
 #
 # BLOCK.GLUE_BOXES is this project's own list, read by the layout make file
 # and never passed to the flow, so it stays out of ILC_BLOCK_SETTINGS.
-ILC_GLUE_BLOCKS = ilc_seq ilc_jobq ilc_soft ilc_mbx ilc_rcv ilc_buf ilc_pool ilc_top
+ILC_GLUE_BLOCKS = ilc_seq ilc_jobq ilc_jobq_tab ilc_soft ilc_mbx ilc_rcv ilc_buf ilc_pool ilc_top
 ILC_BLOCKS += $(ILC_GLUE_BLOCKS)
 
 ilc_seq.GLUE_BOXES  = ilc_seq_die ilc_seq_eng ilc_seq_sched ilc_seq_xor ilc_seq_alloc \
                       ilc_seq_lease ilc_seq_strm ilc_seq_out ilc_seq_col
 ilc_jobq.GLUE_BOXES = ilc_jobq_fetch ilc_jobq_seg ilc_jobq_tab ilc_jobq_evt ilc_jobq_cpl
+ilc_jobq_tab.GLUE_BOXES = ilc_jobq_tab_entry ilc_jobq_tab_list
 ilc_soft.GLUE_BOXES = ilc_soft_lane
 ilc_mbx.GLUE_BOXES  = ilc_mbx_regs ilc_mbx_copy ilc_mbx_apply ilc_mbx_id ilc_mbx_loc
 ilc_rcv.GLUE_BOXES  = ilc_rcv_list ilc_rcv_rr ilc_rcv_step ilc_rcv_pick ilc_rcv_slot
