@@ -87,14 +87,18 @@ if {!$constraints_clean && $gaps == 0} { set gaps 1 }
 add_figure constraint_gaps $gaps
 
 # EXCEPTIONS
-# The constraints as timed here. ilc.sdc has no exception once the reset's
-# false path is lifted, so every one found here is counted.
+# The constraints as timed here. Once the reset's false path is lifted,
+# ilc.sdc leaves only the commands below. Any other command counts, because
+# a derate, a constant or a clock latency relaxes timing as much as an
+# exception does.
 set constraints_sdc $reports/6_ilc_constraints.sdc
 write_sdc $constraints_sdc
+set allowed {current_design create_clock set_propagated_clock set_input_delay set_output_delay}
 set exceptions 0
 set channel [open $constraints_sdc]
 foreach line [split [read $channel] \n] {
-  if {[regexp {^(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis|set_clock_groups|set_clock_sense|set_sense)\M} $line]} {
+  if {[regexp {^(\S+)} $line -> command] && ![string match #* $command]
+      && $command ni $allowed} {
     incr exceptions
   }
 }

@@ -138,8 +138,8 @@ def block_row(build, block, period, with_status):
     if summary["constraint_gaps"]:
         misses.append(f"{int(summary['constraint_gaps'])} constraint gaps (6_ilc_constraints.rpt)")
     if summary["exceptions"]:
-        misses.append(f"{int(summary['exceptions'])} timing exceptions in the final constraints "
-                      f"(6_ilc_constraints.sdc)")
+        misses.append(f"{int(summary['exceptions'])} exceptions or other constraints beyond the clock "
+                      f"and port delays (6_ilc_constraints.sdc)")
     if summary["unrouted"] or not summary["routed"]:
         misses.append(f"not routed ({int(summary['unrouted'])} nets without wire)")
     if drc:
