@@ -467,10 +467,12 @@ def cut(args):
                     raise NetlistError(f"{instance.name}.{pin}: {len(bits)} bits on a pin of {width}")
                 if direction == "inout":
                     raise NetlistError(f"{instance.name}.{pin}: inout box pins are not cut")
+                # A constant on a box pin would come back in the join with
+                # no tie cell in any layout, so synthesis must give it a cell.
+                if any(isinstance(bit, str) for bit in bits):
+                    raise NetlistError(f"{instance.name}.{pin}: a constant on a box pin is not cut")
                 pins.append((pin, direction, width, bits))
                 for position, bit in enumerate(bits):
-                    if isinstance(bit, str):
-                        continue
                     index = width - 1 - position
                     place = (instance.name, pin, index, width)
                     if direction == "output":
@@ -549,7 +551,7 @@ def cut(args):
     for instance, pins in boxes:
         for pin, direction, width, bits in pins:
             for position, bit in enumerate(bits):
-                if isinstance(bit, str) or bit in box_refs:
+                if bit in box_refs:
                     continue
                 source = drivers.get(bit, [None])[0]
                 read_by_glue = "input" in glue_pins.get(bit, set())
@@ -603,9 +605,6 @@ def cut(args):
         for pin, direction, width, bits in pins:
             references = []
             for bit in bits:
-                if isinstance(bit, str):
-                    references.append(bit)
-                    continue
                 if direction == "output" and ("driver", bit) in box_refs:
                     reference = box_refs[("driver", bit)]
                 else:
@@ -762,7 +761,7 @@ def join(args):
     for box in record["boxes"]:
         connections = []
         for pin in box["pins"]:
-            bits = [bit if isinstance(bit, str) else (bit[0], bit[1]) for bit in pin["bits"]]
+            bits = [(bit[0], bit[1]) for bit in pin["bits"]]
             connections.append(f".{pin['pin']}({bits_text(bits)})" if bits else f".{pin['pin']}()")
         lines.append(f"  {written(box['cell'])} {written(box['name'])} (\n    " +
                      ",\n    ".join(connections) + "\n  );")
