@@ -540,13 +540,14 @@ def cut(args):
                 rename[(port, index)] = (name, None)
 
     # Box pins, net by net
+    # A parent port stays the net of its box pins. Only a box output that
+    # leaves as a parent output and that the glue reads enters the glue as
+    # well, and drives the output through a buffer.
     cut_ports = {}
     wires = []
     buffers = []
     box_refs = {}
-
-    def port_of(bit):
-        return bit[0] if bit[0] in module.directions else None
+    buffered = {}
 
     for instance, pins in boxes:
         for pin, direction, width, bits in pins:
@@ -555,48 +556,34 @@ def cut(args):
                     continue
                 source = drivers.get(bit, [None])[0]
                 read_by_glue = "input" in glue_pins.get(bit, set())
-                port = port_of(bit)
-                if source is None:
-                    if read_by_glue:
-                        raise NetlistError(f"{bit_text(bit)} is undriven and read by both glue and boxes")
-                    if port is not None:
-                        box_refs[bit] = bit
-                    else:
-                        name = fresh(plain(box_pin_text(instance.name, pin, width - 1 - position, width)))
-                        wires.append(name)
-                        box_refs[bit] = (name, None)
-                elif source[0] == "box":
-                    driver_instance, driver_pin, index, driver_width = source[1]
-                    label = plain(box_pin_text(driver_instance, driver_pin, index, driver_width))
-                    if port is not None and module.directions[port] == "output" and read_by_glue:
-                        name = fresh(label)
+                if source is None and read_by_glue:
+                    raise NetlistError(f"{bit_text(bit)} is undriven and read by both glue and boxes")
+
+                if bit[0] in module.directions:
+                    box_refs[bit] = bit
+                    if read_by_glue and source[0] == "box":
+                        name = fresh(plain(box_pin_text(*source[1])))
                         cut_ports[name] = ("input", [source[1]])
                         buffers.append((name, bit))
-                        box_refs[bit] = bit
-                        box_refs[("driver", bit)] = (name, None)
-                    elif port is not None:
-                        box_refs[bit] = bit
-                    elif read_by_glue:
-                        name = fresh(label)
+                        buffered[bit] = (name, None)
+                elif source is None:
+                    name = fresh(plain(box_pin_text(instance.name, pin, width - 1 - position, width)))
+                    wires.append(name)
+                    box_refs[bit] = (name, None)
+                elif source[0] == "box":
+                    name = fresh(plain(box_pin_text(*source[1])))
+                    if read_by_glue:
                         cut_ports[name] = ("input", [source[1]])
                         rename[bit] = (name, None)
-                        box_refs[bit] = (name, None)
                     else:
-                        name = fresh(label)
                         wires.append(name)
-                        box_refs[bit] = (name, None)
-                elif source[0] == "port":
-                    box_refs[bit] = bit
+                    box_refs[bit] = (name, None)
                 else:
-                    if port is not None:
-                        box_refs[bit] = bit
-                    else:
-                        readers = box_readers[bit]
-                        first = readers[0]
-                        name = fresh(plain(box_pin_text(*first)))
-                        cut_ports[name] = ("output", readers)
-                        rename[bit] = (name, None)
-                        box_refs[bit] = (name, None)
+                    readers = box_readers[bit]
+                    name = fresh(plain(box_pin_text(*readers[0])))
+                    cut_ports[name] = ("output", readers)
+                    rename[bit] = (name, None)
+                    box_refs[bit] = (name, None)
 
     # Box instances in the names of the glue block
     box_records = []
@@ -605,8 +592,8 @@ def cut(args):
         for pin, direction, width, bits in pins:
             references = []
             for bit in bits:
-                if direction == "output" and ("driver", bit) in box_refs:
-                    reference = box_refs[("driver", bit)]
+                if direction == "output" and bit in buffered:
+                    reference = buffered[bit]
                 else:
                     reference = box_refs[bit]
                 references.append([reference[0], reference[1]])
