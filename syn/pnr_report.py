@@ -122,8 +122,9 @@ def block_row(build, block, period, with_status):
 
     misses = []
     # A block of tie cells alone, such as a glue block that drives constant
-    # outputs, has no path to time.
-    constants_only = summary["cells"] == summary["tie_cells"]
+    # outputs, has no path to time. A routed block without any cell is not
+    # such a block.
+    constants_only = 0 < summary["cells"] == summary["tie_cells"]
     for key in SLACK_KEYS:
         slack = summary[key]
         if slack is None:
