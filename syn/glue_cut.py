@@ -194,6 +194,8 @@ class Parser:
                 self.take("(")
                 expression = None if self.at(")") else self.expression()
                 self.take(")")
+                if any(pin == named for named, _ in connections):
+                    self.fail(f"instance {name}: pin {pin} named twice")
                 connections.append((pin, expression))
                 if self.at(")"):
                     break
@@ -347,8 +349,9 @@ def read_modules(path):
 
 # LIBRARY PINS
 def read_liberty_directions(paths):
-    """Pin directions of every cell, from Liberty files (plain or gzip)."""
+    """Pin directions of every cell and its bus pins, from Liberty files (plain or gzip)."""
     directions = {}
+    buses = set()
     cell_pattern = re.compile(r'^\s*cell\s*\(\s*"?([^")\s]+)"?\s*\)')
     pin_pattern = re.compile(r'^\s*(pin|bus)\s*\(\s*"?([^")\s]+)"?\s*\)')
     direction_pattern = re.compile(r'^\s*direction\s*:\s*"?(\w+)"?')
@@ -365,6 +368,8 @@ def read_liberty_directions(paths):
                 match = pin_pattern.match(line)
                 if match and cell is not None:
                     pin = match.group(2)
+                    if match.group(1) == "bus":
+                        buses.add((cell, pin))
                     continue
                 match = direction_pattern.match(line)
                 if match and cell is not None and pin is not None:
@@ -372,7 +377,7 @@ def read_liberty_directions(paths):
                     pin = None
     if not directions:
         raise NetlistError("no cells found in the Liberty files")
-    return directions
+    return directions, buses
 
 
 def read_box_ports(path):
@@ -435,7 +440,7 @@ def cut(args):
     if module.assigns:
         raise NetlistError(f"{args.netlist}: assign statements are not expected from synthesis")
 
-    library = read_liberty_directions(args.lib)
+    library, buses = read_liberty_directions(args.lib)
     box_ports = read_box_ports(args.boxes)
     box_names = set(args.box)
     buffer_cell, buffer_in, buffer_out = args.buffer
@@ -493,7 +498,10 @@ def cut(args):
                 raise NetlistError(f"{instance.name}.{pin}: {direction} pins are not cut")
             if expression is None:
                 continue
-            for bit in module.expand(expression):
+            bits = module.expand(expression)
+            if len(bits) != 1 and (instance.cell, pin) not in buses:
+                raise NetlistError(f"{instance.name}.{pin}: {len(bits)} bits on a pin of one")
+            for bit in bits:
                 if isinstance(bit, str):
                     continue
                 glue_pins.setdefault(bit, set()).add(direction)
