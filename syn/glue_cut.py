@@ -194,6 +194,8 @@ class Parser:
                 self.take("(")
                 expression = None if self.at(")") else self.expression()
                 self.take(")")
+                if any(pin == named for named, _ in connections):
+                    self.fail(f"instance {name}: pin {pin} named twice")
                 connections.append((pin, expression))
                 if self.at(")"):
                     break
@@ -347,8 +349,9 @@ def read_modules(path):
 
 # LIBRARY PINS
 def read_liberty_directions(paths):
-    """Pin directions of every cell, from Liberty files (plain or gzip)."""
+    """Pin directions of every cell and its bus pins, from Liberty files (plain or gzip)."""
     directions = {}
+    buses = set()
     cell_pattern = re.compile(r'^\s*cell\s*\(\s*"?([^")\s]+)"?\s*\)')
     pin_pattern = re.compile(r'^\s*(pin|bus)\s*\(\s*"?([^")\s]+)"?\s*\)')
     direction_pattern = re.compile(r'^\s*direction\s*:\s*"?(\w+)"?')
@@ -365,6 +368,8 @@ def read_liberty_directions(paths):
                 match = pin_pattern.match(line)
                 if match and cell is not None:
                     pin = match.group(2)
+                    if match.group(1) == "bus":
+                        buses.add((cell, pin))
                     continue
                 match = direction_pattern.match(line)
                 if match and cell is not None and pin is not None:
@@ -372,7 +377,7 @@ def read_liberty_directions(paths):
                     pin = None
     if not directions:
         raise NetlistError("no cells found in the Liberty files")
-    return directions
+    return directions, buses
 
 
 def read_box_ports(path):
@@ -435,7 +440,7 @@ def cut(args):
     if module.assigns:
         raise NetlistError(f"{args.netlist}: assign statements are not expected from synthesis")
 
-    library = read_liberty_directions(args.lib)
+    library, buses = read_liberty_directions(args.lib)
     box_ports = read_box_ports(args.boxes)
     box_names = set(args.box)
     buffer_cell, buffer_in, buffer_out = args.buffer
@@ -467,10 +472,12 @@ def cut(args):
                     raise NetlistError(f"{instance.name}.{pin}: {len(bits)} bits on a pin of {width}")
                 if direction == "inout":
                     raise NetlistError(f"{instance.name}.{pin}: inout box pins are not cut")
+                # A constant on a box pin would come back in the join with
+                # no tie cell in any layout, so synthesis must give it a cell.
+                if any(isinstance(bit, str) for bit in bits):
+                    raise NetlistError(f"{instance.name}.{pin}: a constant on a box pin is not cut")
                 pins.append((pin, direction, width, bits))
                 for position, bit in enumerate(bits):
-                    if isinstance(bit, str):
-                        continue
                     index = width - 1 - position
                     place = (instance.name, pin, index, width)
                     if direction == "output":
@@ -491,7 +498,10 @@ def cut(args):
                 raise NetlistError(f"{instance.name}.{pin}: {direction} pins are not cut")
             if expression is None:
                 continue
-            for bit in module.expand(expression):
+            bits = module.expand(expression)
+            if len(bits) != 1 and (instance.cell, pin) not in buses:
+                raise NetlistError(f"{instance.name}.{pin}: {len(bits)} bits on a pin of one")
+            for bit in bits:
                 if isinstance(bit, str):
                     continue
                 glue_pins.setdefault(bit, set()).add(direction)
@@ -538,63 +548,50 @@ def cut(args):
                 rename[(port, index)] = (name, None)
 
     # Box pins, net by net
+    # A parent port stays the net of its box pins. Only a box output that
+    # leaves as a parent output and that the glue reads enters the glue as
+    # well, and drives the output through a buffer.
     cut_ports = {}
     wires = []
     buffers = []
     box_refs = {}
-
-    def port_of(bit):
-        return bit[0] if bit[0] in module.directions else None
+    buffered = {}
 
     for instance, pins in boxes:
         for pin, direction, width, bits in pins:
             for position, bit in enumerate(bits):
-                if isinstance(bit, str) or bit in box_refs:
+                if bit in box_refs:
                     continue
                 source = drivers.get(bit, [None])[0]
                 read_by_glue = "input" in glue_pins.get(bit, set())
-                port = port_of(bit)
-                if source is None:
-                    if read_by_glue:
-                        raise NetlistError(f"{bit_text(bit)} is undriven and read by both glue and boxes")
-                    if port is not None:
-                        box_refs[bit] = bit
-                    else:
-                        name = fresh(plain(box_pin_text(instance.name, pin, width - 1 - position, width)))
-                        wires.append(name)
-                        box_refs[bit] = (name, None)
-                elif source[0] == "box":
-                    driver_instance, driver_pin, index, driver_width = source[1]
-                    label = plain(box_pin_text(driver_instance, driver_pin, index, driver_width))
-                    if port is not None and module.directions[port] == "output" and read_by_glue:
-                        name = fresh(label)
+                if source is None and read_by_glue:
+                    raise NetlistError(f"{bit_text(bit)} is undriven and read by both glue and boxes")
+
+                if bit[0] in module.directions:
+                    box_refs[bit] = bit
+                    if read_by_glue and source[0] == "box":
+                        name = fresh(plain(box_pin_text(*source[1])))
                         cut_ports[name] = ("input", [source[1]])
                         buffers.append((name, bit))
-                        box_refs[bit] = bit
-                        box_refs[("driver", bit)] = (name, None)
-                    elif port is not None:
-                        box_refs[bit] = bit
-                    elif read_by_glue:
-                        name = fresh(label)
+                        buffered[bit] = (name, None)
+                elif source is None:
+                    name = fresh(plain(box_pin_text(instance.name, pin, width - 1 - position, width)))
+                    wires.append(name)
+                    box_refs[bit] = (name, None)
+                elif source[0] == "box":
+                    name = fresh(plain(box_pin_text(*source[1])))
+                    if read_by_glue:
                         cut_ports[name] = ("input", [source[1]])
                         rename[bit] = (name, None)
-                        box_refs[bit] = (name, None)
                     else:
-                        name = fresh(label)
                         wires.append(name)
-                        box_refs[bit] = (name, None)
-                elif source[0] == "port":
-                    box_refs[bit] = bit
+                    box_refs[bit] = (name, None)
                 else:
-                    if port is not None:
-                        box_refs[bit] = bit
-                    else:
-                        readers = box_readers[bit]
-                        first = readers[0]
-                        name = fresh(plain(box_pin_text(*first)))
-                        cut_ports[name] = ("output", readers)
-                        rename[bit] = (name, None)
-                        box_refs[bit] = (name, None)
+                    readers = box_readers[bit]
+                    name = fresh(plain(box_pin_text(*readers[0])))
+                    cut_ports[name] = ("output", readers)
+                    rename[bit] = (name, None)
+                    box_refs[bit] = (name, None)
 
     # Box instances in the names of the glue block
     box_records = []
@@ -603,11 +600,8 @@ def cut(args):
         for pin, direction, width, bits in pins:
             references = []
             for bit in bits:
-                if isinstance(bit, str):
-                    references.append(bit)
-                    continue
-                if direction == "output" and ("driver", bit) in box_refs:
-                    reference = box_refs[("driver", bit)]
+                if direction == "output" and bit in buffered:
+                    reference = buffered[bit]
                 else:
                     reference = box_refs[bit]
                 references.append([reference[0], reference[1]])
@@ -762,7 +756,7 @@ def join(args):
     for box in record["boxes"]:
         connections = []
         for pin in box["pins"]:
-            bits = [bit if isinstance(bit, str) else (bit[0], bit[1]) for bit in pin["bits"]]
+            bits = [(bit[0], bit[1]) for bit in pin["bits"]]
             connections.append(f".{pin['pin']}({bits_text(bits)})" if bits else f".{pin['pin']}()")
         lines.append(f"  {written(box['cell'])} {written(box['name'])} (\n    " +
                      ",\n    ".join(connections) + "\n  );")

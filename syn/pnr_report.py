@@ -122,8 +122,9 @@ def block_row(build, block, period, with_status):
 
     misses = []
     # A block of tie cells alone, such as a glue block that drives constant
-    # outputs, has no path to time.
-    constants_only = summary["cells"] == summary["tie_cells"]
+    # outputs, has no path to time. A routed block without any cell is not
+    # such a block.
+    constants_only = 0 < summary["cells"] == summary["tie_cells"]
     for key in SLACK_KEYS:
         slack = summary[key]
         if slack is None:
@@ -138,8 +139,8 @@ def block_row(build, block, period, with_status):
     if summary["constraint_gaps"]:
         misses.append(f"{int(summary['constraint_gaps'])} constraint gaps (6_ilc_constraints.rpt)")
     if summary["exceptions"]:
-        misses.append(f"{int(summary['exceptions'])} timing exceptions in the final constraints "
-                      f"(6_ilc_constraints.sdc)")
+        misses.append(f"{int(summary['exceptions'])} exceptions or other constraints beyond the clock "
+                      f"and port delays (6_ilc_constraints.sdc)")
     if summary["unrouted"] or not summary["routed"]:
         misses.append(f"not routed ({int(summary['unrouted'])} nets without wire)")
     if drc:
